@@ -1,0 +1,497 @@
+==========================
+Morehead-JSE architecture
+==========================
+
+1 Design
+========
+
+Morehead-JSE runs hash joins and sorts for up to 16 host contexts on one set
+of pipelines. Jobs come from per-context submission rings and are granted
+into plan slots, where they run side by side. Every beat inside the engine
+carries the plan slot and plan epoch of its job. A unit looks up the plan of
+the beat it holds, and it drops a beat whose job has ended, so no pipeline is
+ever flushed as a whole.
+
+The engine, the AXI4-Lite subordinate and the AXI4 manager share one clock
+near 400 MHz, and one synchronous reset clears the whole block. Both builds
+come from one RTL. The figures seen at the ports are given in the interface
+specification, section 1. The internal sizes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14
+
+   * - Size
+     - Large
+     - Small
+   * - Hash banks of 32 KiB (256 buckets of four 32-byte slots)
+     - 16
+     - 4
+   * - Read reorder buffer (one 256-byte entry a read ID)
+     - 16 KiB
+     - 8 KiB
+   * - Partition write-combining buffers of 256 B
+     - 256
+     - 64
+
+The large build's dispatch window has eight entries, its chain engine holds
+up to 64 probes and its merge leaf pool has 256 blocks of 256 B.
+
+2 Block diagram
+===============
+
+The units and their main paths are drawn below. Every unit reaches memory
+only through the memory port, and the slot state of the scheduler is
+broadcast to every unit.
+
+::
+
+        AXI4-Lite                                            o_irq
+            |                                                  ^
+   +--------v--------------------------------------------------+--+
+   |  mhj_host_if  registers, rings, doorbells, descriptor fetch, |
+   |               staged windows, completion writer, interrupts  |
+   +--------+-----------------------------------------^-----------+
+            | descriptors                             | completions
+   +--------v---------------+  end request  +--------+-----------+
+   |  mhj_sched             +-------------->|  mhj_rac           |
+   |  round robin, slots,   |<--------------+  job end, abort,   |
+   |  commit, sequencers    |    release    |  banks and fence   |
+   +--------+---------------+               +--------------------+
+            | stream commands, slot state
+   +--------v-------+    +--------------+    +-----------------+
+   | mhj_col_reader +--->| mhj_key_norm +--->| mhj_partitioner |
+   +--------^-------+    +---+------+---+    +--------+--------+
+            |                |      |                 |
+            | record streams |      |                 | partition pages
+            +----------------|------|-----------------+
+                             |      |
+                  +----------v--+  +v------------+
+                  |mhj_hash_    |  | mhj_run_gen |
+                  |table        |  +------+------+
+                  +------+------+         |
+                         |         +------v---------+
+                         |         | mhj_merge_tree |
+                         |         +------+---------+
+                  +------v----------------v--+
+                  |    mhj_result_writer     |
+                  +------------+-------------+
+                               |
+   +---------------------------v----------------------------------+
+   |  mhj_mem_port  arbitration, IDs, window check, read reorder, |
+   |                write tracking, discard, scratch pages        |
+   +---------------------------+----------------------------------+
+                               |
+                          AXI4 manager
+
+3 Units
+=======
+
+Each unit is a directory under ``rtl/`` with its own file list. Shared types,
+beat headers and memory layouts are in ``mhj_pkg``. RAMs, FIFOs and arbiters
+are reached through the wrappers in ``rtl/common``. The units are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Unit
+     - Module
+     - Function
+   * - Host interface
+     - ``mhj_host_if``
+     - Registers, staged windows, rings and doorbells, descriptor fetch,
+       completion writes, interrupts
+   * - Job scheduler
+     - ``mhj_sched``
+     - Weighted round robin into plan slots, shadow and active plans, epochs,
+       commit checks, one job sequencer a slot
+   * - Memory port
+     - ``mhj_mem_port``
+     - Client arbitration, ID allocation, window check, read reorder buffer,
+       write tracking a job, discard, scratch page allocator
+   * - Column reader
+     - ``mhj_col_reader``
+     - Chunk prefetch, unaligned starts, validity expansion, tuple assembly
+       at LANES rows a cycle, scratch record streams
+   * - Key normalizer and hash
+     - ``mhj_key_norm``
+     - Order-preserving transforms, key packing, four-stage hash
+   * - Radix partitioner
+     - ``mhj_partitioner``
+     - Write-combining buffers, page fill, partition page indexes
+   * - Hash build and probe
+     - ``mhj_hash_table``
+     - Banks, dispatch window, hazards, overflow chains, chain engine,
+       match-bit scan
+   * - Run generator
+     - ``mhj_run_gen``
+     - 16-record bitonic sorter writing sorted runs
+   * - Merge tree
+     - ``mhj_merge_tree``
+     - Four-wide merge cells, leaf block pool, run lists, merge passes
+   * - Result writer
+     - ``mhj_result_writer``
+     - Join fan-out, record packing, output bounds, write bursts
+   * - Reconfiguration and abort controller
+     - ``mhj_rac``
+     - Job end, abort discard, resource return, bank owner table and fence
+
+4 Data flow
+===========
+
+The column reader turns chunk tables into tuples of up to four key columns
+at LANES rows a cycle and feeds the key normalizer. The normalizer sends each
+beat to the hash table, the partitioner or the run generator, as the phase of
+the beat's job selects. Partition pages are read back by the column reader as
+record streams, which pass the normalizer's bypass into the hash table. The
+hash table, the run generator and the merge tree feed the result writer,
+which writes the output buffer.
+
+5 Jobs and plan slots
+=====================
+
+A context runs its jobs one at a time in ring order, so its completions are
+also in ring order. A plan slot holds one active job and at most one shadow
+job. The scheduler grants a shadow job while the active one runs. At the
+grant the shadow job gets its own epoch (the active epoch plus one) and a
+copy of its context's live window and weight. Its descriptor, plan and chunk
+tables are then read into the slot's shadow registers under its own tag.
+When the active job has ended and the slot is released, the shadow commits
+and starts. A job is named everywhere by its tag, the slot and epoch, and
+every memory request also carries the context. A context whose job is active
+in a slot can only be granted that slot's shadow.
+
+The host writes a window in four registers that are staged in the host
+interface. A write of the last one moves all four to the live window in one
+cycle, so a grant never copies a window that is half written. Window and
+weight changes take effect from the context's next grant and never touch a
+granted job or another context.
+
+Each slot has a job sequencer that steps its job through the phases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Job
+     - Phases
+   * - On-chip join
+     - Bank allocation, build, probe, scan for right and full outer joins,
+       drain, completion
+   * - Partitioned join
+     - Partition the build side, partition the probe side, then for each
+       partition build, probe, scan and clear, then drain and completion
+   * - Sort
+     - Run generation, merge passes until one pass can write the output,
+       drain, completion
+
+AXI4 gives no read-after-write order across IDs. A phase that reads scratch
+data therefore starts only after every write of the phase that produced it
+has its response. The probe phase is the one exception. Bucket lookups may
+follow the last insert at once, but chain reads wait until the build's chain
+log writes are acknowledged.
+
+A job reserves scratch pages at commit. The sequencer computes the job's page
+bound from its row counts, fan-out and type, with the formula of the
+interface specification, section 13.2. A bound larger than the whole scratch
+region or than the context's quota ends the job at commit. A bound larger
+than the free pool makes the job wait, holding no pages. Waiting jobs are
+served oldest first, and no later job takes pages while an older one waits,
+so a large job cannot be starved by a stream of small ones. Pages drawn
+inside a job come from its reservation and never fail. Bank groups are
+allocated by the same oldest-first rule.
+
+A sort of zero records completes at once with zero rows. A sort whose run
+generation leaves no more runs than the tree has ways, one run included,
+passes them through the tree once, straight to the output.
+
+6 Beats and flow control
+========================
+
+Units pass beats with valid/ready handshakes. A beat holds up to LANES
+records and a header with the slot, the epoch, the stream kind and a last
+flag. A unit drops a beat whose epoch is not live in its slot.
+
+The memory port cannot deadlock because of three rules:
+
+* A client issues a read only against buffer space it has reserved, so read
+  data never waits for a client.
+* A client requests a write burst only with all of its data buffered, so W
+  beats never wait for a client.
+* Each client has a credit limit on outstanding reads and writes, so no
+  client can hold every ID.
+
+The SRAM macros have one port. A RAM that must take a write and give a read
+in the same cycle at full rate (the reorder buffer, the column buffers, the
+leaf pool, the result writer's burst buffer) is built from at least two
+beat-interleaved banks with a small skid buffer for the cycles when both land
+on one bank.
+
+7 Memory port
+=============
+
+Clients send read and write requests with the job tag, the context and a
+scratch flag. The port arbitrates round robin, checks the window, allocates
+an AXI ID and issues the request. Clients split their requests at 4 KiB
+boundaries.
+
+Every outstanding transaction has its own 6-bit ID, so memory may answer in
+any order. Read data lands in a reorder buffer indexed by ID and beat (64 IDs
+of up to 256 B, 16 KiB in two banks). An ordered client receives its data in
+request order, and the chain engine receives its data in arrival order. A
+write response decrements its job's outstanding-write count.
+
+The window check runs before issue against the window copy of the request's
+tag. A host address must lie inside the host window and outside the scratch
+region. A scratch address must lie in a page whose owner entry names the
+issuing tag. A request that fails is not issued, and its job ends.
+
+A response to a job that has ended is discarded, and its ID is freed only
+then, so an ID is never reused while a response to it can still arrive. An
+error response ends its job, unless the job has already ended, in which case
+it is discarded with the rest. Completion writes belong to the host
+interface. They carry the context and its live window, their responses are
+counted per context, and no slot discard touches them.
+
+The scratch page allocator serves 4 KiB pages of the scratch region. Free
+pages form a linked list in an on-chip next-pointer RAM, with a high-water
+mark for pages never yet used, so reset needs no sweep. A job holds its pages
+in up to three lists drawn from its reservation. A whole list returns to the
+free list in one splice, together with the unused part of the reservation.
+
+8 Hash table
+============
+
+8.1 Banks and slots
+-------------------
+
+A bank holds 256 buckets in four 256x256 macros, one for each slot position,
+so a bucket read returns all four slots and an insert writes one macro. A
+slot holds the 16-byte normalized key, the row id, the match bit and an 8-bit
+generation, which leaves 87 spare bits. The spare bits of slot 0 hold the
+bucket header with the chain head. The spare bits of slots 1 to 3 hold a
+256-bit chain filter, indexed by hash bits 19:12. A bank is cleared by
+bumping its generation, and it is swept once after reset and again when the
+generation wraps.
+
+A join gets an aligned group of 1, 2, 4, 8 or 16 banks, sized from its build
+rows. The bank owner table gives each bank to at most one slot. A bank
+returns to the free pool only after the fence shows that no access of its old
+owner remains in the bank pipeline.
+
+8.2 Dispatch window
+-------------------
+
+LANES lookups a cycle enter a dispatch window of eight entries, accepted only
+when a registered count shows LANES free entries. Each cycle the window
+issues at most one access a bank and at most LANES in all, oldest first. A
+lookup that loses its bank stays and tries again. Entries keep fixed places
+with an age matrix, and their bank and same-bucket matches are computed when
+they are written, so the issue loop holds only the per-bank pick and the
+grant count.
+
+An insert reads its bucket, picks a slot in the next cycle and writes it two
+cycles after the read. A probe of an outer join writes its match bits the
+same way. The hazard rules are listed below.
+
+* A lookup waits while an older write of its bucket (an insert, or a probe
+  of an outer join) is still in the window.
+* When that write issues, the wait turns into an in-flight wait that ends
+  with the registered broadcast of the slot write, so the lookup reads its
+  bucket three cycles after the write issued at the earliest.
+* A lookup written into the window in the cycle an older write of its bucket
+  issues starts with that in-flight wait (rule HT-2).
+* No bucket read is issued to a bank in the cycle that bank takes a slot
+  write (rule HT-1). A two-bit shift register a bank marks those cycles.
+
+These rules cover build-build, build-probe and probe-probe hazards on one
+bucket, so the probe phase can start right behind the build on the same
+banks.
+
+8.3 Overflow chains
+-------------------
+
+An insert into a full bucket spills it. The four slots become one 128-byte
+chain node whose next pointer is the old chain head. The node is appended to
+the job's chain log, the new row takes slot 0, the header points at the node,
+and the filter gains the bits of the four keys that moved. The spill writes
+all four macros, with slots 1 to 3 emptied but keeping the filter. Later
+inserts into slots 1 to 3 carry the filter bits from their own read. Chain
+nodes are therefore always full, an insert never reads memory, and the log
+leaves the table as write-combined bursts of up to 1 KiB into the job's chain
+pages. The log's last partial burst is flushed when the build ends, and the
+log starts again for each partition.
+
+The normalizer marks a row never-match when a key column is null or NaN. A
+never-match build row is not inserted, and right and full outer joins emit it
+at once. A never-match probe row skips the table and is emitted as unmatched
+by left outer, full outer and anti joins.
+
+A probe compares all four slots at once. If the bucket has a chain and the
+filter bit of the probe's hash is set, the probe moves to the chain engine,
+which follows chains from memory with up to 64 probes in flight. Chain reads
+wait until the build's log writes are acknowledged. A match in a chain node
+sets the node's match byte with a one-byte strobed write. Semi joins stop at
+the first match, and anti joins decide after the whole chain.
+
+8.4 Outer scan
+--------------
+
+Right and full outer joins scan every owned bucket and then the chain log
+from its start to its write pointer. Every node in the log was written whole,
+so the scan never meets stale bytes. The scan starts after every match-bit
+write of the probe phase has retired.
+
+9 Partitioning
+==============
+
+The fan-out (2 to 256, a power of two) selects the top hash bits, which are
+disjoint from the bank, bucket and filter bits. The partitioner writes
+32-byte records (normalized key, row id, hash, flags) into a write-combining
+buffer of 256 B a partition. A full buffer is written as one 256-byte burst
+into the partition's current page. The build and probe sides are partitioned
+one after the other through the same buffers. Each partition keeps an index
+of its pages in scratch, so the reader can fetch a partition's pages ahead
+without following a pointer a page. The partitioner serves one job at a
+time.
+
+10 Sort
+=======
+
+The normalizer builds 16-byte records from the 12-byte sort key and the
+4-byte row id. Ordering whole records makes the sort stable. A plan whose key
+does not fit 12 bytes for a sort or 16 for a join is rejected at commit.
+
+The run generator sorts groups of 16 records with a bitonic network and
+writes each group as a 256-byte run. The merge tree merges up to 64 runs a
+pass. Run lists in scratch name each run's list, offset and record count. The
+tree serves one job at a time.
+
+Every merge cell and every leaf is four records wide. A cell merges two
+four-record streams with a per-lane compare followed by a pipelined bitonic
+merger, so no loop holds more than one compare. One leaf path can carry four
+records a cycle on its own. This matters for equal keys, where ties broken by
+row id empty the runs one after another, and for presorted keys, which do the
+same. Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a
+leaf are reserved and never lent, so every leaf with data left can refill.
+The other 128 blocks are shared, and a leaf that drains fast may borrow
+them. A leaf asks for its next block whenever it holds fewer blocks, buffered
+or in flight, than its reservation plus its share.
+
+11 Result writer
+================
+
+The result writer has one packer a slot. Join pairs are 8 bytes and sort
+records 16 bytes. The packers fill beats, set strobes on partial beats and
+stage bursts of up to 1 KiB in a banked burst buffer, never across a 4 KiB
+boundary. Consecutive runs are contiguous and share bursts. Every write is
+checked against the output buffer size, and a write past it ends the job
+with an output overflow and the rows that fit.
+
+12 Job end and abort
+====================
+
+The reconfiguration and abort controller ends every job. On a normal end it
+waits until the slot has nothing in flight. On an abort or error it raises a
+discard for the slot's epoch. Units then drop the slot's beats and stop
+issuing for it, issued bursts finish and their responses are discarded. The
+controller then splices the job's page lists back, frees its banks behind
+the fence, clears the slot's state in every unit and releases the slot. Only
+then is the completion handed to the host interface. Every step is bounded,
+so all resources are free within 512 cycles of the job's last AXI response,
+and no step stalls another slot's beats.
+
+A host abort clears the context's enable bit and ends every granted job of
+the context, active and shadow. The active job is discarded as above. The
+shadow job is cancelled. Its outstanding fetches drain, so its tag is not
+reused while a response can still arrive, and when the slot is released it
+commits and ends at once without running. Both completions are written in
+ring order with the aborted status.
+
+13 Budgets
+==========
+
+The targets and the way the design meets them are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - How it is met
+   * - 3.0 probes a cycle, 12K rows, 25% matches, 200-cycle latency
+     - Four lanes into 16 banks through an 8-entry window. About 18% of
+       buckets spill, giving about 760 nodes that hold about 3,040 rows, a
+       quarter of the build. About 6.2% of probes have their match in a
+       chain. With four chained keys a bucket, the 256-bit filter passes
+       about 1.6% of the other probes of chained buckets, so about 6.5% of
+       probes read a node. That is about 0.2 node reads a cycle and about 39
+       in flight. Column reads with 8-byte keys add about 20, about 59 of the
+       64 read IDs. Inserts and outer probes use their bank for a read and a
+       write (rule HT-1), which four lanes on 16 banks absorb
+   * - Build of 12K rows
+     - About 760 nodes leave as about 100 bursts of 1 KiB, so the build
+       runs near four rows a cycle
+   * - 3.5 records a cycle at the merge root, random, equal and presorted keys
+     - 56 B a cycle of reads at 256 B a read, about 44 reads in flight. 56 B
+       a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
+       Four-wide cells and leaves carry four records a cycle through any one
+       leaf path. Reorder buffer and leaf pool are banked so fill and drain
+       overlap
+   * - Partition spill
+     - Fixed 256-byte bursts. 32 writes of 256 B over about 205 cycles give
+       about 40 B a cycle, 1.25 records a cycle. No target is set
+   * - Commit or abort stalls another context at most 32 cycles
+     - Discard by slot and epoch, with no flush of a shared pipeline
+   * - Resources free within 512 cycles of the last response
+     - List splice, generation bump and slot state clear each take constant
+       time
+
+14 RAMs
+=======
+
+The large build's RAMs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - RAM
+     - Size
+     - Macros
+   * - Hash banks
+     - 16 × 32 KiB
+     - 64 × fakeram7_256x256
+   * - Read reorder buffer
+     - 16 KiB
+     - Two beat-interleaved 512-bit banks
+   * - Result writer burst buffer
+     - 8 KiB
+     - Two banks
+   * - Partition buffers
+     - 64 KiB
+     - fakeram7_256x256
+   * - Merge leaf pool
+     - 64 KiB
+     - fakeram7_256x256, banked
+   * - Column reader buffers
+     - About 16 KiB
+     - fakeram7_256x256
+   * - Page next pointers and owners
+     - 16384 pages
+     - fakeram7_2048x39
+
+15 Verification
+===============
+
+The testbench is module-based SystemVerilog, with an AXI4-Lite BFM for the
+host and an AXI4 BFM for memory (sparse storage, random latency of 50 to 400
+cycles, reordering across IDs, ready backpressure, SLVERR injection). The
+reference model is a transaction-level job model in a package, and join
+output is compared with it as a multiset. NumPy's stable lexsort gives the
+expected order of sort jobs. The memory port's ordering and discard rules and
+the hash bank pipeline are model-checked in Murphi, as the document *Model
+checking* describes. Formal proofs at small sizes cover the merge cell, bank
+ownership and the scheduler's grant bound.

@@ -1,0 +1,1345 @@
+=======================================
+Morehead-JSE interface specification
+=======================================
+
+1 Design
+========
+
+Morehead-JSE is a hash-join and sort offload engine shared by several host
+contexts. Each context owns a submission ring of job descriptors and a
+completion ring in host memory. A job names a plan descriptor, the column
+chunks it reads and the buffer it writes. The engine runs jobs of different
+contexts at the same time in its plan slots, reads and writes host memory
+through one AXI4 manager, and is programmed through a 32-bit AXI4-Lite
+subordinate. Every job ends with one 32-byte completion entry.
+
+Both builds come from one RTL, selected by the top-level parameter ``BUILD``.
+The build figures that can be seen from outside are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15
+
+   * - Figure
+     - Large
+     - Small
+   * - Contexts (``CTXS``)
+     - 16
+     - 4
+   * - Plan slots
+     - 4
+     - 2
+   * - Lanes (probes, rows or records a cycle)
+     - 4
+     - 1
+   * - AXI4 data width (``DW``), bits
+     - 512
+     - 256
+   * - Read IDs / write IDs
+     - 64 / 32
+     - 32 / 16
+   * - Hash banks of 512 rows
+     - 16
+     - 4
+   * - Largest fan-out of a partitioned join
+     - 256
+     - 64
+   * - Merge ways
+     - 64
+     - 16
+   * - Scratch pages of 4 KiB
+     - 16384
+     - 4096
+
+All data in memory is little-endian unless a field is said to be otherwise.
+
+2 Clock and reset
+=================
+
+One clock (``i_clk``) runs the whole block, including both AXI ports, so the
+block has no clock crossing and a single reset domain. The reset input
+``i_rst_n`` is synchronous and active low, and it resets the whole block.
+
+While ``i_rst_n`` is low, no port accepts a transfer. The AXI4-Lite ready and
+valid outputs are low, the AXI4 valid outputs are low, ``o_axi_bready`` and
+``o_axi_rready`` are low, and ``o_irq`` is low. Every register returns to the
+reset value given in section 4. Every outstanding AXI4 transaction is
+forgotten, so the interconnect and memory behind the AXI4 port must be reset
+together with the engine. A response that arrives for a transaction issued
+before the reset is outside this specification.
+
+The AXI4-Lite port may accept a transfer in the first cycle after
+``i_rst_n`` rises, and a read in that cycle returns the reset value. The
+AXI4 port issues nothing until a context is enabled and its doorbell is
+written. After reset the hash banks are swept once (256 cycles), and a join
+granted in that time waits for the sweep before its build starts. No register
+access waits for the sweep.
+
+3 Ports
+=======
+
+3.1 Host port
+-------------
+
+The AXI4-Lite subordinate has a 16-bit address and 32-bit data. Address bits
+1:0 are ignored, and ``i_axil_awprot`` and ``i_axil_arprot`` are not used.
+Write and read channels are independent. Each handles one transaction at a
+time, and a write's AW and W may arrive in either order. Its ports are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_axil_awvalid``, ``o_axil_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``i_axil_awaddr``
+     - in
+     - 16
+     - Write byte address
+   * - ``i_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``i_axil_wvalid``, ``o_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``i_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``i_axil_wstrb``
+     - in
+     - 4
+     - Byte strobes. A byte lane is written only when its strobe is set
+   * - ``o_axil_bvalid``, ``i_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``o_axil_bresp``
+     - out
+     - 2
+     - OKAY, or SLVERR for an unmapped address
+   * - ``i_axil_arvalid``, ``o_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``i_axil_araddr``
+     - in
+     - 16
+     - Read byte address
+   * - ``i_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``o_axil_rvalid``, ``i_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``o_axil_rdata``
+     - out
+     - 32
+     - Read data, zero for SLVERR
+   * - ``o_axil_rresp``
+     - out
+     - 2
+     - OKAY, or SLVERR for an unmapped address
+
+3.2 Memory port
+---------------
+
+The AXI4 manager has 64-bit addresses, 6-bit IDs and ``DW`` bits of data.
+Its ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_axi_awvalid``, ``i_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``o_axi_awid``
+     - out
+     - 6
+     - Write ID, 0 to write IDs minus 1
+   * - ``o_axi_awaddr``
+     - out
+     - 64
+     - Burst start, aligned to ``DW/8`` bytes
+   * - ``o_axi_awlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``o_axi_awsize``
+     - out
+     - 3
+     - Always log2(``DW/8``)
+   * - ``o_axi_awburst``
+     - out
+     - 2
+     - Always INCR (``2'b01``)
+   * - ``o_axi_awcache``
+     - out
+     - 4
+     - Always ``4'b0011``
+   * - ``o_axi_awprot``
+     - out
+     - 3
+     - Always ``3'b000``
+   * - ``o_axi_wvalid``, ``i_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``o_axi_wdata``
+     - out
+     - ``DW``
+     - Write data
+   * - ``o_axi_wstrb``
+     - out
+     - ``DW/8``
+     - Byte strobes. Partial beats carry partial strobes
+   * - ``o_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``i_axi_bvalid``, ``o_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``i_axi_bid``
+     - in
+     - 6
+     - Write response ID
+   * - ``i_axi_bresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``o_axi_arvalid``, ``i_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``o_axi_arid``
+     - out
+     - 6
+     - Read ID, 0 to read IDs minus 1
+   * - ``o_axi_araddr``
+     - out
+     - 64
+     - Burst start, aligned to ``DW/8`` bytes
+   * - ``o_axi_arlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``o_axi_arsize``, ``o_axi_arburst``, ``o_axi_arcache``, ``o_axi_arprot``
+     - out
+     - 3, 2, 4, 3
+     - As for the write address channel
+   * - ``i_axi_rvalid``, ``o_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``i_axi_rid``
+     - in
+     - 6
+     - Read data ID
+   * - ``i_axi_rdata``
+     - in
+     - ``DW``
+     - Read data
+   * - ``i_axi_rresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``i_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+
+3.3 Other ports
+---------------
+
+The remaining ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 400 MHz target
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``o_irq``
+     - out
+     - ``CTXS``
+     - One level interrupt a context, registered
+
+4 Registers
+===========
+
+4.1 Access rules
+----------------
+
+A read or write of an address that is not listed in this section returns
+SLVERR and has no effect. This includes the register pages of contexts at or
+above ``CTXS`` and the unlisted offsets inside a context page. Reads of
+write-only or unused bits return 0. A write to a read-only register is
+ignored with OKAY. A write to a register marked RW* is ignored with OKAY
+while the context's ENABLE bit is 1. If a read and a write of one register
+are accepted in the same cycle, the read returns the value from before the
+write.
+
+4.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 14 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D484A01
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - 0x00104410 (large), 0x00041204 (small)
+     - [7:0] contexts, [11:8] plan slots, [15:12] lanes, [23:16] hash banks
+   * - 0x008
+     - SCRATCH_BASE_LO
+     - RW
+     - 0
+     - [31:12] scratch region base bits 31:12. Bits 11:0 read 0
+   * - 0x00C
+     - SCRATCH_BASE_HI
+     - RW
+     - 0
+     - Scratch region base bits 63:32
+   * - 0x010
+     - SCRATCH_PAGES
+     - RW
+     - 0
+     - [15:0] pages of 4 KiB in the scratch region
+   * - 0x014
+     - IRQ_SUMMARY
+     - RO
+     - 0
+     - Bit c is ``o_irq[c]``
+   * - 0x018
+     - SLOT_STATUS
+     - RO
+     - 0
+     - Bit s: slot s holds an active job. Bit 8+s: slot s holds a shadow job
+
+The three scratch registers accept a write only while every context has
+ENABLE at 0 and no slot holds a job. At other times the write is ignored with
+OKAY. A SCRATCH_PAGES value above the build's scratch page count (16384 or
+4096) reads back as written and acts as that count.
+
+4.3 Context registers
+---------------------
+
+The registers of context c start at 0x1000 + 0x100 × c and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE. Bit 1 ABORT, write 1 to abort, reads 0
+   * - 0x04
+     - STATUS
+     - RO
+     - 0
+     - Bit 0 BUSY: a job of the context is granted. Bit 1 FAULT: ring fault,
+       context stopped. Bit 2 CPL_WAIT: a completion waits for ring space
+   * - 0x08
+     - SQ_BASE_LO
+     - RW*
+     - 0
+     - [31:6] submission ring base bits 31:6. Bits 5:0 read 0
+   * - 0x0C
+     - SQ_BASE_HI
+     - RW*
+     - 0
+     - Submission ring base bits 63:32
+   * - 0x10
+     - CQ_BASE_LO
+     - RW*
+     - 0
+     - [31:5] completion ring base bits 31:5. Bits 4:0 read 0
+   * - 0x14
+     - CQ_BASE_HI
+     - RW*
+     - 0
+     - Completion ring base bits 63:32
+   * - 0x18
+     - RING_LOG2
+     - RW*
+     - 0
+     - [3:0] log2 of the entries of both rings. A write also sets SQ_HEAD,
+       SQ_TAIL, CQ_HEAD and CQ_TAIL to 0
+   * - 0x1C
+     - SQ_TAIL
+     - RW
+     - 0
+     - [15:0] doorbell, free-running count of descriptors written
+   * - 0x20
+     - SQ_HEAD
+     - RO
+     - 0
+     - [15:0] free-running count of descriptors fetched
+   * - 0x24
+     - CQ_TAIL
+     - RO
+     - 0
+     - [15:0] free-running count of completions written
+   * - 0x28
+     - CQ_HEAD
+     - RW
+     - 0
+     - [15:0] free-running count of completions consumed by the host
+   * - 0x2C
+     - WEIGHT
+     - RW
+     - 1
+     - [3:0] scheduling weight. 0 acts as 1
+   * - 0x30
+     - QUOTA
+     - RW
+     - 0
+     - [15:0] scratch pages a job of the context may reserve
+   * - 0x34
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Bit 0 DONE, bit 1 ERROR, bit 2 FAULT. Writing 1 clears a bit
+   * - 0x38
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [2:0] enables of the IRQ_STATUS bits
+   * - 0x40
+     - WIN_BASE_LO
+     - RW
+     - 0
+     - Staged. [31:12] window base bits 31:12. Bits 11:0 read 0
+   * - 0x44
+     - WIN_BASE_HI
+     - RW
+     - 0
+     - Staged. Window base bits 63:32
+   * - 0x48
+     - WIN_SIZE_LO
+     - RW
+     - 0
+     - Staged. [31:12] window size bits 31:12. Bits 11:0 read 0
+   * - 0x4C
+     - WIN_SIZE_HI
+     - RW
+     - 0
+     - Staged. Window size bits 63:32. A write moves all four staged words
+       to the live window
+
+4.4 Control
+-----------
+
+A write of CTRL with bit 0 set and bit 1 clear enables the context and clears
+STATUS.FAULT. A write with bit 0 clear disables it. Jobs that are already
+granted run to their end and write their completions, and no new job is
+granted. A write with bit 1 set aborts the context (section 15) and leaves
+ENABLE at 0, whatever bit 0 holds.
+
+4.5 Memory window
+-----------------
+
+The live window of a context is the byte range [base, base + size), computed
+without wrap-around. A size of 0 makes the window empty, which is its reset
+state. Reads of the WIN registers return the staged words. A write to
+WIN_SIZE_HI copies WIN_BASE_LO, WIN_BASE_HI, WIN_SIZE_LO and the newly written
+WIN_SIZE_HI into the live window in one cycle, whatever its byte strobes. The
+other three WIN registers change only the staged words. Software therefore
+writes WIN_SIZE_HI last, and a grant can never see a half-written window.
+
+4.6 Writes while a job runs
+---------------------------
+
+A granted job keeps copies of its context's live window and weight taken in
+its grant cycle, and its context's QUOTA is read at its commit. The effect of
+each context register write while a job of the context is granted is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Effect on granted jobs
+   * - CTRL.ENABLE to 0
+     - None. They run to their end and complete
+   * - CTRL.ABORT
+     - Ends them (section 15)
+   * - RW* registers
+     - Ignored while ENABLE is 1. With ENABLE at 0 the write takes effect,
+       and a completion is written to the ring as it is configured when that
+       completion is written. Software waits for STATUS.BUSY and
+       STATUS.CPL_WAIT to read 0 before changing ring registers
+   * - SQ_TAIL
+     - None. New descriptors are fetched at later grants
+   * - CQ_HEAD
+     - Frees completion ring space at once
+   * - WEIGHT
+     - None. Later grant decisions use the new weight
+   * - QUOTA
+     - None on a committed job. A job that commits later reads the new value
+   * - WIN_SIZE_HI
+     - None on the job's own traffic. Later grants copy the new live window,
+       and completion writes of the context are checked against it
+   * - IRQ_STATUS, IRQ_ENABLE
+     - None
+
+5 Rings and completions
+=======================
+
+5.1 Submission ring
+-------------------
+
+Both rings of a context hold 2^RING_LOG2 entries. Descriptor n lies at
+SQ_BASE + 64 × (n mod 2^RING_LOG2). The host writes descriptors and then
+writes SQ_TAIL with the new free-running count. Jobs pending are
+(SQ_TAIL − SQ_HEAD) mod 2^16. A write of SQ_TAIL that leaves more than
+2^RING_LOG2 jobs pending is a ring fault, and SQ_TAIL keeps the written
+value. SQ_HEAD advances by one when a descriptor read is issued.
+
+5.2 Completion ring
+-------------------
+
+The completion of a job is written at CQ_BASE + 32 × (CQ_TAIL mod
+2^RING_LOG2) as one write with byte strobes. CQ_TAIL advances when that
+write's OKAY response returns, so an entry counted in CQ_TAIL is in memory.
+A completion is written only while (CQ_TAIL − CQ_HEAD) mod 2^16 is below
+2^RING_LOG2. Otherwise STATUS.CPL_WAIT is set and the completion waits, which
+stalls only its own context. CQ_HEAD must not pass CQ_TAIL.
+
+Completions of one context are written in ring order, which is the order of
+their descriptors. Completions of different contexts are written in any
+order.
+
+5.3 Interrupts
+--------------
+
+IRQ_STATUS.DONE is set when a completion's write response returns OKAY, and
+IRQ_STATUS.ERROR is set with it when the completion's status is not ST_OK.
+IRQ_STATUS.FAULT is set by a ring fault. ``o_irq[c]`` is high while any
+IRQ_STATUS bit of context c is set together with its IRQ_ENABLE bit. It is
+registered, so it follows a change of either register by one cycle. If a write of 1 to an IRQ_STATUS bit meets an
+event that sets the same bit in the same cycle, the bit stays set.
+
+5.4 Ring faults
+---------------
+
+A ring fault sets STATUS.FAULT and IRQ_STATUS.FAULT and clears CTRL.ENABLE.
+Its causes are:
+
+* a doorbell that leaves more jobs pending than the ring holds,
+* a descriptor read outside the granted job's window copy, or a completion
+  write outside the live window,
+* an SLVERR or DECERR response to a descriptor read or completion write.
+
+A descriptor read that faults starts no job and writes no completion, and
+SQ_HEAD stays advanced past it. A completion write that faults is dropped, and
+CQ_TAIL does not advance. Jobs already granted run to their end. The context
+is not granted again until the host writes CTRL.ENABLE, which clears
+STATUS.FAULT.
+
+6 Memory layouts
+================
+
+6.1 Job descriptor
+------------------
+
+A job descriptor is 64 bytes, laid out as below. Every address in it is a
+host address checked against the job's window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 82
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0x00
+     - 8
+     - Plan descriptor address, 64-byte aligned
+   * - 0x08
+     - 8
+     - Build chunk table address (input chunk table of a sort), 64-byte
+       aligned
+   * - 0x10
+     - 8
+     - Probe chunk table address, 64-byte aligned. Joins only
+   * - 0x18
+     - 8
+     - Output buffer address, 64-byte aligned
+   * - 0x20
+     - 8
+     - Output buffer size in bytes
+   * - 0x28
+     - 4
+     - Build rows (input rows of a sort)
+   * - 0x2C
+     - 4
+     - Probe rows
+   * - 0x30
+     - 4
+     - Build row-id base
+   * - 0x34
+     - 4
+     - Probe row-id base
+   * - 0x38
+     - 4
+     - Cookie, copied into the completion
+   * - 0x3C
+     - 4
+     - Reserved
+
+The row id of row i of a side is the side's row-id base plus i, modulo 2^32.
+Row id 0xFFFFFFFF marks a missing side in join output, so software must not
+give it to a row.
+
+6.2 Plan descriptor
+-------------------
+
+A plan descriptor is 64 bytes, laid out as below. Bytes not listed are
+reserved and ignored. Column i uses bytes 0x08 + 4i to 0x0B + 4i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0x00
+     - 1
+     - Operation: 0 join, 1 sort
+   * - 0x01
+     - 1
+     - Join type: 0 inner, 1 left outer, 2 right outer, 3 full outer, 4 semi,
+       5 anti
+   * - 0x02
+     - 1
+     - Key columns, 1 to 4
+   * - 0x04
+     - 2
+     - Fan-out: 0 or 1 for an on-chip join, else a power of two from 2 to
+       the build's largest fan-out
+   * - 0x08 + 4i
+     - 1
+     - Column i type: 0 unsigned, 1 signed, 2 IEEE 754 float
+   * - 0x09 + 4i
+     - 1
+     - Column i width in bytes: 1, 2, 4 or 8 (float 4 or 8)
+   * - 0x0A + 4i
+     - 1
+     - Column i flags: bit 0 nullable, bit 1 descending (sort only), bits 7:2
+       zero
+
+A plan is valid when all of the following hold. Fields of columns at or
+above the key column count are ignored, and so are the join type and fan-out
+of a sort and the descending flag of a join.
+
+* The operation is 0 or 1, and a join's type is at most 5.
+* The key column count is 1 to 4.
+* Every key column has type at most 2, width 1, 2, 4 or 8, width 4 or 8 if
+  it is a float, and flag bits 7:2 zero.
+* A join's key widths add up to at most 16 bytes, and its fan-out is 0, 1 or
+  a power of two no larger than the build's largest fan-out.
+* A sort's key widths plus one byte for each nullable column add up to at
+  most 12 bytes.
+
+6.3 Chunk table and columns
+---------------------------
+
+A chunk table is 64 bytes and holds four entries of 16 bytes. Entry i
+describes key column i and holds the column data address (bytes 0 to 7) and
+the validity bitmap address (bytes 8 to 15). Entries at or above the key
+column count are ignored.
+
+Column data may start at any byte address. Row r of a column of width w is
+the w bytes at data + r × w, little-endian. Row r is valid when bit (r mod 8)
+of the byte at validity + ⌊r / 8⌋ is 1. A validity address of 0 means that
+every row is valid, and no bitmap is read. The engine reads only the bytes of
+rows 0 to rows − 1, rounded out to whole data beats.
+
+6.4 Completion entry
+--------------------
+
+A completion entry is 32 bytes, laid out as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 82
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0x00
+     - 4
+     - Cookie of the descriptor
+   * - 0x04
+     - 2
+     - Status (section 7)
+   * - 0x06
+     - 1
+     - Bit 0 phase, bits 7:1 zero
+   * - 0x07
+     - 1
+     - Context number
+   * - 0x08
+     - 8
+     - Rows written: join pairs or sort records
+   * - 0x10
+     - 2
+     - Submission ring index, the free-running SQ_HEAD value of the
+       descriptor
+   * - 0x12
+     - 14
+     - Zero
+
+The phase bit is the inverse of bit RING_LOG2 of CQ_TAIL before the entry is
+counted. It is 1 on the first pass over the ring and flips on every pass.
+
+6.5 Output records
+------------------
+
+A join writes 8-byte pairs at out_addr + 8n, with the probe row id in bytes 0
+to 3 and the build row id in bytes 4 to 7. A missing side is 0xFFFFFFFF. The
+order of pairs in the buffer is free.
+
+A sort writes 16-byte records at out_addr + 16n in ascending order. Bytes 0 to
+3 hold the row id, and bytes 4 to 15 hold the 12-byte sort key (section 8.3)
+as a little-endian number whose most significant byte is key byte 0. Read as
+one 128-bit little-endian number, a record is key × 2^32 + row id, and the
+records are in ascending order of that number.
+
+The job never writes outside [out_addr, out_addr + out_size). The records
+counted in the completion's rows lie whole at the start of the buffer. A
+record that would not fit whole ends the job with ST_OUT_OVERFLOW, it is not
+counted, and its bytes inside the buffer may or may not be written.
+
+7 Status codes
+==============
+
+The status codes of a completion are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - ST_OK
+     - The job finished and its output is complete
+   * - 1
+     - ST_PLAN_INVALID
+     - The plan broke a rule of section 6.2
+   * - 2
+     - ST_WINDOW
+     - A request of the job fell outside its window
+   * - 3
+     - ST_MEM_ERROR
+     - A read or write of the job got SLVERR or DECERR
+   * - 4
+     - ST_NULL_KEY
+     - A null in a key column that the plan does not mark nullable
+   * - 5
+     - ST_QUOTA
+     - The job's scratch page bound exceeds its context's quota
+   * - 6
+     - ST_OUT_OVERFLOW
+     - The output did not fit the output buffer
+   * - 7
+     - ST_ABORTED
+     - The host aborted the job
+   * - 8
+     - ST_BUCKET_FULL
+     - An insert met a full bucket while overflow chains are not built
+   * - 9
+     - ST_SCRATCH_SIZE
+     - The job's scratch page bound exceeds the whole scratch region
+   * - 10
+     - ST_UNSUPPORTED
+     - A sort or partitioned join while those are not built
+
+8 Keys
+======
+
+8.1 Column normalization
+------------------------
+
+Each key column value is normalized to w bytes, most significant byte first,
+so that unsigned comparison of the bytes orders the values. The transforms
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Type
+     - Normalized bytes
+   * - Unsigned
+     - The value, big-endian
+   * - Signed
+     - The value with its sign bit inverted, big-endian
+   * - Float
+     - -0.0 is replaced by +0.0 and every NaN by the quiet NaN (0x7FC00000 or
+       0x7FF8000000000000). Then all bits are inverted if the sign bit is
+       set, else the sign bit alone is inverted. Big-endian
+
+A row is never-match when any of its key columns is null, or any float key
+column holds a NaN.
+
+8.2 Join key
+------------
+
+The join key is 16 bytes. It is the normalized columns concatenated in
+column order and padded with zero bytes. It has no null byte and no
+direction. Two rows match when neither is never-match and their join keys are
+equal.
+
+8.3 Sort key
+------------
+
+The sort key is 12 bytes, built column by column in order. A nullable column
+first contributes an indicator byte (0x00 for a value, 0x01 for null) and
+then its w value bytes, which are all zero for a null. The value bytes of a
+descending column are inverted. After that, the value bytes of a NaN are
+forced to all ones. The key is padded with zero bytes. Nulls therefore sort
+after every value in either direction, and NaN sorts after every number and
+before null. The indicator byte is never inverted.
+
+8.4 Null keys
+-------------
+
+A null in a key column whose nullable flag is clear ends the job with
+ST_NULL_KEY, in joins and sorts, on either side of a join.
+
+8.5 Examples
+------------
+
+The examples below show normalized values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Column and value
+     - Normalized bytes
+   * - unsigned, 8 bytes, 1
+     - 00 00 00 00 00 00 00 01
+   * - signed, 4 bytes, -1
+     - 7F FF FF FF
+   * - signed, 2 bytes, 5
+     - 80 05
+   * - float, 4 bytes, 1.0
+     - BF 80 00 00
+   * - float, 4 bytes, -1.0
+     - 40 7F FF FF
+   * - float, 4 bytes, -0.0 or +0.0
+     - 80 00 00 00
+   * - float, 4 bytes, NaN
+     - FF C0 00 00 (never-match in a join)
+
+A sort plan with an unsigned nullable 2-byte column followed by a descending
+4-byte float column gives the sort keys below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Row
+     - Sort key
+   * - 0x1234, 1.0
+     - 00 12 34 40 7F FF FF 00 00 00 00 00
+   * - 0x1234, -0.0
+     - 00 12 34 7F FF FF FF 00 00 00 00 00
+   * - 0x1234, NaN
+     - 00 12 34 FF FF FF FF 00 00 00 00 00
+   * - null, 1.0
+     - 01 00 00 40 7F FF FF 00 00 00 00 00
+
+9 Hash
+======
+
+The hash h of a join key is computed in three steps:
+
+1. c = CRC-32C of key bytes 0 to 15 in order (reflected polynomial
+   0x82F63B78, initial value 0xFFFFFFFF, final inversion). The check value of
+   the ASCII string ``123456789`` is 0xE3069283.
+2. p = c × 0x9E3779B1 mod 2^32.
+3. h = p XOR (p >> 16).
+
+The bits of h are used as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bits
+     - Use
+   * - h[7:0]
+     - Bucket within a bank
+   * - h[11:8] AND (group banks − 1)
+     - Bank within the job's bank group
+   * - h[19:12]
+     - Chain filter bit
+   * - h[31:32−log2(fan-out)]
+     - Partition of a partitioned join
+
+For one unsigned 8-byte key column holding 1, the key is
+``00 00 00 00 00 00 00 01`` followed by eight zero bytes. Then c is
+0xB64E4CA2, p is 0x81298E02 and h is 0x81290F2B, so the row goes to bucket
+0x2B and, at fan-out 16, to partition 8.
+
+10 Joins
+========
+
+10.1 Results
+------------
+
+For each probe row p and build row b, neither never-match, p matches b when
+their join keys are equal. The result of each join type is the multiset
+below, where NONE is 0xFFFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Type
+     - Pairs written
+   * - Inner
+     - (p, b) for every match
+   * - Left outer
+     - Every match, and (p, NONE) for each probe row with no match, including
+       never-match probe rows
+   * - Right outer
+     - Every match, and (NONE, b) for each build row with no match, including
+       never-match build rows
+   * - Full outer
+     - Every match, and the extra pairs of both left and right outer
+   * - Semi
+     - (p, NONE) once for each probe row with at least one match
+   * - Anti
+     - (p, NONE) for each probe row with no match, including never-match
+       probe rows
+
+A join of ST_OK status writes exactly this multiset in any order, and rows
+is its size. Never-match build rows of a right or full outer join may be
+written as soon as they are read.
+
+10.2 Bank groups
+----------------
+
+An on-chip join is given an aligned group of g banks, where g is the smallest
+power of two with 512 × g at least the build rows, limited to the build's
+bank count. A partitioned join sizes its group from ⌈build rows / fan-out⌉
+in the same way and holds the group until it ends. A bucket holds four rows.
+While overflow chains are not built, the fifth insert into one bucket (the
+same bank and bucket bits) ends the job with ST_BUCKET_FULL. Inserts into a
+bucket take its slots in build row order.
+
+11 Sorts
+========
+
+A sort reads the build rows of the build chunk table and writes one record a
+row, ordered by sort key and then by row id. Rows with equal keys therefore
+keep their input order. A sort of zero rows writes nothing and completes with
+ST_OK and rows 0. The join type and fan-out of the plan are ignored.
+
+12 Scheduling
+=============
+
+12.1 Eligibility
+----------------
+
+A context is eligible for a grant when all of the following hold:
+
+* ENABLE is 1 and FAULT is 0,
+* its submission ring is not empty,
+* no completion of it waits for ring space,
+* it has fewer than two granted jobs, and none in a slot other than the one
+  it already uses.
+
+A context with no granted job takes the lowest idle slot, or if none is idle
+the lowest slot without a shadow job. A context with an active job in slot s
+can take only the shadow of slot s, so its jobs run in ring order. A slot is
+available to a context when such a place exists. At most one grant is made a
+cycle.
+
+12.2 Weighted round robin
+-------------------------
+
+A round-robin pointer names one context. When the pointer's context is
+eligible, a slot is available to it and it has had fewer consecutive grants
+than its weight, it is granted again. Otherwise the pointer moves to the next
+context in index order that is eligible and has a slot available, and that
+context is granted. The order of grants within this rule is not part of the
+interface, but its bound is: a context that stays eligible, and has a slot
+available whenever another context is granted, is granted before the other
+contexts receive more grants than the sum of their weights.
+
+12.3 Shadow load and commit
+---------------------------
+
+A granted job first becomes its slot's shadow job. Its descriptor, plan
+descriptor and chunk tables are read while the slot's active job runs. When
+the active job has ended and released the slot, the shadow job commits and
+becomes active. Its outputs depend only on its own descriptor, plan and
+window copy.
+
+13 Resources at commit
+======================
+
+13.1 Commit checks
+------------------
+
+At commit a job is checked in the order below. The first failing check ends
+the job with the status shown, before any column read and with rows 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Order
+     - Check
+     - Status
+   * - 1
+     - The job was aborted while it was a shadow
+     - ST_ABORTED
+   * - 2
+     - A read of its plan or chunk tables was refused by the window or got
+       an error response
+     - ST_WINDOW or ST_MEM_ERROR
+   * - 3
+     - The plan is valid (section 6.2)
+     - ST_PLAN_INVALID
+   * - 4
+     - The job is a sort or partitioned join while those are not built
+     - ST_UNSUPPORTED
+   * - 5
+     - The page bound is at most the scratch page count
+     - ST_SCRATCH_SIZE
+   * - 6
+     - The page bound is at most the context's QUOTA
+     - ST_QUOTA
+
+13.2 Scratch page bound
+-----------------------
+
+The page bound is the most scratch pages the job can hold, computed from its
+descriptor and plan. It uses B build rows, P probe rows, fan-out F and merge
+ways M, with division rounded down. Its parts are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job
+     - Page bound
+   * - On-chip join
+     - 0
+   * - Partitioned join
+     - D(B) + X(B) + D(P) + X(P) + B / 128 + 1, where D(R) = R / 128 + F is
+       the pages of one side's 32-byte partition records, X(R) = D(R) /
+       1024 + F is the pages of their 4-byte page indexes, and B / 128 + 1 is
+       the pages of the chain log of 128-byte nodes
+   * - Sort of 0 rows
+     - 0
+   * - Sort of N rows with R = ⌈N / 16⌉ runs, R ≤ M
+     - ⌈N / 256⌉ + ⌈R / 256⌉
+   * - Sort of N rows with R > M
+     - 2 × ⌈N / 256⌉ + 2 × ⌈R / 256⌉
+
+A job whose checks pass waits until enough unreserved pages are free, holding
+none, and then reserves its whole bound. Pages it draws later come from that
+reservation, so no allocation of a running job fails.
+
+13.3 Waits for banks and pages
+------------------------------
+
+Jobs that wait for banks are served oldest first, and so are jobs that wait
+for pages. Age is the order of the requests, with the lower slot first for
+requests made in one cycle. While a job waits, no later request takes the
+resource it waits for, even if enough of it is free for the later request. A
+bank group is the lowest aligned group whose banks are all free and swept.
+
+14 Memory traffic
+=================
+
+14.1 Transactions
+-----------------
+
+Every request is aligned to the data beat and never crosses a 4 KiB boundary.
+Reads are at most 256 bytes and writes at most 1 KiB. Partial data is
+written with byte strobes. Every outstanding transaction has its own ID, so
+the memory may return read data and write responses of different IDs in any
+order. W beats follow AW order and may be presented before their AW, as
+AXI4 allows. The manager holds at most the build's read IDs and write IDs
+outstanding.
+
+14.2 Window check
+-----------------
+
+Every request is checked before it is issued, and a request that fails is
+never issued. A request passes when every byte of it lies inside the window
+that applies to it. Because windows are 4 KiB granular, a beat-aligned
+request passes exactly when the bytes the job needs from it pass. The window
+that applies to each request is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Request
+     - Window
+   * - Descriptor, plan, chunk table, column, validity and output traffic
+     - The granted job's window copy, outside the scratch region
+   * - Completion write
+     - The context's live window, outside the scratch region
+   * - Scratch traffic (partitions, chains, runs)
+     - Pages of the scratch region that the job holds
+
+A failed check ends the job with ST_WINDOW, or for a descriptor read or
+completion write raises a ring fault.
+
+14.3 Error responses
+--------------------
+
+An SLVERR or DECERR response to a job's read or write ends the job with
+ST_MEM_ERROR after its outstanding responses have returned. A response of any
+kind to a job that has already ended is discarded and changes nothing. Error
+responses on ring traffic raise a ring fault (section 5.4).
+
+15 Job end and abort
+====================
+
+15.1 Normal end
+---------------
+
+A job ends when its last output write has its response, or when it fails. Its
+completion is handed to the host interface only after every write response
+of the job has returned and every resource it held (banks, pages, buffer
+space, IDs) is free. Every resource is free within 512 cycles of the job's
+last AXI response.
+
+15.2 Abort
+----------
+
+A write of 1 to CTRL.ABORT clears ENABLE and ends every granted job of the
+context with ST_ABORTED, in ring order:
+
+* The active job stops issuing at once. Its bursts already issued finish,
+  their responses are discarded, and its resources are freed. Its rows count
+  the records already handed to memory, which lie whole at the start of the
+  buffer.
+* The shadow job never runs. It reads no column and writes no output. Its
+  outstanding reads are drained, it commits when its slot is
+  released and ends at once with rows 0. If its descriptor read has not yet
+  returned, the completion waits for it and carries its cookie. A descriptor
+  read that fails raises a ring fault instead, and that job has no
+  completion.
+
+Descriptors still in the ring (between SQ_HEAD and SQ_TAIL) are not touched.
+They run when the context is enabled again, unless software writes
+RING_LOG2 first. An abort of a context with no granted job only clears
+ENABLE. An abort of one context never changes another context's output and
+stalls no other context's stream for more than 32 cycles.
+
+15.3 Abort against a normal end
+-------------------------------
+
+The status of the active job is fixed when its end request reaches the job
+end controller. An abort that reaches the scheduler before that ends the job
+with ST_ABORTED. An abort that arrives in the same cycle or later leaves the
+job's own status, and it still ends the shadow job and clears ENABLE. A job
+that has already met an error keeps its error status. Because the host cannot
+see these cycles, a test that aborts near a job's end must accept either
+outcome, with rows and output consistent with the status written.
+
+16 Concurrent requests
+======================
+
+The outcome wherever two requests can meet on one address or resource is
+listed below. "Free" means that any of the outcomes named is correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests that meet
+     - Outcome
+   * - Doorbell against a commit on the same context
+     - The committing job is unaffected. The new descriptors are fetched at
+       later grants in ring order and each runs on its own plan. Whether the
+       next job is granted before or after the commit is free
+   * - Register write against a grant or commit
+     - A grant copies the window and weight from before any write accepted
+       in its cycle, and a commit reads QUOTA the same way. A job granted
+       after the write's response uses the new value
+   * - Window update against a grant
+     - A grant copies the live window, which changes only on a WIN_SIZE_HI
+       write (section 4.5). A grant never copies a mix of old and new words
+   * - Two lookups of one bucket
+     - They take effect in stream order. The older write wins, an insert is
+       placed after every older insert of its bucket, and a probe sees every
+       older insert of its bucket. No insert and no match bit is lost
+   * - Completions
+     - In ring order within a context. Free across contexts
+   * - Abort against a normal end
+     - Section 15.3
+   * - Abort of a context with a shadow job
+     - The active and the shadow job both end ST_ABORTED, in ring order. The
+       shadow job never runs
+   * - Jobs waiting for banks or pages
+     - Oldest first. No later request takes the resource while an older one
+       waits (section 13.3)
+   * - ENABLE and ABORT in one CTRL write
+     - The abort wins and ENABLE ends at 0
+   * - IRQ_STATUS clear against a new event on the same bit
+     - The bit stays set
+   * - Read and write of one register in one cycle
+     - The read returns the value from before the write
+   * - Completions of one context against a full completion ring
+     - They wait (CPL_WAIT) and stall only their own context
+
+17 Errors
+=========
+
+Every job that fails writes a completion with its status and the rows written
+so far, unless the failure is a ring fault. The outcome of each failure is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Condition
+     - Status
+     - Outcome
+   * - Plan or chunk table read refused or failed
+     - ST_WINDOW, ST_MEM_ERROR
+     - Ends at commit, rows 0
+   * - Plan invalid
+     - ST_PLAN_INVALID
+     - Ends at commit, rows 0
+   * - Sort or partitioned join while not built
+     - ST_UNSUPPORTED
+     - Ends at commit, rows 0
+   * - Page bound above the scratch page count
+     - ST_SCRATCH_SIZE
+     - Ends at commit, rows 0
+   * - Page bound above the context's QUOTA
+     - ST_QUOTA
+     - Ends at commit, rows 0
+   * - Address outside the window
+     - ST_WINDOW
+     - Request not issued, job ends
+   * - SLVERR or DECERR on job traffic
+     - ST_MEM_ERROR
+     - Job ends after its outstanding responses return
+   * - Null in a key column not marked nullable
+     - ST_NULL_KEY
+     - Job ends
+   * - Insert into a full bucket while chains are not built
+     - ST_BUCKET_FULL
+     - Job ends
+   * - Output past the buffer
+     - ST_OUT_OVERFLOW
+     - Job ends, rows counts the records that fit
+   * - Host abort
+     - ST_ABORTED
+     - Section 15.2
+   * - Doorbell overrun, or window failure or error response on a descriptor
+       read or completion write
+     - None
+     - Ring fault (section 5.4)
+
+For a job that fails after it started, the records counted in rows lie at the
+start of the output buffer. They are a sub-multiset of the join result, or
+the first records of the sorted output. With ST_MEM_ERROR on an output write,
+the bytes of that write are not defined.
+
+18 Hash table ordering rules
+============================
+
+Two pipeline rules of the hash table come from model checking and are needed
+for the bucket ordering of section 16. Each is covered by a directed test.
+
+HT-1
+   A bucket read is not issued to a bank in the cycle that bank takes a slot
+   write (an insert or a match-bit write issued two cycles earlier), because
+   every slot macro of the bank has one port.
+
+HT-2
+   A lookup that enters the dispatch window in the cycle an older write of
+   its bucket issues waits for that write as for one already in flight.
+
+19 Performance targets
+======================
+
+The testbench measures the targets below on the large build, with memory
+latency of 200 cycles and no output backpressure unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Condition
+   * - At least 3.0 probes a cycle
+     - 64K probes against a 12K-row on-chip table, uniform keys, 25% matches
+   * - At least 3.5 records a cycle at the merge root
+     - Merging 64 runs, with random keys, with all keys equal and with
+       presorted keys
+   * - At most 32 cycles of stall
+     - On any other context's stream, caused by a commit or abort
+   * - All resources free within 512 cycles
+     - After an aborted job's last AXI response

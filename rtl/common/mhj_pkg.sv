@@ -460,7 +460,7 @@ package mhj_pkg;
     if (raw.num_keys == 8'd0 || raw.num_keys > 8'(KEY_COLS)) ok = 1'b0;
     if (raw.op == 8'd0 && raw.fanout > 16'd1) begin
       if ((raw.fanout & (raw.fanout - 16'd1)) != 16'd0) ok = 1'b0;
-      if (raw.fanout > 16'(partitions)) ok = 1'b0;
+      if (int'(raw.fanout) > partitions) ok = 1'b0;
     end
     for (int col = 0; col < KEY_COLS; col++) begin
       if (8'(col) < raw.num_keys) begin

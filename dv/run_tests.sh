@@ -1,0 +1,112 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : build every testbench suite and run its tests
+# =============================================================================
+# A suite is a folder with files.f and one or more tests*.txt. A tests file may
+# start with "#! <verilator arguments>" for its build variant. Failing tests
+# named in dv/known_failures.txt are reported as known and do not fail the run.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+jobs=${JOBS:-$(nproc)}
+filter=${SUITES:-}
+build=${BUILD_DIR:-build/test}
+mkdir -p "$build"
+
+# ----------------------------------------------------------------------------
+# collect build variants
+# ----------------------------------------------------------------------------
+variants=()
+for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
+  [ -f "$list" ] || continue
+  suite_dir=$(dirname "$list")
+  suite=${suite_dir#dv/}
+  suite=${suite//\//-}
+  name=$(basename "$list" .txt)
+  variant="$suite${name#tests}"
+  if [ -n "$filter" ] && ! grep -qw -- "$suite" <<<"$filter"; then continue; fi
+  variants+=("$list:$variant")
+done
+if [ ${#variants[@]} -eq 0 ]; then
+  echo "no test suites found"; echo "0 passed, 1 failed"; exit 1
+fi
+
+build_one() {
+  local list=${1%%:*} variant=${1##*:}
+  local dir suite_dir top extra
+  suite_dir=$(dirname "$list")
+  dir="$build/$variant"
+  top=$(grep -m1 -o 'module tb_[A-Za-z0-9_]*' "$suite_dir"/tb_*.sv | head -1 | awk '{print $2}')
+  extra=$(sed -n '1s/^#! //p' "$list")
+  mkdir -p "$dir"
+  # shellcheck disable=SC2086
+  if verilator --binary --timing --assert -j 2 -O2 \
+      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$top" -f "$suite_dir/files.f" $extra \
+      -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then
+    echo ok >"$dir/build.status"
+  else
+    echo failed >"$dir/build.status"
+  fi
+}
+export -f build_one
+export build
+
+# ----------------------------------------------------------------------------
+# build in parallel
+# ----------------------------------------------------------------------------
+printf '%s\n' "${variants[@]}" | xargs -P "$jobs" -I{} bash -c 'build_one "$@"' _ {}
+
+# ----------------------------------------------------------------------------
+# run every test, in parallel, each under a wall-clock limit
+# ----------------------------------------------------------------------------
+run_one() {
+  local variant=$1 name=$2 args=$3 dir="$build/$1"
+  local log="$dir/$name.log"
+  if [ "$(cat "$dir/build.status" 2>/dev/null)" != ok ]; then
+    echo "FAIL $variant/$name (build failed, see $dir/build.log)" >"$dir/$name.result"; return
+  fi
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-600}" "$dir/obj/sim" +test="$name" $args \
+    +verilator+rand+reset+2 >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
+    echo "PASS $variant/$name" >"$dir/$name.result"
+  elif [ $rc -eq 124 ]; then
+    echo "FAIL $variant/$name (wall-clock time-out)" >"$dir/$name.result"
+  else
+    echo "FAIL $variant/$name (rc $rc, see $log)" >"$dir/$name.result"
+  fi
+}
+export -f run_one
+
+for entry in "${variants[@]}"; do
+  list=${entry%%:*}; variant=${entry##*:}
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name args; do
+    rm -f "$build/$variant/$name.result"
+    printf '%s\t%s\t%s\n' "$variant" "$name" "$args"
+  done
+done | xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r v n a <<<"$1"; run_one "$v" "$n" "$a"' _ {}
+
+# ----------------------------------------------------------------------------
+# summary
+# ----------------------------------------------------------------------------
+passed=0; failed=0; known=0
+for entry in "${variants[@]}"; do
+  list=${entry%%:*}; variant=${entry##*:}
+  while read -r name _; do
+    result=$(cat "$build/$variant/$name.result" 2>/dev/null || echo "FAIL $variant/$name (no result)")
+    case "$result" in
+      PASS*) passed=$((passed + 1)); echo "$result" ;;
+      *)
+        if grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt 2>/dev/null; then
+          known=$((known + 1)); echo "KNOWN ${result#FAIL }"
+        else
+          failed=$((failed + 1)); echo "$result"
+        fi ;;
+    esac
+  done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+done
+echo "known failing (listed in dv/known_failures.txt): $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,210 @@
+// =============================================================================
+// mhj_host_if_axil.sv : AXI4-Lite subordinate front end
+// =============================================================================
+
+module mhj_host_if_axil
+  import mhj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4-Lite subordinate
+    input  logic                   i_axil_awvalid,
+    output logic                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic                   i_axil_wvalid,
+    output logic                   o_axil_wready,
+    input  logic [           31:0] i_axil_wdata,
+    input  logic [            3:0] i_axil_wstrb,
+    output logic                   o_axil_bvalid,
+    input  logic                   i_axil_bready,
+    output logic [            1:0] o_axil_bresp,
+    input  logic                   i_axil_arvalid,
+    output logic                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    output logic                   o_axil_rvalid,
+    input  logic                   i_axil_rready,
+    output logic [           31:0] o_axil_rdata,
+    output logic [            1:0] o_axil_rresp,
+
+    // register file access
+    output logic                   o_wr_valid,
+    output logic [AXIL_ADDR_W-1:0] o_wr_addr,
+    output logic [           31:0] o_wr_data,
+    output logic [            3:0] o_wr_strb,
+    input  logic                   i_wr_err,
+    output logic                   o_rd_valid,
+    output logic [AXIL_ADDR_W-1:0] o_rd_addr,
+    input  logic [           31:0] i_rd_data,
+    input  logic                   i_rd_err
+);
+
+  localparam int WBUF_W = 32 + 4;
+  localparam int BUF_DEPTH = 2;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // ===========================================================================
+  // Channel buffers
+  // ===========================================================================
+
+  // Two entries per channel keep ready registered and still take a transfer
+  // every cycle while the register file drains one a cycle.
+  logic              aw_ready;
+  logic              aw_valid;
+  logic              w_ready;
+  logic              w_valid;
+  logic [WBUF_W-1:0] w_entry;
+  logic              ar_ready;
+  logic              ar_valid;
+  logic              wr_fire;
+  /* verilator lint_off UNUSEDSIGNAL */  // ready already says whether there is room
+  logic [       1:0] aw_count;
+  logic [       1:0] w_count;
+  logic [       1:0] ar_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              rd_fire;
+
+  mhj_fifo #(
+      .WIDTH(AXIL_ADDR_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_aw_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_axil_awvalid),
+      .o_ready(aw_ready),
+      .i_data (i_axil_awaddr),
+      .o_valid(aw_valid),
+      .i_ready(wr_fire),
+      .o_data (o_wr_addr),
+      .o_count(aw_count)
+  );
+
+  mhj_fifo #(
+      .WIDTH(WBUF_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_w_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_axil_wvalid),
+      .o_ready(w_ready),
+      .i_data ({i_axil_wstrb, i_axil_wdata}),
+      .o_valid(w_valid),
+      .i_ready(wr_fire),
+      .o_data (w_entry),
+      .o_count(w_count)
+  );
+
+  mhj_fifo #(
+      .WIDTH(AXIL_ADDR_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_ar_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_axil_arvalid),
+      .o_ready(ar_ready),
+      .i_data (i_axil_araddr),
+      .o_valid(ar_valid),
+      .i_ready(rd_fire),
+      .o_data (o_rd_addr),
+      .o_count(ar_count)
+  );
+
+  // Ready is gated by the reset input itself, so no transfer is taken while
+  // in reset and one can be taken in the first cycle after it.
+  assign o_axil_awready = aw_ready && i_rst_n;
+  assign o_axil_wready  = w_ready && i_rst_n;
+  assign o_axil_arready = ar_ready && i_rst_n;
+
+  // ===========================================================================
+  // Execute
+  // ===========================================================================
+
+  logic        bvalid_r;
+  logic [ 1:0] bresp_r;
+  logic        rvalid_r;
+  logic [31:0] rdata_r;
+  logic [ 1:0] rresp_r;
+
+  assign wr_fire    = aw_valid && w_valid && (!bvalid_r || i_axil_bready);
+  assign rd_fire    = ar_valid && (!rvalid_r || i_axil_rready);
+
+  assign o_wr_valid = wr_fire;
+  assign o_wr_data  = w_entry[31:0];
+  assign o_wr_strb  = w_entry[WBUF_W-1:32];
+  assign o_rd_valid = rd_fire;
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      bresp_r  <= RESP_OKAY;
+      rvalid_r <= 1'b0;
+      rresp_r  <= RESP_OKAY;
+    end else begin
+      if (wr_fire) bvalid_r <= 1'b1;
+      else if (i_axil_bready) bvalid_r <= 1'b0;
+      if (rd_fire) rvalid_r <= 1'b1;
+      else if (i_axil_rready) rvalid_r <= 1'b0;
+      if (wr_fire) bresp_r <= i_wr_err ? RESP_SLVERR : RESP_OKAY;
+      if (rd_fire) rresp_r <= i_rd_err ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_fire) rdata_r <= i_rd_err ? '0 : i_rd_data;
+  end
+
+  assign o_axil_bvalid = bvalid_r && i_rst_n;
+  assign o_axil_bresp  = bresp_r;
+  assign o_axil_rvalid = rvalid_r && i_rst_n;
+  assign o_axil_rdata  = rdata_r;
+  assign o_axil_rresp  = rresp_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_bvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+      o_axil_bresp
+  ));
+
+  a_rvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  ));
+
+  a_awvalid_hold :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid && $stable(
+      i_axil_awaddr
+  ));
+
+  a_wvalid_hold :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid && $stable(
+      i_axil_wdata
+  ) && $stable(
+      i_axil_wstrb
+  ));
+
+  a_arvalid_hold :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid && $stable(
+      i_axil_araddr
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,766 @@
+// =============================================================================
+// tb_mhj_result_writer_env.sv : result writer stimulus, memory model, checks
+// =============================================================================
+
+module tb_mhj_result_writer_env
+  import mhj_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+) (
+    input  logic i_clk,
+    input  logic i_start,
+    output logic o_done
+);
+
+  localparam int LANES = num_lanes(BUILD);
+  localparam int SLOTS = num_slots(BUILD);
+  localparam int AXI_DW = axi_data_w(BUILD);
+  localparam int BEAT_BYTES = AXI_DW / 8;
+  localparam int BEAT_UNITS = AXI_DW / OUT_UNIT_W;
+  localparam int MAX_BURST_BEATS = MAX_WR_BYTES / BEAT_BYTES;
+  localparam int STALL_LIMIT = 20000;
+
+  typedef enum int {
+    MODE_NORMAL,
+    MODE_OVERFLOW,
+    MODE_KILL
+  } mode_e;
+
+  typedef struct packed {
+    beat_hdr_t             hdr;
+    res_lane_t [LANES-1:0] lanes;
+  } beat_t;
+
+  typedef struct {
+    int    id;
+    epoch_t epoch;
+    ctx_t  ctx;
+    addr_t out_addr;
+    addr_t out_size;
+    bit    sort;
+    mode_e mode;
+  } job_t;
+
+  // ===========================================================================
+  // Test knobs
+  // ===========================================================================
+
+  string                      test_name;
+  int                         jobs_per_slot = 20;
+  int                         max_units = 700;
+  int                         aw_ready_pct = 70;
+  int                         w_ready_pct = 75;
+  int                         in_valid_pct = 80;
+  int                         unit_pct = 60;
+  int                         overflow_pct = 20;
+  int                         kill_pct = 20;
+  bit                         sort_jobs = 1'b0;
+  bit                         resets = 1'b0;
+  bit                         throughput = 1'b0;
+  int                         active_slots = SLOTS;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                       rst_n = 1'b0;
+  logic                       res_valid = 1'b0;
+  logic                       res_ready;
+  beat_t                      res_beat = '0;
+  res_lane_t                  res_lane             [LANES];
+  slot_job_t                  slot_job             [SLOTS];
+  slot_state_t                slot_state           [SLOTS];
+  logic        [   SLOTS-1:0] slot_clear = '0;
+  logic        [   SLOTS-1:0] slot_idle;
+  logic        [   SLOTS-1:0] flush = '0;
+  logic        [   SLOTS-1:0] flush_done;
+  logic        [        63:0] rows_written         [SLOTS];
+  logic                       wr_req_valid;
+  logic                       wr_req_ready = 1'b0;
+  mem_req_t                   wr_req;
+  logic                       wr_data_valid;
+  logic                       wr_data_ready = 1'b0;
+  logic        [  AXI_DW-1:0] wr_data;
+  logic        [AXI_DW/8-1:0] wr_strb;
+  logic                       wr_resp_valid = 1'b0;
+  logic                       wr_resp_err = 1'b0;
+  logic        [        15:0] wr_resp_user = '0;
+  err_evt_t                   err;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) res_lane[lane] = res_beat.lanes[lane];
+  end
+
+  mhj_result_writer #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_res_valid    (res_valid),
+      .o_res_ready    (res_ready),
+      .i_res_hdr      (res_beat.hdr),
+      .i_res_lane     (res_lane),
+      .i_slot_job     (slot_job),
+      .i_slot_state   (slot_state),
+      .i_slot_clear   (slot_clear),
+      .o_slot_idle    (slot_idle),
+      .i_flush        (flush),
+      .o_flush_done   (flush_done),
+      .o_rows_written (rows_written),
+      .o_wr_req_valid (wr_req_valid),
+      .i_wr_req_ready (wr_req_ready),
+      .o_wr_req       (wr_req),
+      .o_wr_data_valid(wr_data_valid),
+      .i_wr_data_ready(wr_data_ready),
+      .o_wr_data      (wr_data),
+      .o_wr_strb      (wr_strb),
+      .i_wr_resp_valid(wr_resp_valid),
+      .i_wr_resp_err  (wr_resp_err),
+      .i_wr_resp_user (wr_resp_user),
+      .o_err          (err)
+  );
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  int           cycle = 0;
+  int           reset_gen = 0;
+  int           next_job_id = 1;
+  addr_t        next_region = 64'h0000_0012_3400_0000;
+
+  job_t         jobs                                  [int];
+  int           job_of_tag                            [ SLOTS] [int];
+  int           current_job                           [ SLOTS];
+  bit           job_live                              [ SLOTS];
+  beat_t        beat_queue                            [ SLOTS] [$];
+  bit           beat_held;
+
+  // units accepted per job as a multiset, units written per job, memory by unit address
+  int           expected                              [int]    [logic [63:0]];
+  int           accepted_units                        [int];
+  int           written_units                         [int];
+  logic  [63:0] memory                                [addr_t];
+  int           memory_writes                         [addr_t];
+  int           errors_seen                           [int];
+  int           kill_cycle                            [int];
+  bit           req_waiting = 1'b0;
+  bit           req_taken = 1'b0;
+  int           flush_done_seen                       [ SLOTS];
+
+  // write bursts taken by the port model, waiting for their W beats
+  typedef struct {
+    addr_t addr;
+    int    beats_left;
+    int    job;
+  } burst_t;
+  burst_t        bursts       [$];
+  int            b_due        [$];
+  logic   [15:0] b_user       [$];
+
+  // throughput measurement
+  int            w_beats = 0;
+  int            w_first = -1;
+  int            w_last = -1;
+
+  function automatic int random_pct(int pct);
+    return ($urandom_range(99) < pct) ? 1 : 0;
+  endfunction
+
+  // ===========================================================================
+  // Port model and per-cycle checks, sampled at the rising edge
+  // ===========================================================================
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      req_waiting = 1'b0;
+      req_taken   = 1'b0;
+      if (res_ready) $fatal(1, "result ready during reset");
+      if (wr_req_valid || wr_data_valid) $fatal(1, "write valid during reset");
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (flush_done[slot]) flush_done_seen[slot]++;
+
+        // a slot holding data that has not reached memory is never idle
+        if (job_live[slot] && jobs[current_job[slot]].mode != MODE_KILL) begin
+          int job;
+          int owed;
+          job  = current_job[slot];
+          owed = accepted_units[job];
+          if (owed > int'(jobs[job].out_size >> 3)) owed = int'(jobs[job].out_size >> 3);
+          if (owed > written_units[job] && slot_idle[slot]) begin
+            $fatal(1, "slot %0d idle with %0d units not written", slot,
+                   owed - written_units[job]);
+          end
+        end
+      end
+
+      // W must stay valid for every burst already taken
+      if (bursts.size() != 0 && !wr_data_valid) begin
+        $fatal(1, "cycle %0d: W valid low with %0d bursts taken", cycle, bursts.size());
+      end
+
+      if (wr_data_valid && wr_data_ready) begin
+        int job;
+        if (bursts.size() == 0) $fatal(1, "W beat with no burst taken");
+        job = bursts[0].job;
+        for (int place = 0; place < BEAT_UNITS; place++) begin
+          logic  [7:0] strobe;
+          addr_t       unit_addr;
+          strobe    = wr_strb[place*8+:8];
+          unit_addr = bursts[0].addr + addr_t'(8 * place);
+          if (strobe != 8'h00 && strobe != 8'hFF) $fatal(1, "strobe splits a unit: %h", strobe);
+          if (strobe == 8'hFF) begin
+            if (unit_addr < jobs[job].out_addr ||
+                unit_addr + 8 > jobs[job].out_addr + jobs[job].out_size) begin
+              $fatal(1, "job %0d: write at %h outside [%h, +%0d)", job, unit_addr,
+                     jobs[job].out_addr, jobs[job].out_size);
+            end
+            if (memory_writes.exists(unit_addr)) $fatal(1, "unit at %h written twice", unit_addr);
+            memory[unit_addr]        = wr_data[place*64+:64];
+            memory_writes[unit_addr] = 1;
+            written_units[job]++;
+          end
+        end
+        bursts[0].addr = bursts[0].addr + addr_t'(BEAT_BYTES);
+        bursts[0].beats_left--;
+        if (bursts[0].beats_left == 0) begin
+          b_due.push_back(cycle + $urandom_range(2, 60));
+          b_user.push_back(wr_req.user);
+          void'(bursts.pop_front());
+        end
+        w_beats++;
+        if (w_first < 0) w_first = cycle;
+        w_last = cycle;
+      end
+
+      if (wr_req_valid && wr_req_ready) begin
+        int slot;
+        int job;
+        slot = int'(wr_req.tag.slot);
+        if (slot >= SLOTS || !job_of_tag[slot].exists(int'(wr_req.tag.epoch))) begin
+          $fatal(1, "request with unknown tag %0d/%0d", slot, wr_req.tag.epoch);
+        end
+        job = job_of_tag[slot][int'(wr_req.tag.epoch)];
+        if (wr_req.addr % addr_t'(BEAT_BYTES) != 0)
+          $fatal(1, "request address %h not aligned", wr_req.addr);
+        if (int'(wr_req.len) + 1 > MAX_BURST_BEATS)
+          $fatal(1, "request of %0d beats", wr_req.len + 1);
+        if ((wr_req.addr >> 12) != ((wr_req.addr + addr_t'((int'(wr_req.len) + 1) * BEAT_BYTES) - 1) >> 12)) begin
+          $fatal(1, "request at %h len %0d crosses 4 KiB", wr_req.addr, wr_req.len);
+        end
+        if (wr_req.ctx != jobs[job].ctx || wr_req.host || wr_req.scratch) begin
+          $fatal(1, "request context or flags wrong");
+        end
+        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job});
+      end
+
+      // After a kill, requests already queued may still follow one another,
+      // but none may start on an idle request port.
+      if (wr_req_valid && !req_waiting && !req_taken) begin
+        int slot;
+        int job;
+        slot = int'(wr_req.tag.slot);
+        job  = job_of_tag[slot][int'(wr_req.tag.epoch)];
+        if (kill_cycle.exists(job) && cycle - kill_cycle[job] > 3) begin
+          $fatal(1, "job %0d: request raised %0d cycles after kill", job, cycle - kill_cycle[job]);
+        end
+      end
+      req_waiting = wr_req_valid && !wr_req_ready;
+      req_taken   = wr_req_valid && wr_req_ready;
+
+      if (res_valid && res_ready) begin
+        int slot;
+        slot = int'(res_beat.hdr.tag.slot);
+        if (slot < SLOTS && job_live[slot] &&
+            jobs[current_job[slot]].epoch == res_beat.hdr.tag.epoch &&
+            beat_live(
+                slot_state[slot], res_beat.hdr.tag.epoch
+            )) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            for (int unit = 0; unit < OUT_UNITS; unit++) begin
+              if (res_beat.lanes[lane].mask[unit]) begin
+                expected[current_job[slot]][res_beat.lanes[lane].unit[unit]]++;
+                accepted_units[current_job[slot]]++;
+              end
+            end
+          end
+        end
+      end
+
+      if (err.valid) begin
+        int slot;
+        int job;
+        slot = int'(err.tag.slot);
+        if (slot >= SLOTS || !job_live[slot]) $fatal(1, "error for idle slot %0d", slot);
+        job = current_job[slot];
+        if (err.status != ST_OUT_OVERFLOW || err.tag.epoch != jobs[job].epoch) begin
+          $fatal(1, "unexpected error %0d tag %0d/%0d", err.status, slot, err.tag.epoch);
+        end
+        if (accepted_units[job] * 8 <= int'(jobs[job].out_size)) begin
+          $fatal(1, "job %0d: overflow with %0d units in %0d bytes", job, accepted_units[job],
+                 jobs[job].out_size);
+        end
+        // every unit that fits is in memory before the error is raised
+        if (written_units[job] != int'(jobs[job].out_size >> 3)) begin
+          $fatal(1, "job %0d: overflow raised with %0d of %0d units written", job,
+                 written_units[job], jobs[job].out_size >> 3);
+        end
+        errors_seen[job]++;
+      end
+
+    end
+  end
+
+  // ===========================================================================
+  // Drivers, on the falling edge
+  // ===========================================================================
+
+  always @(negedge i_clk) begin
+    wr_req_ready  = rst_n && (throughput || random_pct(aw_ready_pct) != 0);
+    wr_data_ready = rst_n && bursts.size() != 0 && (throughput || random_pct(w_ready_pct) != 0);
+
+    wr_resp_valid = 1'b0;
+    if (b_due.size() != 0 && b_due[0] <= cycle) begin
+      wr_resp_valid = 1'b1;
+      wr_resp_err   = random_pct(5) != 0;
+      wr_resp_user  = b_user[0];
+      void'(b_due.pop_front());
+      void'(b_user.pop_front());
+    end
+  end
+
+  // The held beat is kept until taken, even when its job dies meanwhile.
+  logic res_ready_at_edge = 1'b0;
+
+  always @(posedge i_clk) res_ready_at_edge <= res_valid && res_ready;
+
+  always @(negedge i_clk) begin
+    if (!rst_n) begin
+      res_valid = 1'b0;
+      beat_held = 1'b0;
+    end else begin
+      if (beat_held && res_ready_at_edge) beat_held = 1'b0;
+      if (!beat_held) begin
+        automatic int choices[$];
+        res_valid = 1'b0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (beat_queue[slot].size() != 0) choices.push_back(slot);
+        end
+        if (choices.size() != 0 && (throughput || random_pct(in_valid_pct) != 0)) begin
+          int slot;
+          slot      = choices[$urandom_range(choices.size()-1)];
+          res_beat  = beat_queue[slot].pop_front();
+          res_valid = 1'b1;
+          beat_held = 1'b1;
+        end else if (!throughput && random_pct(3) != 0) begin
+          res_beat  = stale_beat();
+          res_valid = 1'b1;
+          beat_held = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A beat whose tag is dead must be dropped without a trace.
+  function automatic beat_t stale_beat();
+    beat_t beat;
+    int    slot;
+    beat               = '0;
+    slot               = $urandom_range(SLOTS - 1);
+    beat.hdr.tag.slot  = slot_t'(slot);
+    beat.hdr.tag.epoch = slot_state[slot].epoch - epoch_t'($urandom_range(1, 3));
+    beat.hdr.kind      = KIND_PROBE;
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat.lanes[lane].mask = 4'($urandom);
+      for (int unit = 0; unit < OUT_UNITS; unit++) begin
+        beat.lanes[lane].unit[unit] = {32'hDEAD_0000 | 32'($urandom_range(65535)), 32'($urandom)};
+      end
+    end
+    return beat;
+  endfunction
+
+  // ===========================================================================
+  // Job stimulus
+  // ===========================================================================
+
+  function automatic void make_beats(int slot, job_t job, int unit_total);
+    int made;
+    int seq;
+    logic [63:0] previous;
+    made     = 0;
+    seq      = 0;
+    previous = '0;
+    while (made < unit_total) begin
+      beat_t beat;
+      beat               = '0;
+      beat.hdr.tag.slot  = slot_t'(slot);
+      beat.hdr.tag.epoch = job.epoch;
+      beat.hdr.kind      = job.sort ? KIND_MERGE : KIND_PROBE;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int unit = 0; unit < OUT_UNITS; unit++) begin
+          bit take;
+          if (job.sort)
+            take = (unit % 2 == 1) ? beat.lanes[lane].mask[unit-1] :
+                               (made < unit_total && random_pct(
+                unit_pct
+            ) != 0);
+          else take = made < unit_total && (throughput || random_pct(unit_pct) != 0);
+          if (take) begin
+            logic [63:0] value;
+            value = {16'(job.id), 16'(seq), 32'($urandom)};
+            if (!job.sort && random_pct(3) != 0) value = previous;
+            if (job.sort) value = {16'(job.id), 8'(unit % 2), 8'(0), 32'(seq)};
+            beat.lanes[lane].mask[unit] = 1'b1;
+            beat.lanes[lane].unit[unit] = value;
+            previous = value;
+            made++;
+            if (!job.sort || unit % 2 == 1) seq++;
+          end
+        end
+      end
+      if (beat.lanes != '0 || random_pct(10) != 0) beat_queue[slot].push_back(beat);
+    end
+  endfunction
+
+  task automatic wait_cycle(int gen, output bit aborted);
+    @(negedge i_clk);
+    aborted = (gen != reset_gen);
+  endtask
+
+  task automatic check_job(int job, int rows_units);
+    int found[logic [63:0]];
+    for (int index = 0; index < rows_units; index++) begin
+      addr_t unit_addr;
+      unit_addr = jobs[job].out_addr + addr_t'(8 * index);
+      if (!memory_writes.exists(unit_addr)) begin
+        $fatal(1, "job %0d: unit %0d of %0d missing", job, index, rows_units);
+      end
+      found[memory[unit_addr]]++;
+    end
+    if (written_units[job] != rows_units) begin
+      $fatal(1, "job %0d: %0d units written, %0d expected", job, written_units[job],
+             rows_units);
+    end
+    foreach (found[value]) begin
+      if (!expected[job].exists(value) || expected[job][value] < found[value]) begin
+        $fatal(1, "job %0d: unit %h written %0d times, sent %0d", job, value, found[value],
+               expected[job].exists(value) ? expected[job][value] : 0);
+      end
+    end
+
+    // sort records stay whole, low unit first
+    if (jobs[job].sort) begin
+      for (int index = 0; index + 1 < rows_units; index += 2) begin
+        logic [63:0] low;
+        logic [63:0] high;
+        low  = memory[jobs[job].out_addr+addr_t'(8*index)];
+        high = memory[jobs[job].out_addr+addr_t'(8*index+8)];
+        if (low[47:40] != 8'd0 || high[47:40] != 8'd1 || low[31:0] != high[31:0]) begin
+          $fatal(1, "job %0d: record %0d split (%h %h)", job, index / 2, low, high);
+        end
+      end
+    end
+  endtask
+
+  task automatic run_slot(int slot, int gen);
+    bit aborted;
+    for (int round = 0; round < jobs_per_slot; round++) begin
+      job_t job;
+      int   unit_total;
+      int   cap_units;
+      int   expect_rows;
+      int   waited;
+
+      // job setup
+      job.id    = next_job_id++;
+      job.epoch = slot_state[slot].epoch + 1'b1;
+      job.ctx   = ctx_t'($urandom);
+      job.sort  = sort_jobs && random_pct(50) != 0;
+      job.mode  = MODE_NORMAL;
+      if (!throughput) begin
+        if (random_pct(overflow_pct) != 0) job.mode = MODE_OVERFLOW;
+        else if (random_pct(kill_pct) != 0) job.mode = MODE_KILL;
+      end
+      unit_total = throughput ? max_units : $urandom_range(max_units);
+      if (job.sort) unit_total = unit_total & ~1;
+      if (job.mode == MODE_OVERFLOW) begin
+        if (unit_total < 2) unit_total = 2;
+        job.out_size = addr_t'($urandom_range(unit_total * 8 - 1));
+      end else begin
+        job.out_size = addr_t'(unit_total * 8 + int'($urandom_range(200)));
+      end
+      job.out_addr                      = next_region + addr_t'(BEAT_BYTES * $urandom_range(127));
+      next_region                       = next_region + ((job.out_size + 64'h3FFF) & ~64'hFFF);
+
+      jobs[job.id]                      = job;
+      job_of_tag[slot][int'(job.epoch)] = job.id;
+      expected[job.id]                  = '{default: 0};
+      accepted_units[job.id]            = 0;
+      written_units[job.id]             = 0;
+      errors_seen[job.id]               = 0;
+      flush_done_seen[slot]             = 0;
+      cap_units                         = int'(job.out_size >> 3);
+
+      slot_job[slot].ctx                = job.ctx;
+      slot_job[slot].plan               = '0;
+      slot_job[slot].plan.op            = job.sort ? OP_SORT : OP_JOIN;
+      slot_job[slot].out_addr           = job.out_addr;
+      slot_job[slot].out_size           = job.out_size;
+      slot_state[slot]                  = '0;
+      slot_state[slot].active           = 1'b1;
+      slot_state[slot].epoch            = job.epoch;
+      current_job[slot]                 = job.id;
+      job_live[slot]                    = 1'b1;
+      make_beats(slot, job, unit_total);
+
+      if (job.mode == MODE_KILL) begin
+        // kill in mid-stream, then wait for the slot to empty
+        repeat ($urandom_range(
+            unit_total / 2 + 1
+        )) begin
+          wait_cycle(gen, aborted);
+          if (aborted) return;
+        end
+        slot_state[slot].kill       = 1'b1;
+        slot_state[slot].kill_epoch = job.epoch;
+        kill_cycle[job.id]          = cycle;
+        beat_queue[slot].delete();
+        waited = 0;
+        while (!slot_idle[slot] || bursts.size() != 0 || beat_held) begin
+          wait_cycle(gen, aborted);
+          if (aborted) return;
+          if (++waited > STALL_LIMIT) $fatal(1, "slot %0d not idle after kill", slot);
+        end
+        expect_rows = int'(rows_written[slot]);
+        check_job(job.id, job.sort ? 2 * expect_rows : expect_rows);
+      end else begin
+        // stream, then flush, or stop at the overflow error
+        waited = 0;
+        while ((beat_queue[slot].size() != 0 || beat_held) && errors_seen[job.id] == 0) begin
+          wait_cycle(gen, aborted);
+          if (aborted) return;
+          if (++waited > STALL_LIMIT) $fatal(1, "slot %0d stream stalled", slot);
+        end
+        if (errors_seen[job.id] == 0) begin
+          repeat ($urandom_range(
+              20
+          )) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+          end
+          flush[slot] = 1'b1;
+          wait_cycle(gen, aborted);
+          if (aborted) return;
+          flush[slot] = 1'b0;
+          waited = 0;
+          while (flush_done_seen[slot] == 0 && errors_seen[job.id] == 0) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+            if (++waited > STALL_LIMIT) $fatal(1, "slot %0d flush not done", slot);
+          end
+        end
+
+        if (accepted_units[job.id] > cap_units) begin
+          waited = 0;
+          while (errors_seen[job.id] == 0) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+            if (++waited > STALL_LIMIT) $fatal(1, "job %0d: no overflow error", job.id);
+          end
+          expect_rows = job.sort ? cap_units / 2 : cap_units;
+          if (rows_written[slot] != 64'(expect_rows)) begin
+            $fatal(1, "job %0d: rows written %0d, %0d fit", job.id, rows_written[slot],
+                   expect_rows);
+          end
+          check_job(job.id, cap_units);
+
+          // the scheduler kills the job on the error
+          slot_state[slot].kill       = 1'b1;
+          slot_state[slot].kill_epoch = job.epoch;
+          kill_cycle[job.id]          = cycle;
+          beat_queue[slot].delete();
+          waited = 0;
+          while (!slot_idle[slot] || beat_held) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+            if (++waited > STALL_LIMIT) $fatal(1, "slot %0d not idle after overflow", slot);
+          end
+        end else begin
+          if (!slot_idle[slot]) $fatal(1, "slot %0d not idle at flush done", slot);
+          expect_rows = job.sort ? accepted_units[job.id] / 2 : accepted_units[job.id];
+          if (rows_written[slot] != 64'(expect_rows)) begin
+            $fatal(1, "job %0d: rows written %0d expected %0d", job.id, rows_written[slot],
+                   expect_rows);
+          end
+          check_job(job.id, accepted_units[job.id]);
+          foreach (expected[job.id][value]) begin
+            int count;
+            count = 0;
+            for (int index = 0; index < accepted_units[job.id]; index++) begin
+              if (memory[job.out_addr+addr_t'(8*index)] == value) count++;
+            end
+            if (count != expected[job.id][value]) begin
+              $fatal(1, "job %0d: unit %h written %0d times, sent %0d", job.id, value, count,
+                     expected[job.id][value]);
+            end
+          end
+          if (errors_seen[job.id] != 0) $fatal(1, "job %0d: error without overflow", job.id);
+        end
+
+        if (job.mode == MODE_OVERFLOW && accepted_units[job.id] <= cap_units) begin
+          $fatal(1, "job %0d: overflow job did not overflow", job.id);
+        end
+      end
+
+      // job end and slot clear
+      job_live[slot]          = 1'b0;
+      slot_state[slot].active = 1'b0;
+      repeat ($urandom_range(
+          1, 4
+      )) begin
+        wait_cycle(gen, aborted);
+        if (aborted) return;
+      end
+      if (!slot_idle[slot]) $fatal(1, "slot %0d not idle before clear", slot);
+      slot_clear[slot] = 1'b1;
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      slot_clear[slot] = 1'b0;
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (rows_written[slot] != '0) $fatal(1, "slot %0d rows not cleared", slot);
+      jobs_done++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  int jobs_done = 0;
+
+  task automatic apply_reset(int cycles);
+    @(negedge i_clk);
+    rst_n = 1'b0;
+    reset_gen++;
+    res_valid  = 1'b0;
+    flush      = '0;
+    slot_clear = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      beat_queue[slot].delete();
+      job_live[slot] = 1'b0;
+      slot_state[slot].active = 1'b0;
+      slot_state[slot].kill = 1'b0;
+    end
+    bursts.delete();
+    b_due.delete();
+    b_user.delete();
+    repeat (cycles) @(negedge i_clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Test flow
+  // ===========================================================================
+
+  initial begin
+    o_done = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_state[slot] = '0;
+      slot_state[slot].epoch = epoch_t'($urandom);
+      slot_job[slot] = '0;
+      job_live[slot] = 1'b0;
+    end
+    beat_held = 1'b0;
+
+    @(posedge i_start);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("jobs=%d", jobs_per_slot));
+    case (test_name)
+      "random", "small_random": ;
+      "sort", "small_sort":     sort_jobs = 1'b1;
+      "overflow": begin
+        overflow_pct = 70;
+        kill_pct     = 0;
+      end
+      "kill": begin
+        overflow_pct = 0;
+        kill_pct     = 70;
+      end
+      "reset", "small_reset":   resets = 1'b1;
+      "throughput", "small_throughput": begin
+        throughput    = 1'b1;
+        jobs_per_slot = 2;
+        max_units     = 4000;
+        active_slots  = 1;
+      end
+      "backpressure": begin
+        aw_ready_pct = 15;
+        w_ready_pct  = 20;
+      end
+      default:                  $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    apply_reset(4);
+
+    if (resets) begin
+      // resets in mid-traffic, then a clean run to the end
+      for (int round = 0; round < 3; round++) begin
+        int gen;
+        gen = reset_gen;
+        for (int slot = 0; slot < active_slots; slot++) begin
+          automatic int index = slot;
+          fork
+            run_slot(index, gen);
+          join_none
+        end
+        repeat ($urandom_range(300, 1500)) @(negedge i_clk);
+        apply_reset($urandom_range(1, 4));
+        if (slot_idle != '1) $fatal(1, "slots not idle after reset: %b", slot_idle);
+      end
+      jobs_done = 0;
+    end
+
+    begin
+      int gen;
+      gen = reset_gen;
+      for (int slot = 0; slot < active_slots; slot++) begin
+        automatic int index = slot;
+        fork
+          run_slot(index, gen);
+        join_none
+      end
+      while (jobs_done < active_slots * jobs_per_slot) @(negedge i_clk);
+    end
+
+    if (throughput) begin
+      real rate;
+      rate = real'(w_beats) / real'(w_last - w_first + 1);
+      $display("throughput: %0d W beats in %0d cycles (%0.3f a cycle)", w_beats,
+               w_last - w_first + 1, rate);
+      if (rate < 0.9) $fatal(1, "W rate %0.3f below 0.9 beats a cycle", rate);
+    end
+    begin
+      int modes[3];
+      int units_total;
+      int error_total;
+      modes       = '{0, 0, 0};
+      units_total = 0;
+      error_total = 0;
+      foreach (jobs[job]) begin
+        modes[int'(jobs[job].mode)]++;
+        units_total += written_units[job];
+        error_total += errors_seen[job];
+      end
+      $display(
+          "%s: %0d jobs checked (%0d normal, %0d overflow, %0d kill), %0d units written, %0d overflow errors, %0d cycles",
+          test_name, jobs_done, modes[0], modes[1], modes[2], units_total, error_total, cycle);
+      if (units_total == 0) $fatal(1, "nothing was written");
+    end
+    o_done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,496 @@
+// =============================================================================
+// mhj_result_writer_burst.sv : burst staging buffer and write client
+// =============================================================================
+
+module mhj_result_writer_burst
+  import mhj_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int SLOTS = num_slots(BUILD),
+    localparam int AXI_DW = axi_data_w(BUILD),
+    localparam int BEAT_UNITS = AXI_DW / OUT_UNIT_W
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  slot_job_t                          i_slot_job     [SLOTS],
+    input  slot_state_t                        i_slot_state   [SLOTS],
+    input  logic        [     SLOTS-1:0]       i_slot_clear,
+    input  logic                               i_beat_valid,
+    output logic                               o_beat_ready,
+    input  slot_t                              i_beat_slot,
+    input  epoch_t                             i_beat_epoch,
+    input  addr_t                              i_beat_addr,
+    input  logic        [BEAT_UNITS-1:0][63:0] i_beat_units,
+    input  logic        [BEAT_UNITS-1:0]       i_beat_mask,
+    input  logic                               i_beat_has_data,
+    input  logic                               i_beat_close,
+    output logic                               o_wr_req_valid,
+    input  logic                               i_wr_req_ready,
+    output mem_req_t                           o_wr_req,
+    output logic                               o_wr_data_valid,
+    input  logic                               i_wr_data_ready,
+    output logic        [    AXI_DW-1:0]       o_wr_data,
+    output logic        [  AXI_DW/8-1:0]       o_wr_strb,
+    output logic        [     SLOTS-1:0][63:0] o_units_written,
+    output logic        [     SLOTS-1:0]       o_slot_busy
+);
+
+  // ===========================================================================
+  // Buffer geometry
+  // ===========================================================================
+
+  // The buffer is cut into segments of one 1 KiB aligned address window, so a
+  // burst never passes 1 KiB and never crosses a 4 KiB boundary.
+  localparam int BEAT_BYTES = AXI_DW / 8;
+  localparam int BEAT_LSB = $clog2(BEAT_BYTES);
+  localparam int SEG_BEATS = MAX_WR_BYTES / BEAT_BYTES;
+  localparam int OFFSET_W = $clog2(SEG_BEATS);
+  localparam int SEGMENTS = (BUILD == BUILD_SMALL) ? 4 : 8;
+  localparam int SEG_W = $clog2(SEGMENTS);
+  localparam int BUF_DEPTH = SEGMENTS * SEG_BEATS;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int UNITS_W = $clog2(SEG_BEATS * BEAT_UNITS + 1);
+  localparam int BEAT_COUNT_W = $clog2(BEAT_UNITS + 1);
+  localparam int BURSTS_W = $clog2(SEGMENTS + 1);
+  localparam int SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int W_DEPTH = 4;
+  localparam int REQ_DEPTH = 4;
+  localparam int CREDIT_W = $clog2(W_DEPTH + 1);
+
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [AXI_DW-1:0] beat_data_t;
+  typedef logic [SEG_W-1:0] seg_t;
+
+  typedef struct packed {
+    seg_t                  seg;
+    slot_t                 slot;
+    epoch_t                epoch;
+    addr_t                 addr;
+    offset_t               last;
+    logic [UNITS_W-1:0]    unit_count;
+    logic [BEAT_UNITS-1:0] first_mask;
+    logic [BEAT_UNITS-1:0] last_mask;
+  } burst_t;
+
+  typedef struct packed {
+    logic [AXI_DW-1:0]     data;
+    logic [BEAT_UNITS-1:0] mask;
+    logic                  last;
+    slot_t                 slot;
+  } w_entry_t;
+
+  typedef struct packed {
+    mem_req_t           req;
+    logic [UNITS_W-1:0] unit_count;
+    slot_t              slot;
+  } req_entry_t;
+
+  function automatic logic slot_live(slot_state_t state[SLOTS], slot_t slot, epoch_t epoch);
+    logic live;
+    live = 1'b0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (slot == slot_t'(index)) live = beat_live(state[index], epoch);
+    end
+    return live;
+  endfunction
+
+  // ===========================================================================
+  // Open segment per slot
+  // ===========================================================================
+
+  logic    [       SLOTS-1:0]                 open_valid_r;
+  seg_t    [       SLOTS-1:0]                 open_seg_r;
+  epoch_t  [       SLOTS-1:0]                 open_epoch_r;
+  addr_t   [       SLOTS-1:0]                 open_addr_r;
+  offset_t [       SLOTS-1:0]                 open_last_r;
+  logic    [       SLOTS-1:0][   UNITS_W-1:0] open_units_r;
+  logic    [       SLOTS-1:0][BEAT_UNITS-1:0] open_first_mask_r;
+  logic    [       SLOTS-1:0][BEAT_UNITS-1:0] open_last_mask_r;
+  logic    [    SEGMENTS-1:0]                 free_r;
+
+  logic                                       beat_live_now;
+  logic                                       beat_open;
+  seg_t                                       free_seg;
+  logic                                       free_any;
+  logic                                       ram_wr_ready;
+  logic                                       beat_fire;
+  logic                                       beat_write;
+  seg_t                                       beat_seg;
+  offset_t                                    beat_offset;
+  logic    [BEAT_COUNT_W-1:0]                 beat_count;
+  logic                                       close_push;
+  burst_t                                     close_burst;
+
+  logic    [SLOT_INDEX_W-1:0]                 beat_index;
+
+  assign beat_index    = i_beat_slot[SLOT_INDEX_W-1:0];
+  assign beat_live_now = slot_live(i_slot_state, i_beat_slot, i_beat_epoch);
+  assign beat_open     = open_valid_r[beat_index];
+  assign beat_offset   = i_beat_addr[BEAT_LSB+:OFFSET_W];
+  assign free_any      = |free_r;
+
+  always_comb begin
+    free_seg = '0;
+    for (int seg = SEGMENTS - 1; seg >= 0; seg--) begin
+      if (free_r[seg]) free_seg = seg_t'(seg);
+    end
+    beat_count = '0;
+    for (int place = 0; place < BEAT_UNITS; place++) begin
+      beat_count = beat_count + BEAT_COUNT_W'(i_beat_mask[place]);
+    end
+  end
+
+  // Close-only items and beats of dead jobs are always taken.
+  always_comb begin
+    if (!i_beat_has_data || !beat_live_now) o_beat_ready = 1'b1;
+    else o_beat_ready = ram_wr_ready && (beat_open || free_any);
+  end
+
+  assign beat_fire  = i_beat_valid && o_beat_ready;
+  assign beat_write = beat_fire && i_beat_has_data && beat_live_now;
+  assign beat_seg   = beat_open ? open_seg_r[beat_index] : free_seg;
+
+  always_comb begin
+    close_burst = '0;
+    close_push  = 1'b0;
+    if (beat_write) begin
+      close_push = i_beat_close || (beat_offset == offset_t'(SEG_BEATS - 1));
+      close_burst.seg = beat_seg;
+      close_burst.slot = i_beat_slot;
+      close_burst.epoch = i_beat_epoch;
+      close_burst.addr = beat_open ? open_addr_r[beat_index] : i_beat_addr;
+      close_burst.last       = beat_offset - (beat_open ?
+          open_addr_r[beat_index][BEAT_LSB+:OFFSET_W] : beat_offset);
+      close_burst.unit_count = (beat_open ? open_units_r[beat_index] : '0) + UNITS_W'(beat_count);
+      close_burst.first_mask = beat_open ? open_first_mask_r[beat_index] : i_beat_mask;
+      close_burst.last_mask = i_beat_mask;
+    end else if (beat_fire && !i_beat_has_data && beat_open) begin
+      close_push = 1'b1;
+      close_burst.seg = open_seg_r[beat_index];
+      close_burst.slot = i_beat_slot;
+      close_burst.epoch = open_epoch_r[beat_index];
+      close_burst.addr = open_addr_r[beat_index];
+      close_burst.last = open_last_r[beat_index] - open_addr_r[beat_index][BEAT_LSB+:OFFSET_W];
+      close_burst.unit_count = open_units_r[beat_index];
+      close_burst.first_mask = open_first_mask_r[beat_index];
+      close_burst.last_mask = open_last_mask_r[beat_index];
+    end
+  end
+
+  // ===========================================================================
+  // Burst buffer
+  // ===========================================================================
+
+  logic                  ram_rd_en;
+  logic [BUF_ADDR_W-1:0] ram_rd_addr;
+  logic [    AXI_DW-1:0] ram_rd_data;
+
+  mhj_banked_ram #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(AXI_DW)
+  ) u_buffer (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(beat_write),
+      .o_wr_ready(ram_wr_ready),
+      .i_wr_addr ({beat_seg, beat_offset}),
+      .i_wr_data (beat_data_t'(i_beat_units)),
+      .i_rd_en   (ram_rd_en),
+      .i_rd_addr (ram_rd_addr),
+      .o_rd_data (ram_rd_data)
+  );
+
+  // ===========================================================================
+  // Closed bursts, in request order
+  // ===========================================================================
+
+  burst_t                            head;
+  logic                              head_valid;
+  logic                              head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // never full, one segment per entry
+  logic   [$clog2(SEGMENTS + 1)-1:0] closed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              closed_ready;
+
+  mhj_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(SEGMENTS)
+  ) u_closed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(close_push),
+      .o_ready(closed_ready),
+      .i_data (close_burst),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(closed_count)
+  );
+
+  // ===========================================================================
+  // Read ahead into the W queue
+  // ===========================================================================
+
+  // A burst is sent or dropped when its first beat would be read. After that
+  // it always goes out whole, because its request may already be raised.
+  offset_t                     read_beat_r;
+  logic                        head_drop;
+  logic                        head_read;
+  logic                        head_last;
+  logic                        w_room;
+  logic                        req_room;
+  logic                        read_valid_r;
+  logic                        read_first_r;
+  logic                        read_last_r;
+  logic       [BEAT_UNITS-1:0] read_mask_r;
+  slot_t                       read_slot_r;
+  req_entry_t                  read_req_r;
+  logic       [  CREDIT_W-1:0] w_count;
+  logic       [  CREDIT_W-1:0] req_count;
+  ctx_t                        head_ctx;
+
+  always_comb begin
+    head_ctx = i_slot_job[0].ctx;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (head.slot == slot_t'(slot)) head_ctx = i_slot_job[slot].ctx;
+    end
+  end
+
+  assign head_drop = head_valid && read_beat_r == '0 && !slot_live(
+      i_slot_state, head.slot, head.epoch
+  );
+  assign w_room = (w_count + credit_t'(read_valid_r)) < credit_t'(W_DEPTH);
+  assign req_room = (req_count + credit_t'(read_valid_r && read_first_r)) < credit_t'(REQ_DEPTH);
+  assign head_read = head_valid && !head_drop && w_room && (read_beat_r != '0 || req_room);
+  assign head_last = (read_beat_r == head.last);
+  assign head_pop = head_drop || (head_read && head_last);
+
+  assign ram_rd_en = head_read;
+  assign ram_rd_addr = {head.seg, head.addr[BEAT_LSB+:OFFSET_W] + read_beat_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_beat_r  <= '0;
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= head_read;
+      if (head_pop) read_beat_r <= '0;
+      else if (head_read) read_beat_r <= read_beat_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_read) begin
+      read_first_r <= (read_beat_r == '0);
+      read_last_r <= head_last;
+      read_mask_r  <= ((read_beat_r == '0) ? head.first_mask : '1) &
+                      (head_last ? head.last_mask : '1);
+      read_slot_r <= head.slot;
+      read_req_r.req.addr <= head.addr;
+      read_req_r.req.len <= MEM_LEN_W'(head.last);
+      read_req_r.req.tag <= '{slot: head.slot, epoch: head.epoch};
+      read_req_r.req.ctx <= head_ctx;
+      read_req_r.req.host <= 1'b0;
+      read_req_r.req.scratch <= 1'b0;
+      read_req_r.req.user <= MEM_USER_W'({head.slot, head.epoch});
+      read_req_r.unit_count <= head.unit_count;
+      read_req_r.slot <= head.slot;
+    end
+  end
+
+  // ===========================================================================
+  // W queue and request queue
+  // ===========================================================================
+
+  w_entry_t                  w_in;
+  w_entry_t                  w_head;
+  logic                      w_valid;
+  logic                      w_ready;
+  logic                      w_pop;
+  req_entry_t                req_head;
+  logic                      req_valid;
+  logic                      req_ready;
+  logic                      req_fire;
+  logic       [CREDIT_W-1:0] credit_r;
+
+  assign w_in = '{data: ram_rd_data, mask: read_mask_r, last: read_last_r, slot: read_slot_r};
+
+  mhj_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(W_DEPTH)
+  ) u_w_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(read_valid_r),
+      .o_ready(w_ready),
+      .i_data (w_in),
+      .o_valid(w_valid),
+      .i_ready(w_pop),
+      .o_data (w_head),
+      .o_count(w_count)
+  );
+
+  // A request is raised together with its first beat, so W never waits on
+  // the buffer once the request is taken.
+  mhj_fifo #(
+      .WIDTH($bits(req_entry_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(read_valid_r && read_first_r),
+      .o_ready(req_ready),
+      .i_data (read_req_r),
+      .o_valid(req_valid),
+      .i_ready(i_wr_req_ready && i_rst_n),
+      .o_data (req_head),
+      .o_count(req_count)
+  );
+
+  assign o_wr_req_valid  = req_valid && i_rst_n;
+  assign o_wr_req        = req_head.req;
+  assign req_fire        = o_wr_req_valid && i_wr_req_ready;
+  assign o_wr_data_valid = w_valid && (credit_r != '0) && i_rst_n;
+  assign o_wr_data       = w_head.data;
+  assign w_pop           = o_wr_data_valid && i_wr_data_ready;
+
+  always_comb begin
+    for (int place = 0; place < BEAT_UNITS; place++) begin
+      o_wr_strb[place*8+:8] = {8{w_head.mask[place]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) credit_r <= '0;
+    else credit_r <= credit_r + CREDIT_W'(req_fire) - CREDIT_W'(w_pop && w_head.last);
+  end
+
+  // ===========================================================================
+  // Segment, burst and unit bookkeeping
+  // ===========================================================================
+
+  logic [   SLOTS-1:0][BURSTS_W-1:0] bursts_r;
+  logic [   SLOTS-1:0][        63:0] units_written_r;
+  logic [SEGMENTS-1:0]               free_nxt;
+  logic [   SLOTS-1:0]               open_release;
+
+  // An open segment of a dead job or a cleared slot goes back to the pool.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      open_release[slot] = open_valid_r[slot] &&
+          (i_slot_clear[slot] || (!beat_live(i_slot_state[slot], open_epoch_r[slot]) &&
+                                  !(i_beat_valid && i_beat_slot == slot_t'(slot))));
+    end
+    free_nxt = free_r;
+    if (beat_write && !beat_open) free_nxt[free_seg] = 1'b0;
+    if (head_pop) free_nxt[head.seg] = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (open_release[slot]) free_nxt[open_seg_r[slot]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_r <= '1;
+    else free_r <= free_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n) begin
+        open_valid_r[slot]    <= 1'b0;
+        bursts_r[slot]        <= '0;
+        units_written_r[slot] <= '0;
+      end else begin
+        bursts_r[slot] <= bursts_r[slot]
+            + BURSTS_W'(close_push && close_burst.slot == slot_t'(slot))
+            - BURSTS_W'(head_drop && head.slot == slot_t'(slot))
+            - BURSTS_W'(w_pop && w_head.last && w_head.slot == slot_t'(slot));
+
+        if (req_fire && req_head.slot == slot_t'(slot)) begin
+          units_written_r[slot] <= units_written_r[slot] + 64'(req_head.unit_count);
+        end
+        if (i_slot_clear[slot]) units_written_r[slot] <= '0;
+
+        if (open_release[slot]) open_valid_r[slot] <= 1'b0;
+
+        if (beat_write && i_beat_slot == slot_t'(slot)) begin
+          open_valid_r[slot] <= !close_push;
+        end else if (close_push && close_burst.slot == slot_t'(slot)) begin
+          open_valid_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (beat_write && i_beat_slot == slot_t'(slot)) begin
+        if (!beat_open) begin
+          open_seg_r[slot]        <= free_seg;
+          open_epoch_r[slot]      <= i_beat_epoch;
+          open_addr_r[slot]       <= i_beat_addr;
+          open_first_mask_r[slot] <= i_beat_mask;
+        end
+        open_units_r[slot]     <= close_burst.unit_count;
+        open_last_r[slot]      <= beat_offset;
+        open_last_mask_r[slot] <= i_beat_mask;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_units_written[slot] = units_written_r[slot];
+      o_slot_busy[slot]     = open_valid_r[slot] || (bursts_r[slot] != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_closed_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_push |-> closed_ready);
+
+  a_w_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> w_ready);
+
+  a_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r && read_first_r |-> req_ready);
+
+  a_w_continuous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r != '0 |-> o_wr_data_valid);
+
+  a_seg_free_on_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_write && !beat_open |-> free_r[free_seg]);
+
+  a_beat_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_write && beat_open |->
+      i_beat_addr[ADDR_W-1:BEAT_LSB+OFFSET_W] ==
+      open_addr_r[beat_index][ADDR_W-1:BEAT_LSB+OFFSET_W] &&
+      beat_offset > open_last_r[beat_index]);
+
+  a_req_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid |-> (int'(o_wr_req.addr[11:0]) + (int'(o_wr_req.len) + 1) * BEAT_BYTES) <= PAGE_BYTES);
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(o_wr_req));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(o_wr_data) &&
+      $stable(o_wr_strb));
+  // verilog_format: on
+`endif
+
+endmodule

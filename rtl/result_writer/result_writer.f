@@ -1,0 +1,3 @@
+rtl/result_writer/mhj_result_writer_pack.sv
+rtl/result_writer/mhj_result_writer_burst.sv
+rtl/result_writer/mhj_result_writer.sv

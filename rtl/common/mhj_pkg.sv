@@ -442,7 +442,7 @@ package mhj_pkg;
     logic [3:0] log2;
     log2 = '0;
     for (int bit_index = 1; bit_index < 9; bit_index++) begin
-      if (fanout[bit_index]) log2 = 4'(bit_index);
+      if (fanout[bit_index]) log2 = 4'(unsigned'(bit_index));
     end
     return log2;
   endfunction
@@ -457,13 +457,13 @@ package mhj_pkg;
     sort_bytes = '0;
     if (raw.op > 8'd1) ok = 1'b0;
     if (raw.op == 8'd0 && raw.join_type > 8'd5) ok = 1'b0;
-    if (raw.num_keys == 8'd0 || raw.num_keys > 8'(KEY_COLS)) ok = 1'b0;
+    if (raw.num_keys == 8'd0 || int'(raw.num_keys) > KEY_COLS) ok = 1'b0;
     if (raw.op == 8'd0 && raw.fanout > 16'd1) begin
       if ((raw.fanout & (raw.fanout - 16'd1)) != 16'd0) ok = 1'b0;
       if (int'(raw.fanout) > partitions) ok = 1'b0;
     end
     for (int col = 0; col < KEY_COLS; col++) begin
-      if (8'(col) < raw.num_keys) begin
+      if (col < int'(raw.num_keys)) begin
         if (raw.col_type[col] > 8'd2) ok = 1'b0;
         if (!(raw.col_width[col] inside {8'd1, 8'd2, 8'd4, 8'd8})) ok = 1'b0;
         if (raw.col_type[col] == 8'd2 && !(raw.col_width[col] inside {8'd4, 8'd8})) ok = 1'b0;
@@ -472,8 +472,8 @@ package mhj_pkg;
         sort_bytes = sort_bytes + 5'(raw.col_width[col][3:0]) + 5'(raw.col_flags[col][0]);
       end
     end
-    if (raw.op == 8'd0 && join_bytes > 5'(JOIN_KEY_BYTES)) ok = 1'b0;
-    if (raw.op == 8'd1 && sort_bytes > 5'(SORT_KEY_BYTES)) ok = 1'b0;
+    if (raw.op == 8'd0 && int'(join_bytes) > JOIN_KEY_BYTES) ok = 1'b0;
+    if (raw.op == 8'd1 && int'(sort_bytes) > SORT_KEY_BYTES) ok = 1'b0;
     return ok;
   endfunction
 
@@ -500,7 +500,7 @@ package mhj_pkg;
     logic [2:0] log2;
     log2 = 3'd0;
     for (int step = 1; step <= 4; step++) begin
-      if ((1 << step) <= banks && rows > row_t'(ROWS_PER_BANK << (step - 1))) log2 = 3'(step);
+      if ((1 << step) <= banks && rows > row_t'(ROWS_PER_BANK << (step - 1))) log2 = 3'(unsigned'(step));
     end
     return log2;
   endfunction
@@ -532,8 +532,11 @@ package mhj_pkg;
     return hash_finish(product);
   endfunction
 
+  // The shadow fields take no part in a beat's liveness, only the memory port reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic beat_live(slot_state_t state, epoch_t epoch);
     return state.active && state.epoch == epoch && !(state.kill && state.kill_epoch == epoch);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

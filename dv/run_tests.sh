@@ -67,7 +67,7 @@ run_one() {
     echo "FAIL $variant/$name (build failed, see $dir/build.log)" >"$dir/$name.result"; return
   fi
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-600}" "$dir/obj/sim" +test="$name" $args \
+  timeout "${TEST_TIMEOUT:-600}" "$dir/obj/sim" $args +test="$name" \
     +verilator+rand+reset+2 >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then

@@ -1,0 +1,3 @@
+rtl/key_norm/mhj_key_hash.sv
+rtl/key_norm/mhj_key_norm_lane.sv
+rtl/key_norm/mhj_key_norm.sv

@@ -1,0 +1,1212 @@
+// =============================================================================
+// tb_mhj_mem_port.sv : memory port unit testbench
+// =============================================================================
+
+module tb_mhj_mem_port
+  import mhj_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  // ===========================================================================
+  // Build and client set-up
+  // ===========================================================================
+
+  localparam bit SMALL = (BUILD == BUILD_SMALL);
+  localparam int NRD = NUM_RD_CLIENTS;
+  localparam int NWR = NUM_WR_CLIENTS;
+  localparam int SLOTS = num_slots(BUILD);
+  localparam int CTXS = num_ctx(BUILD);
+  localparam int DW = axi_data_w(BUILD);
+  localparam int STRB_W = DW / 8;
+  localparam int BEAT_LOG2 = $clog2(STRB_W);
+  localparam int PAGE_BEATS = PAGE_BYTES / STRB_W;
+  localparam int RD_BEATS = MAX_RD_BYTES / STRB_W;
+  localparam int WR_BEATS = MAX_WR_BYTES / STRB_W;
+  localparam int RD_IDS = num_rd_ids(BUILD);
+  localparam int WR_IDS = num_wr_ids(BUILD);
+
+  // Credits add up to more than the ID pools, so ID exhaustion is exercised.
+  localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 28} : '{8, 8, 56};
+  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 16} : '{8, 32};
+
+  localparam longint WATCHDOG = 2000000;
+  localparam longint KILL_LAG = 3;
+  localparam int SEQ_W = 14;
+
+  typedef logic [DW-1:0] beat_t;
+  typedef logic [STRB_W-1:0] strb_t;
+  typedef longint unsigned addr_key_t;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  rst_seen = 1'b0;
+  longint                cycle = 0;
+
+  logic        [NRD-1:0] rd_req_valid;
+  logic        [NRD-1:0] rd_req_ready;
+  mem_req_t              rd_req          [  NRD];
+  logic        [NRD-1:0] rd_valid;
+  beat_t                 rd_data;
+  logic                  rd_err;
+  logic                  rd_last;
+  logic        [   15:0] rd_user;
+  logic        [NWR-1:0] wr_req_valid;
+  logic        [NWR-1:0] wr_req_ready;
+  mem_req_t              wr_req          [  NWR];
+  logic        [NWR-1:0] wr_data_valid;
+  logic        [NWR-1:0] wr_data_ready;
+  beat_t                 wr_data         [  NWR];
+  strb_t                 wr_strb         [  NWR];
+  logic        [NWR-1:0] wr_resp_valid;
+  logic                  wr_resp_err;
+  logic        [   15:0] wr_resp_user;
+  logic                  win_wr_valid;
+  slot_t                 win_wr_slot;
+  logic                  win_wr_parity;
+  ctx_t                  win_wr_ctx;
+  window_t               win_wr_win;
+  window_t               ctx_win         [ CTXS];
+  page_t                 scratch_base;
+  logic        [   15:0] scratch_pages;
+  slot_state_t           slot_state      [SLOTS];
+  logic        [    1:0] tag_busy        [SLOTS];
+  err_evt_t              err_evt;
+
+  logic                  awvalid;
+  logic                  awready;
+  logic        [    5:0] awid;
+  logic        [   63:0] awaddr;
+  logic        [    7:0] awlen;
+  logic        [    2:0] awsize;
+  logic        [    1:0] awburst;
+  logic        [    3:0] awcache;
+  logic        [    2:0] awprot;
+  logic                  wvalid;
+  logic                  wready;
+  beat_t                 wdata;
+  strb_t                 wstrb;
+  logic                  wlast;
+  logic                  bvalid;
+  logic                  bready;
+  logic        [    5:0] bid;
+  logic        [    1:0] bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic        [    5:0] arid;
+  logic        [   63:0] araddr;
+  logic        [    7:0] arlen;
+  logic        [    2:0] arsize;
+  logic        [    1:0] arburst;
+  logic        [    3:0] arcache;
+  logic        [    2:0] arprot;
+  logic                  rvalid;
+  logic                  rready;
+  logic        [    5:0] rid;
+  beat_t                 rdata;
+  logic        [    1:0] rresp;
+  logic                  rlast;
+
+  always #1 clk = ~clk;
+
+  mhj_mem_port #(
+      .BUILD     (BUILD),
+      .NRD       (NRD),
+      .NWR       (NWR),
+      .RD_CREDITS(RD_CREDITS),
+      .WR_CREDITS(WR_CREDITS)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_rd_req_valid (rd_req_valid),
+      .o_rd_req_ready (rd_req_ready),
+      .i_rd_req       (rd_req),
+      .o_rd_valid     (rd_valid),
+      .o_rd_data      (rd_data),
+      .o_rd_err       (rd_err),
+      .o_rd_last      (rd_last),
+      .o_rd_user      (rd_user),
+      .i_wr_req_valid (wr_req_valid),
+      .o_wr_req_ready (wr_req_ready),
+      .i_wr_req       (wr_req),
+      .i_wr_data_valid(wr_data_valid),
+      .o_wr_data_ready(wr_data_ready),
+      .i_wr_data      (wr_data),
+      .i_wr_strb      (wr_strb),
+      .o_wr_resp_valid(wr_resp_valid),
+      .o_wr_resp_err  (wr_resp_err),
+      .o_wr_resp_user (wr_resp_user),
+      .i_win_wr_valid (win_wr_valid),
+      .i_win_wr_slot  (win_wr_slot),
+      .i_win_wr_parity(win_wr_parity),
+      .i_win_wr_ctx   (win_wr_ctx),
+      .i_win_wr_win   (win_wr_win),
+      .i_ctx_win      (ctx_win),
+      .i_scratch_base (scratch_base),
+      .i_scratch_pages(scratch_pages),
+      .i_slot_state   (slot_state),
+      .o_tag_busy     (tag_busy),
+      .o_err          (err_evt),
+      .o_axi_awvalid  (awvalid),
+      .i_axi_awready  (awready),
+      .o_axi_awid     (awid),
+      .o_axi_awaddr   (awaddr),
+      .o_axi_awlen    (awlen),
+      .o_axi_awsize   (awsize),
+      .o_axi_awburst  (awburst),
+      .o_axi_awcache  (awcache),
+      .o_axi_awprot   (awprot),
+      .o_axi_wvalid   (wvalid),
+      .i_axi_wready   (wready),
+      .o_axi_wdata    (wdata),
+      .o_axi_wstrb    (wstrb),
+      .o_axi_wlast    (wlast),
+      .i_axi_bvalid   (bvalid),
+      .o_axi_bready   (bready),
+      .i_axi_bid      (bid),
+      .i_axi_bresp    (bresp),
+      .o_axi_arvalid  (arvalid),
+      .i_axi_arready  (arready),
+      .o_axi_arid     (arid),
+      .o_axi_araddr   (araddr),
+      .o_axi_arlen    (arlen),
+      .o_axi_arsize   (arsize),
+      .o_axi_arburst  (arburst),
+      .o_axi_arcache  (arcache),
+      .o_axi_arprot   (arprot),
+      .i_axi_rvalid   (rvalid),
+      .o_axi_rready   (rready),
+      .i_axi_rid      (rid),
+      .i_axi_rdata    (rdata),
+      .i_axi_rresp    (rresp),
+      .i_axi_rlast    (rlast)
+  );
+
+  mem_port_axi_model #(
+      .DW  (DW),
+      .ID_W(6)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awcache(awcache),
+      .awprot (awprot),
+      .wvalid (wvalid),
+      .wready (wready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .bvalid (bvalid),
+      .bready (bready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arcache(arcache),
+      .arprot (arprot),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast)
+  );
+
+  // ===========================================================================
+  // Request records
+  // ===========================================================================
+
+  class item_c;
+    int       client;
+    bit       write;
+    int       seq;
+    mem_req_t req;
+    int       beats;
+    bit       refuse;
+    int       count_before;
+    beat_t    data         [$];
+    strb_t    strb         [$];
+    int       done_beats;
+    bit       killed;
+    bit       mem_err;
+  endclass
+
+  // Per-tag error reasons seen by the testbench
+  typedef struct {
+    bit window;
+    bit mem;
+  } reason_t;
+
+  typedef struct {
+    longint   cycle;
+    job_tag_t tag;
+    status_e  status;
+  } event_t;
+
+  item_c rd_pending[NRD];
+  item_c wr_pending[NWR];
+  item_c rd_queue[NRD][$];
+  item_c wr_queue[NWR][$];
+  item_c wr_data_queue[NWR][$];
+  item_c rd_by_seq[NRD][int];
+  item_c wr_by_seq[NWR][int];
+  int rd_seq[NRD];
+  int wr_seq[NWR];
+  int rd_outstanding[NRD];
+  int wr_outstanding[NWR];
+  int rd_outstanding_max[NRD];
+  int wr_outstanding_max[NWR];
+  int busy_count[SLOTS][2];
+  bit busy_inexact[SLOTS][2];
+  bit lock[addr_key_t];
+  beat_t exp_mem[addr_key_t];
+  reason_t reasons[int];
+  event_t events[$];
+  item_c finished[$];
+
+  int rd_issue_pct[NRD];
+  int wr_issue_pct[NWR];
+  bit issue_enable = 1'b0;
+  bit legal_only = 1'b0;
+  longint killed_at[int];
+  longint read_beats = 0;
+  longint rd_items_done = 0;
+  longint wr_items_done = 0;
+  longint refused_seen = 0;
+  longint mem_err_seen = 0;
+  longint dropped_seen = 0;
+
+  job_tag_t rd_tags[NRD][$];
+  job_tag_t wr_tags[NWR][$];
+  window_t tb_win_copy[SLOTS][2];
+
+  function automatic int tag_key(job_tag_t tag);
+    return int'(tag);
+  endfunction
+
+  function automatic job_tag_t make_tag(int slot, int epoch);
+    job_tag_t tag;
+    tag.slot  = slot_t'(slot);
+    tag.epoch = epoch_t'(epoch);
+    return tag;
+  endfunction
+
+  function automatic beat_t exp_of(addr_key_t beat_addr);
+    if (exp_mem.exists(beat_addr)) return exp_mem[beat_addr];
+    return u_mem.pattern(beat_addr);
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int word = 0; word < DW / 32; word++) value[32*word+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(0, 99)) < pct;
+  endfunction
+
+  // ===========================================================================
+  // Firewall reference, by byte ranges
+  // ===========================================================================
+
+  function automatic bit tb_refuses(mem_req_t req, bit write);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned win_lo;
+    longint unsigned win_hi;
+    longint unsigned scr_lo;
+    longint unsigned scr_hi;
+    window_t         win;
+    int              max_beats;
+    first     = req.addr;
+    last      = req.addr + longint'(unsigned'((int'(req.len) + 1) * STRB_W)) - 64'd1;
+    max_beats = write ? WR_BEATS : RD_BEATS;
+    if (req.scratch) return 1'b1;
+    if (req.addr[BEAT_LOG2-1:0] != '0) return 1'b1;
+    if (int'(req.len) + 1 > max_beats) return 1'b1;
+    if ((first >> 12) != (last >> 12)) return 1'b1;
+    if (write && req.host) begin
+      if (int'(req.ctx) >= CTXS) return 1'b1;
+      win = ctx_win[int'(req.ctx)];
+    end else begin
+      if (int'(req.tag.slot) >= SLOTS) return 1'b1;
+      win = tb_win_copy[int'(req.tag.slot)][int'(req.tag.epoch[0])];
+    end
+    win_lo = longint'(win.base) * PAGE_BYTES;
+    win_hi = win_lo + longint'(win.size) * PAGE_BYTES;
+    scr_lo = longint'(scratch_base) * PAGE_BYTES;
+    scr_hi = scr_lo + longint'(scratch_pages) * PAGE_BYTES;
+    if (first < win_lo || last >= win_hi) return 1'b1;
+    if (last >= scr_lo && first < scr_hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Request generation
+  // ===========================================================================
+
+  function automatic bit try_lock(longint unsigned addr, int beats);
+    addr_key_t first;
+    first = addr >> BEAT_LOG2;
+    for (int beat = 0; beat < beats; beat++) begin
+      if (lock.exists(first + addr_key_t'(beat))) return 1'b0;
+    end
+    for (int beat = 0; beat < beats; beat++) lock[first+addr_key_t'(beat)] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  function automatic void unlock(item_c item);
+    addr_key_t first;
+    first = item.req.addr >> BEAT_LOG2;
+    for (int beat = 0; beat < item.beats; beat++) lock.delete(first + addr_key_t'(beat));
+  endfunction
+
+  // Picks a tag, an address and a length. Most requests are legal, and the
+  // rest each break one firewall rule.
+  function automatic item_c make_item(int client, bit write);
+    item_c           item;
+    job_tag_t        tag;
+    window_t         win;
+    int              kind;
+    int              beats;
+    int              start;
+    longint unsigned page;
+    int              max_beats;
+    item        = new();
+    item.client = client;
+    item.write  = write;
+    max_beats   = write ? WR_BEATS : RD_BEATS;
+    item.req    = '0;
+    if (write) begin
+      tag = wr_tags[client][$urandom_range(0, wr_tags[client].size()-1)];
+      item.req.host = (client == WR_HOST);
+    end else begin
+      tag = rd_tags[client][$urandom_range(0, rd_tags[client].size()-1)];
+      item.req.host = (client == RD_HOST);
+    end
+    if (killed_at.exists(tag_key(tag)) && !item.req.host) return null;
+    item.req.tag = tag;
+    item.req.ctx = ctx_t'($urandom_range(0, CTXS - 1));
+    if (write && item.req.host) begin
+      item.req.ctx = ctx_t'($urandom_range(0, 5));
+      win = (int'(item.req.ctx) < CTXS) ? ctx_win[int'(item.req.ctx)] : '0;
+    end else begin
+      win = tb_win_copy[int'(tag.slot)][int'(tag.epoch[0])];
+    end
+    beats = legal_only ? max_beats : int'($urandom_range(1, max_beats));
+    if (legal_only) beats = write ? 4 : RD_BEATS;
+    kind = legal_only ? 0 : int'($urandom_range(0, 99));
+    if (win.size == '0) begin
+      page = 64'h3000 + 64'($urandom_range(0, 255));
+    end else begin
+      page = longint'(win.base) + longint'($urandom_range(0, int'(win.size) - 1));
+      while (legal_only && page >= longint'(scratch_base)
+             && page < longint'(scratch_base) + longint'(scratch_pages)) begin
+        page = longint'(win.base) + longint'($urandom_range(0, int'(win.size) - 1));
+      end
+    end
+    start = int'($urandom_range(0, PAGE_BEATS - beats));
+    if (kind >= 84 && kind < 88) begin
+      page = (longint'(win.base) + longint'(win.size) + longint'($urandom_range(0, 3))) &
+          64'hF_FFFF_FFFF_FFFF;
+    end else if (kind >= 88 && kind < 91) begin
+      page = longint'(scratch_base) + longint'($urandom_range(0, int'(scratch_pages) - 1));
+    end else if (kind >= 91 && kind < 94 && beats > 1) begin
+      start = PAGE_BEATS - beats + int'($urandom_range(1, beats - 1));
+    end else if (kind >= 96 && kind < 98) begin
+      beats = max_beats + int'($urandom_range(1, 4));
+      start = 0;
+    end else if (kind >= 98) begin
+      item.req.scratch = 1'b1;
+    end
+    item.req.addr = (page << 12) + longint'(start * STRB_W);
+    if (kind >= 94 && kind < 96) item.req.addr = item.req.addr + 64'(8 * $urandom_range(1, 7));
+    item.req.len = 8'(beats - 1);
+    item.beats   = beats;
+    if (!try_lock(item.req.addr, beats)) return null;
+    item.refuse = tb_refuses(item.req, write);
+    if (write) begin
+      for (int beat = 0; beat < beats; beat++) begin
+        item.data.push_back(random_beat());
+        item.strb.push_back(chance(70) ? '1 : strb_t'({$urandom(), $urandom()}));
+      end
+      item.seq = wr_seq[client];
+      wr_seq[client] = (wr_seq[client] + 1) % (1 << SEQ_W);
+    end else begin
+      item.seq = rd_seq[client];
+      rd_seq[client] = (rd_seq[client] + 1) % (1 << SEQ_W);
+    end
+    item.req.user = {2'(client), SEQ_W'(item.seq)};
+    return item;
+  endfunction
+
+  // ===========================================================================
+  // Accounting helpers
+  // ===========================================================================
+
+  function automatic bit late_for_kill(job_tag_t tag);
+    return killed_at.exists(tag_key(tag)) && cycle > killed_at[tag_key(tag)] + KILL_LAG;
+  endfunction
+
+  function automatic bit counted(item_c item);
+    return !(item.write && item.req.host) && int'(item.req.tag.slot) < SLOTS;
+  endfunction
+
+  function automatic void note_reason(item_c item);
+    reason_t reason;
+    if (item.req.host) return;
+    if (!item.refuse && !item.mem_err) return;
+    if (reasons.exists(tag_key(item.req.tag))) reason = reasons[tag_key(item.req.tag)];
+    else reason = '{window: 1'b0, mem: 1'b0};
+    if (item.refuse) reason.window = 1'b1;
+    if (item.mem_err) reason.mem = 1'b1;
+    reasons[tag_key(item.req.tag)] = reason;
+  endfunction
+
+  // A write that never completes leaves its bytes undefined, so the memory's
+  // content becomes the expectation.
+  function automatic void resync(item_c item);
+    addr_key_t first;
+    first = item.req.addr >> BEAT_LOG2;
+    for (int beat = 0; beat < item.beats; beat++) begin
+      exp_mem[first+addr_key_t'(beat)] = u_mem.peek(first + addr_key_t'(beat));
+    end
+  endfunction
+
+  // Cause of an item that never completes, from what the memory saw.
+  function automatic void note_unfinished(item_c item);
+    if (!item.refuse && u_mem.count_of(item.req.addr) > item.count_before)
+      item.mem_err = u_mem.err_of(item.req.addr);
+    note_reason(item);
+  endfunction
+
+  function automatic void accept(item_c item);
+    item.count_before = u_mem.count_of(item.req.addr);
+    item.killed = killed_at.exists(tag_key(item.req.tag)) && !item.req.host;
+    if (!item.write) begin
+      addr_key_t first;
+      first = item.req.addr >> BEAT_LOG2;
+      for (int beat = 0; beat < item.beats; beat++) begin
+        item.data.push_back(exp_of(first + addr_key_t'(beat)));
+      end
+      rd_queue[item.client].push_back(item);
+      rd_by_seq[item.client][item.seq] = item;
+      if (!item.killed) rd_outstanding[item.client]++;
+      if (rd_outstanding[item.client] > rd_outstanding_max[item.client])
+        rd_outstanding_max[item.client] = rd_outstanding[item.client];
+    end else begin
+      wr_queue[item.client].push_back(item);
+      wr_data_queue[item.client].push_back(item);
+      wr_by_seq[item.client][item.seq] = item;
+      if (!item.killed) wr_outstanding[item.client]++;
+      if (wr_outstanding[item.client] > wr_outstanding_max[item.client])
+        wr_outstanding_max[item.client] = wr_outstanding[item.client];
+    end
+    if (counted(item)) begin
+      busy_count[int'(item.req.tag.slot)][int'(item.req.tag.epoch[0])]++;
+      if (item.killed) busy_inexact[int'(item.req.tag.slot)][int'(item.req.tag.epoch[0])] = 1'b1;
+    end
+  endfunction
+
+  // Issue count at the memory must match the firewall verdict.
+  function automatic void finish(item_c item);
+    int issued;
+    issued = u_mem.count_of(item.req.addr) - item.count_before;
+    if (issued != (item.refuse ? 0 : 1))
+      $fatal(
+          1,
+          "%0s client %0d seq %0d at %h: issued %0d times, refusal expected %0d",
+          item.write ? "write" : "read",
+          item.client,
+          item.seq,
+          item.req.addr,
+          issued,
+          item.refuse
+      );
+    unlock(item);
+    if (counted(item)) busy_count[int'(item.req.tag.slot)][int'(item.req.tag.epoch[0])]--;
+    if (item.refuse) refused_seen++;
+    if (item.mem_err) mem_err_seen++;
+    note_reason(item);
+  endfunction
+
+  // ===========================================================================
+  // Monitors and client drivers
+  // ===========================================================================
+
+  task automatic check_read_beat(int client);
+    item_c item;
+    int    seq;
+    seq = int'(rd_user[SEQ_W-1:0]);
+    if (int'(rd_user[15:SEQ_W]) != client)
+      $fatal(1, "read beat for client %0d has user %h", client, rd_user);
+    if (!rd_by_seq[client].exists(seq)) $fatal(1, "read beat with unknown user %h", rd_user);
+    item = rd_by_seq[client][seq];
+    while (rd_queue[client].size() > 0 && rd_queue[client][0] != item) begin
+      if (!rd_queue[client][0].killed)
+        $fatal(
+            1,
+            "client %0d: read seq %0d delivered ahead of seq %0d",
+            client,
+            seq,
+            rd_queue[client][0].seq
+        );
+      dropped_seen++;
+      rd_by_seq[client].delete(rd_queue[client][0].seq);
+      void'(rd_queue[client].pop_front());
+    end
+    if (rd_queue[client].size() == 0) $fatal(1, "client %0d: read seq %0d not queued", client, seq);
+    if (item.killed && late_for_kill(item.req.tag))
+      $fatal(1, "client %0d: read seq %0d of a killed tag delivered", client, seq);
+    if (rd_last != (item.done_beats == item.beats - 1))
+      $fatal(
+          1,
+          "client %0d: read seq %0d last %0d on beat %0d of %0d",
+          client,
+          seq,
+          rd_last,
+          item.done_beats,
+          item.beats
+      );
+    if (item.done_beats == 0 && !item.refuse) item.mem_err = u_mem.err_of(item.req.addr);
+    if (rd_err != (item.refuse || item.mem_err))
+      $fatal(
+          1,
+          "client %0d: read seq %0d at %h err %0d, refusal %0d memory error %0d",
+          client,
+          seq,
+          item.req.addr,
+          rd_err,
+          item.refuse,
+          item.mem_err
+      );
+    if (item.refuse && rd_data != '0)
+      $fatal(1, "client %0d: refused read seq %0d has data", client, seq);
+    if (!rd_err && rd_data != item.data[item.done_beats])
+      $fatal(
+          1,
+          "client %0d: read seq %0d beat %0d at %h data mismatch",
+          client,
+          seq,
+          item.done_beats,
+          item.req.addr
+      );
+    item.done_beats++;
+    read_beats++;
+    if (item.done_beats == item.beats) begin
+      finish(item);
+      void'(rd_queue[client].pop_front());
+      rd_by_seq[client].delete(seq);
+      if (!item.killed) rd_outstanding[client]--;
+      rd_items_done++;
+      finished.push_back(item);
+    end
+  endtask
+
+  task automatic check_write_resp(int client);
+    item_c item;
+    int    seq;
+    int    index;
+    seq = int'(wr_resp_user[SEQ_W-1:0]);
+    if (int'(wr_resp_user[15:SEQ_W]) != client) $fatal(1, "write response user %h", wr_resp_user);
+    if (!wr_by_seq[client].exists(seq))
+      $fatal(1, "write response with unknown user %h", wr_resp_user);
+    item = wr_by_seq[client][seq];
+    if (item.killed && late_for_kill(item.req.tag))
+      $fatal(1, "client %0d: write seq %0d of a killed tag answered", client, seq);
+    if (item.done_beats != item.beats)
+      $fatal(
+          1,
+          "client %0d: write seq %0d answered after %0d of %0d beats",
+          client,
+          seq,
+          item.done_beats,
+          item.beats
+      );
+    if (!item.refuse) item.mem_err = u_mem.err_of(item.req.addr);
+    if (wr_resp_err != (item.refuse || item.mem_err))
+      $fatal(
+          1,
+          "client %0d: write seq %0d at %h err %0d, refusal %0d memory error %0d",
+          client,
+          seq,
+          item.req.addr,
+          wr_resp_err,
+          item.refuse,
+          item.mem_err
+      );
+    if (!wr_resp_err) begin
+      addr_key_t first;
+      first = item.req.addr >> BEAT_LOG2;
+      for (int beat = 0; beat < item.beats; beat++) begin
+        beat_t merged;
+        merged = exp_of(first + addr_key_t'(beat));
+        for (int lane = 0; lane < STRB_W; lane++) begin
+          if (item.strb[beat][lane]) merged[8*lane+:8] = item.data[beat][8*lane+:8];
+        end
+        exp_mem[first+addr_key_t'(beat)] = merged;
+      end
+    end
+    finish(item);
+    index = -1;
+    foreach (wr_queue[client][position]) if (wr_queue[client][position] == item) index = position;
+    wr_queue[client].delete(index);
+    wr_by_seq[client].delete(seq);
+    if (!item.killed) wr_outstanding[client]--;
+    wr_items_done++;
+    finished.push_back(item);
+  endtask
+
+  task automatic check_quiet();
+    if (rd_valid != '0 || wr_resp_valid != '0 || rd_req_ready != '0 || wr_req_ready != '0
+        || wr_data_ready != '0 || awvalid || wvalid || arvalid || rready || bready || err_evt.valid)
+      $fatal(1, "output active during reset");
+  endtask
+
+  task automatic check_busy();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        if (!busy_inexact[slot][parity] && tag_busy[slot][parity] != (busy_count[slot][parity] != 0))
+          $fatal(
+              1,
+              "tag busy [%0d][%0d] is %0d with %0d requests in the port",
+              slot,
+              parity,
+              tag_busy[slot][parity],
+              busy_count[slot][parity]
+          );
+      end
+    end
+  endtask
+
+  task automatic check_credits();
+    for (int client = 0; client < NRD; client++) begin
+      if (rd_outstanding[client] > RD_CREDITS[client])
+        $fatal(
+            1,
+            "read client %0d has %0d outstanding over %0d credits",
+            client,
+            rd_outstanding[client],
+            RD_CREDITS[client]
+        );
+    end
+    for (int client = 0; client < NWR; client++) begin
+      if (wr_outstanding[client] > WR_CREDITS[client])
+        $fatal(
+            1,
+            "write client %0d has %0d outstanding over %0d credits",
+            client,
+            wr_outstanding[client],
+            WR_CREDITS[client]
+        );
+    end
+  endtask
+
+  task automatic note_event();
+    event_t entry;
+    entry.cycle  = cycle;
+    entry.tag    = err_evt.tag;
+    entry.status = err_evt.status;
+    if (late_for_kill(err_evt.tag))
+      $fatal(1, "error event for killed tag %0d/%0d", err_evt.tag.slot, err_evt.tag.epoch);
+    events.push_back(entry);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired at cycle %0d", cycle);
+
+    rst_seen <= !rst_n;
+    if (!rst_n) begin
+      if (rst_seen) check_quiet();
+
+      // Only a request staged for the first cycle after reset is driven.
+      for (int client = 0; client < NRD; client++) begin
+        rd_req_valid[client] <= (rd_pending[client] != null);
+        if (rd_pending[client] != null) rd_req[client] <= rd_pending[client].req;
+      end
+      wr_req_valid  <= '0;
+      wr_data_valid <= '0;
+    end else begin
+      check_busy();
+      check_credits();
+
+      // Deliveries and responses seen this cycle
+      for (int client = 0; client < NRD; client++) if (rd_valid[client]) check_read_beat(client);
+      for (int client = 0; client < NWR; client++)
+      if (wr_resp_valid[client]) check_write_resp(client);
+      if (err_evt.valid) note_event();
+
+      // Write data pulled this cycle
+      for (int client = 0; client < NWR; client++) begin
+        if (wr_data_valid[client] && wr_data_ready[client]) begin
+          item_c item;
+          item = wr_data_queue[client][0];
+          item.done_beats++;
+          if (item.done_beats == item.beats) void'(wr_data_queue[client].pop_front());
+        end
+      end
+
+      // Request handshakes
+      for (int client = 0; client < NRD; client++) begin
+        if (rd_req_valid[client] && rd_req_ready[client]) begin
+          accept(rd_pending[client]);
+          rd_pending[client] = null;
+        end
+      end
+      for (int client = 0; client < NWR; client++) begin
+        if (wr_req_valid[client] && wr_req_ready[client]) begin
+          accept(wr_pending[client]);
+          wr_pending[client] = null;
+        end
+      end
+
+      // New requests
+      for (int client = 0; client < NRD; client++) begin
+        if (rd_pending[client] == null && issue_enable && chance(rd_issue_pct[client]))
+          rd_pending[client] = make_item(client, 1'b0);
+        rd_req_valid[client] <= (rd_pending[client] != null);
+        if (rd_pending[client] != null) rd_req[client] <= rd_pending[client].req;
+      end
+      for (int client = 0; client < NWR; client++) begin
+        if (wr_pending[client] == null && issue_enable && chance(wr_issue_pct[client]))
+          wr_pending[client] = make_item(client, 1'b1);
+        wr_req_valid[client] <= (wr_pending[client] != null);
+        if (wr_pending[client] != null) wr_req[client] <= wr_pending[client].req;
+      end
+
+      // Write data of the oldest accepted burst is always presented.
+      for (int client = 0; client < NWR; client++) begin
+        wr_data_valid[client] <= (wr_data_queue[client].size() > 0);
+        if (wr_data_queue[client].size() > 0) begin
+          item_c item;
+          item = wr_data_queue[client][0];
+          wr_data[client] <= item.data[item.done_beats];
+          wr_strb[client] <= item.strb[item.done_beats];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+
+  task automatic clear_clients();
+    for (int client = 0; client < NRD; client++) begin
+      rd_pending[client] = null;
+      rd_queue[client].delete();
+      rd_by_seq[client].delete();
+      rd_outstanding[client] = 0;
+    end
+    for (int client = 0; client < NWR; client++) begin
+      wr_pending[client] = null;
+      wr_queue[client].delete();
+      wr_data_queue[client].delete();
+      wr_by_seq[client].delete();
+      wr_outstanding[client] = 0;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      busy_count[slot][0]   = 0;
+      busy_count[slot][1]   = 0;
+      busy_inexact[slot][0] = 1'b0;
+      busy_inexact[slot][1] = 1'b0;
+    end
+    lock.delete();
+  endtask
+
+  task automatic set_window(int slot, int parity, longint base, longint size);
+    @(negedge clk);
+    win_wr_valid  = 1'b1;
+    win_wr_slot   = slot_t'(slot);
+    win_wr_parity = parity[0];
+    win_wr_ctx    = ctx_t'(slot);
+    win_wr_win    = '{base: page_t'(base), size: page_t'(size)};
+    tb_win_copy[slot][parity] = win_wr_win;
+    @(negedge clk);
+    win_wr_valid = 1'b0;
+  endtask
+
+  task automatic set_windows(longint shift);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        set_window(slot, parity, 64'h1000 + shift + longint'(unsigned'((2 * slot + parity) * 'h20)),
+                   64'h30);
+      end
+    end
+  endtask
+
+  task automatic run(int cycles);
+    issue_enable = 1'b1;
+    repeat (cycles) @(posedge clk);
+    issue_enable = 1'b0;
+  endtask
+
+  function automatic int pending_items();
+    int count;
+    count = 0;
+    for (int client = 0; client < NRD; client++) begin
+      if (rd_pending[client] != null) count++;
+      foreach (rd_queue[client][index]) if (!rd_queue[client][index].killed) count++;
+    end
+    for (int client = 0; client < NWR; client++) begin
+      if (wr_pending[client] != null) count++;
+      foreach (wr_queue[client][index]) if (!wr_queue[client][index].killed) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic drain();
+    longint start;
+    start = cycle;
+    issue_enable = 1'b0;
+    while (pending_items() != 0 || u_mem.rd_outstanding != 0 || u_mem.wr_outstanding != 0
+           || u_mem.resps.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "drain did not finish, %0d items left", pending_items());
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Reset in mid-traffic, with a read presented in the first cycle after it.
+  task automatic do_reset(int cycles);
+    item_c  item;
+    longint start;
+    @(negedge clk);
+    rst_n = 1'b0;
+
+    // Reset empties the window copies, which are written again afterwards.
+    for (int client = 0; client < NRD; client++) begin
+      foreach (rd_queue[client][index]) note_unfinished(rd_queue[client][index]);
+    end
+    for (int client = 0; client < NWR; client++) begin
+      foreach (wr_queue[client][index]) begin
+        note_unfinished(wr_queue[client][index]);
+        resync(wr_queue[client][index]);
+      end
+    end
+    clear_clients();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      tb_win_copy[slot][0] = '0;
+      tb_win_copy[slot][1] = '0;
+    end
+    repeat (cycles - 1) @(negedge clk);
+
+    legal_only = 1'b1;
+    item = null;
+    while (item == null) item = make_item(RD_SCHED, 1'b0);
+    legal_only = 1'b0;
+    rd_pending[RD_SCHED] = item;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    start = cycle;
+    while (rd_pending[RD_SCHED] == item) begin
+      @(posedge clk);
+      if (cycle - start > 4) $fatal(1, "request presented after reset not taken");
+    end
+    while (rd_by_seq[RD_SCHED].exists(
+        item.seq
+    )) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "request presented after reset not answered");
+    end
+  endtask
+
+  task automatic kill(int slot, int epoch);
+    @(negedge clk);
+    slot_state[slot].kill = 1'b1;
+    slot_state[slot].kill_epoch = epoch_t'(epoch);
+    killed_at[tag_key(make_tag(slot, epoch))] = cycle;
+    for (int client = 0; client < NRD; client++) begin
+      foreach (rd_queue[client][index]) begin
+        item_c item;
+        item = rd_queue[client][index];
+        if (item.req.tag == make_tag(slot, epoch) && !item.req.host && !item.killed) begin
+          item.killed = 1'b1;
+          rd_outstanding[client]--;
+          busy_inexact[slot][epoch%2] = 1'b1;
+        end
+      end
+    end
+    for (int client = 0; client < NWR; client++) begin
+      foreach (wr_queue[client][index]) begin
+        item_c item;
+        item = wr_queue[client][index];
+        if (item.req.tag == make_tag(slot, epoch) && !item.req.host && !item.killed) begin
+          item.killed = 1'b1;
+          wr_outstanding[client]--;
+          busy_inexact[slot][epoch%2] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Every live tag with an error has an event, and every event has a cause.
+  task automatic check_events();
+    bit seen[int];
+    for (int client = 0; client < NRD; client++) begin
+      foreach (rd_queue[client][index]) note_unfinished(rd_queue[client][index]);
+    end
+    for (int client = 0; client < NWR; client++) begin
+      foreach (wr_queue[client][index]) note_unfinished(wr_queue[client][index]);
+    end
+    foreach (events[index]) begin
+      int key;
+      key = tag_key(events[index].tag);
+      seen[key] = 1'b1;
+      if (!reasons.exists(key))
+        $fatal(
+            1,
+            "error event for tag %0d/%0d without a cause",
+            events[index].tag.slot,
+            events[index].tag.epoch
+        );
+      if (events[index].status == ST_WINDOW && !reasons[key].window)
+        $fatal(
+            1,
+            "window event for tag %0d/%0d without a refusal",
+            events[index].tag.slot,
+            events[index].tag.epoch
+        );
+      if (events[index].status == ST_MEM_ERROR && !reasons[key].mem)
+        $fatal(
+            1,
+            "memory error event for tag %0d/%0d without an error response",
+            events[index].tag.slot,
+            events[index].tag.epoch
+        );
+      if (events[index].status != ST_WINDOW && events[index].status != ST_MEM_ERROR)
+        $fatal(1, "unexpected status %0d", events[index].status);
+    end
+    foreach (reasons[key]) begin
+      if (!killed_at.exists(key) && !seen.exists(key))
+        $fatal(1, "tag %0d had an error but no event", key);
+    end
+  endtask
+
+  task automatic check_memory();
+    for (int client = 0; client < NWR; client++) begin
+      foreach (wr_queue[client][index]) resync(wr_queue[client][index]);
+    end
+    foreach (exp_mem[beat_addr]) begin
+      if (u_mem.peek(beat_addr) != exp_mem[beat_addr])
+        $fatal(1, "memory at beat %h differs from the expected image", beat_addr);
+    end
+  endtask
+
+  task automatic check_idle();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tag_busy[slot] != 2'b00) $fatal(1, "slot %0d still busy after drain", slot);
+    end
+  endtask
+
+  // Many long reads and writes must reach every ID of both pools.
+  task automatic fill_ids();
+    u_mem.lat_min = 380;
+    u_mem.lat_max = 400;
+    u_mem.rd_outstanding_max = 0;
+    u_mem.wr_outstanding_max = 0;
+    for (int client = 0; client < NRD; client++) rd_issue_pct[client] = 100;
+    for (int client = 0; client < NWR; client++) wr_issue_pct[client] = 100;
+    legal_only = 1'b1;
+    run(1500);
+    legal_only = 1'b0;
+    drain();
+    if (u_mem.rd_outstanding_max != RD_IDS)
+      $fatal(1, "only %0d read IDs in use at once", u_mem.rd_outstanding_max);
+    if (u_mem.wr_outstanding_max != WR_IDS)
+      $fatal(1, "only %0d write IDs in use at once", u_mem.wr_outstanding_max);
+    $display("fill: %0d read and %0d write IDs outstanding at once", u_mem.rd_outstanding_max,
+             u_mem.wr_outstanding_max);
+  endtask
+
+  task automatic measure_throughput();
+    longint beats_before;
+    longint start;
+    real    rate;
+    u_mem.lat_min      = 200;
+    u_mem.lat_max      = 200;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_busy_pct   = 0;
+    u_mem.interleave   = 1'b0;
+    u_mem.err_page.delete();
+    rd_issue_pct = '{0, 100, 100};
+    wr_issue_pct = '{0, 0};
+    legal_only   = 1'b1;
+    issue_enable = 1'b1;
+    repeat (3000) @(posedge clk);
+    beats_before = read_beats;
+    start        = cycle;
+    repeat (20000) @(posedge clk);
+    rate = real'(read_beats - beats_before) / real'(cycle - start);
+    issue_enable = 1'b0;
+    legal_only = 1'b0;
+    drain();
+    $display("read throughput: %0.3f beats a cycle at 200-cycle latency, %0d read IDs", rate,
+             RD_IDS);
+    if (rate < 0.95) $fatal(1, "read throughput %0.3f below 0.95 beats a cycle", rate);
+  endtask
+
+  function automatic void report();
+    $display("reads %0d, writes %0d, refused %0d, memory errors %0d, dropped %0d, events %0d",
+             rd_items_done, wr_items_done, refused_seen, mem_err_seen, dropped_seen, events.size());
+    $display("most outstanding: reads %0d/%0d/%0d, writes %0d/%0d", rd_outstanding_max[0],
+             rd_outstanding_max[1], rd_outstanding_max[2], wr_outstanding_max[0],
+             wr_outstanding_max[1]);
+  endfunction
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    $display("test %s", test);
+
+    // Static set-up
+    win_wr_valid  = 1'b0;
+    win_wr_slot   = '0;
+    win_wr_parity = 1'b0;
+    win_wr_ctx    = '0;
+    win_wr_win    = '0;
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      ctx_win[ctx] = '0;
+      if (ctx < 4) ctx_win[ctx] = '{base: page_t'(64'h2000 + 8 * ctx), size: page_t'(8)};
+    end
+    scratch_base  = page_t'(SMALL ? 64'h1050 : 64'h1090);
+    scratch_pages = 16'h10;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_state[slot] = '{
+          active: 1'b1,
+          epoch: epoch_t'(10 * (slot + 1)),
+          shadow: (slot != 1 || SMALL),
+          shadow_epoch: epoch_t'(10 * (slot + 1) + 1),
+          kill: 1'b0,
+          kill_epoch: '0
+      };
+      tb_win_copy[slot][0] = '0;
+      tb_win_copy[slot][1] = '0;
+    end
+    // Host traffic has tags of its own, so any event for them is an error.
+    if (SMALL) begin
+      rd_tags[RD_HOST]   = '{make_tag(1, 21)};
+      rd_tags[RD_SCHED]  = '{make_tag(0, 11), make_tag(1, 20)};
+      rd_tags[RD_COL]    = '{make_tag(0, 10), make_tag(1, 20)};
+      wr_tags[WR_HOST]   = '{make_tag(1, 21), make_tag(1, 99), make_tag(0, 5)};
+      wr_tags[WR_RESULT] = '{make_tag(0, 10), make_tag(1, 20)};
+    end else begin
+      rd_tags[RD_HOST]   = '{make_tag(3, 41)};
+      rd_tags[RD_SCHED]  = '{make_tag(0, 11), make_tag(2, 31), make_tag(1, 20)};
+      rd_tags[RD_COL]    = '{make_tag(0, 10), make_tag(1, 20), make_tag(2, 30)};
+      wr_tags[WR_HOST]   = '{make_tag(3, 41), make_tag(3, 99), make_tag(1, 5)};
+      wr_tags[WR_RESULT] = '{make_tag(0, 10), make_tag(1, 20), make_tag(2, 30)};
+    end
+    rd_issue_pct = '{20, 20, 60};
+    wr_issue_pct = '{15, 40};
+    for (int client = 0; client < NRD; client++) rd_seq[client] = 0;
+    for (int client = 0; client < NWR; client++) wr_seq[client] = 0;
+    clear_clients();
+    u_mem.err_page[64'h1005] = 1'b1;
+    u_mem.err_page[64'h1045] = 1'b1;
+    u_mem.err_page[64'h1085] = 1'b1;
+    u_mem.err_page[64'h10E5] = 1'b1;
+    u_mem.err_page[64'h1065] = 1'b1;
+    u_mem.err_page[64'h2009] = 1'b1;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    set_windows(0);
+
+    case (test)
+      "random": begin
+        run(100000);
+        drain();
+        set_windows(64'h10);
+        run(50000);
+        drain();
+      end
+      "errcount": begin
+        u_mem.err_page.delete();
+        u_mem.err_every = 5;
+        run(60000);
+        drain();
+      end
+      "credit": begin
+        u_mem.lat_min = 350;
+        u_mem.lat_max = 400;
+        rd_issue_pct  = '{0, 0, 100};
+        wr_issue_pct  = '{0, 100};
+        run(40000);
+        drain();
+        if (rd_outstanding_max[RD_COL] != RD_CREDITS[RD_COL])
+          $fatal(
+              1,
+              "column reads peaked at %0d of %0d credits",
+              rd_outstanding_max[RD_COL],
+              RD_CREDITS[RD_COL]
+          );
+        if (wr_outstanding_max[WR_RESULT] != WR_CREDITS[WR_RESULT])
+          $fatal(
+              1,
+              "result writes peaked at %0d of %0d credits",
+              wr_outstanding_max[WR_RESULT],
+              WR_CREDITS[WR_RESULT]
+          );
+      end
+      "kill": begin
+        u_mem.err_page[64'h1041] = 1'b1;
+        u_mem.err_page[64'h1042] = 1'b1;
+        u_mem.lat_min = 150;
+        run(20000);
+        kill(1, 20);
+        run(10000);
+        kill(0, 11);
+        run(10000);
+        drain();
+        check_idle();
+        if (dropped_seen == 0) $fatal(1, "no killed read was dropped");
+        fill_ids();
+      end
+      "reset": begin
+        for (int round = 0; round < 6; round++) begin
+          run(6000 + 1000 * round);
+          do_reset(1 + round % 3);
+          set_windows(0);
+        end
+        run(6000);
+        drain();
+      end
+      "tput": begin
+        measure_throughput();
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    drain();
+    check_idle();
+    check_events();
+    check_memory();
+    report();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,466 @@
+// =============================================================================
+// mhj_hash_table.sv : hash build and probe unit
+// =============================================================================
+
+module mhj_hash_table
+  import mhj_ht_pkg::*;
+#(
+    parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
+    localparam int              LANES = mhj_pkg::num_lanes(BUILD),
+    localparam int              SLOTS = mhj_pkg::num_slots(BUILD),
+    localparam int              BANKS = mhj_pkg::num_banks(BUILD)
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_beat_valid,
+    output logic                                           o_beat_ready,
+    input  mhj_pkg::beat_hdr_t                             i_beat_hdr,
+    input  mhj_pkg::norm_lane_t                            i_beat_lane      [LANES],
+    input  mhj_pkg::slot_job_t                             i_slot_job       [SLOTS],
+    input  mhj_pkg::slot_state_t                           i_slot_state     [SLOTS],
+    input  logic                  [             SLOTS-1:0] i_slot_clear,
+    output logic                  [             SLOTS-1:0] o_slot_idle,
+    input  logic                  [                   3:0] i_bank_base      [SLOTS],
+    input  logic                  [                   2:0] i_bank_group_log2[SLOTS],
+    input  logic                                           i_gen_bump_valid,
+    input  logic                  [mhj_pkg::MAX_BANKS-1:0] i_gen_bump_mask,
+    output logic                  [mhj_pkg::MAX_BANKS-1:0] o_bank_ready,
+    input  logic                  [             SLOTS-1:0] i_scan_start,
+    output logic                                           o_done_valid,
+    output mhj_pkg::job_tag_t                              o_done_tag,
+    output mhj_pkg::stream_kind_e                          o_done_kind,
+    output logic                                           o_res_valid,
+    input  logic                                           i_res_ready,
+    output mhj_pkg::beat_hdr_t                             o_res_hdr,
+    output mhj_pkg::res_lane_t                             o_res_lane       [LANES],
+    output mhj_pkg::err_evt_t                              o_err
+);
+
+  localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
+
+  // ===========================================================================
+  // Beat job lookup
+  // ===========================================================================
+
+  mhj_pkg::join_type_e beat_join_type;
+  bank_t               beat_base;
+  bank_t               beat_group_mask;
+  logic                beat_live;
+
+  always_comb begin
+    beat_join_type  = mhj_pkg::JT_INNER;
+    beat_base       = '0;
+    beat_group_mask = '0;
+    beat_live       = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot)) begin
+        beat_join_type = i_slot_job[slot].plan.join_type;
+        beat_base = i_bank_base[slot];
+        beat_group_mask = bank_t'((5'd1 << i_bank_group_log2[slot]) - 5'd1);
+        beat_live = mhj_pkg::beat_live(i_slot_state[slot], i_beat_hdr.tag.epoch) &&
+            !i_slot_clear[slot];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane classification
+  // ===========================================================================
+
+  logic    [LANES-1:0] beat_enter;
+  lookup_t             beat_lookup[LANES];
+
+  always_comb begin
+    logic is_build;
+    logic is_probe;
+    is_build = (i_beat_hdr.kind == mhj_pkg::KIND_BUILD);
+    is_probe = (i_beat_hdr.kind == mhj_pkg::KIND_PROBE);
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      mhj_pkg::norm_lane_t row;
+      row = i_beat_lane[lane];
+      beat_lookup[lane] = '0;
+      beat_lookup[lane].tag = i_beat_hdr.tag;
+      beat_lookup[lane].kind = i_beat_hdr.kind;
+      beat_lookup[lane].join_type = beat_join_type;
+      beat_lookup[lane].bank        = beat_base +
+          (row.hash[mhj_pkg::HASH_BANK_LSB+:mhj_pkg::BANK_W] & beat_group_mask);
+      beat_lookup[lane].bucket = row.hash[mhj_pkg::HASH_BUCKET_LSB+:mhj_pkg::BUCKET_W];
+      beat_lookup[lane].row = row.row;
+      beat_lookup[lane].key = row.key;
+
+      // Never-match rows bypass the banks, and only outer sides keep them.
+      if (row.never_match) begin
+        beat_lookup[lane].op = OP_EMIT;
+        beat_enter[lane] = beat_live && row.valid &&
+            ((is_build && writes_match(beat_join_type)) ||
+             (is_probe && emits_unmatched_probe(beat_join_type)));
+      end else begin
+        beat_lookup[lane].op     = is_build ? OP_INSERT : OP_PROBE;
+        beat_lookup[lane].writer = is_build || writes_match(beat_join_type);
+        beat_enter[lane]         = beat_live && row.valid && (is_build || is_probe);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window write port, shared by beats and the scan
+  // ===========================================================================
+
+  logic                room;
+  logic                scan_claim_r;
+  logic                beat_take;
+  logic                scan_take;
+  logic    [LANES-1:0] scan_valid;
+  lookup_t             scan_lookup  [LANES];
+  logic    [LANES-1:0] alloc_valid;
+  lookup_t             alloc        [LANES];
+
+  // The scan gets every other cycle of the write port while it has entries, so
+  // a busy input stream cannot starve it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) scan_claim_r <= 1'b0;
+    else scan_claim_r <= scan_valid[0] && !scan_claim_r;
+  end
+
+  assign o_beat_ready = i_rst_n && room && !scan_claim_r;
+  assign beat_take    = i_beat_valid && o_beat_ready;
+  assign scan_take    = scan_valid[0] && room && !beat_take;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      alloc_valid[lane] = beat_take ? beat_enter[lane] : (scan_take && scan_valid[lane]);
+      alloc[lane]       = beat_take ? beat_lookup[lane] : scan_lookup[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Dispatch window
+  // ===========================================================================
+
+  logic    [LANES-1:0] grant_lane;
+  logic    [LANES-1:0] port_valid;
+  lookup_t             port        [LANES];
+  logic    [BANKS-1:0] bank_valid;
+  port_t               bank_port   [BANKS];
+  logic    [BANKS-1:0] bank_hold;
+  logic                credit_ok;
+  logic    [SLOTS-1:0] window_busy;
+
+  mhj_ht_window #(
+      .BUILD(BUILD)
+  ) u_window (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(alloc_valid),
+      .i_alloc      (alloc),
+      .o_room       (room),
+      .i_slot_state (i_slot_state),
+      .i_slot_clear (i_slot_clear),
+      .i_bank_hold  (bank_hold),
+      .i_credit_ok  (credit_ok),
+      .o_grant_lane (grant_lane),
+      .o_port_valid (port_valid),
+      .o_port       (port),
+      .o_bank_valid (bank_valid),
+      .o_bank_port  (bank_port),
+      .o_slot_busy  (window_busy)
+  );
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  bank_out_t             bank_out     [BANKS];
+  port_t                 bank_out_port[BANKS];
+  logic      [SLOTS-1:0] bank_busy    [BANKS];
+  logic      [BANKS-1:0] bank_ready;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    lookup_t request;
+
+    always_comb begin
+      request = port[0];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (bank_port[bank] == port_t'(lane)) request = port[lane];
+      end
+    end
+
+    mhj_ht_bank #(
+        .BUILD(BUILD)
+    ) u_bank (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req_valid(bank_valid[bank]),
+        .i_req      (request),
+        .i_req_port (bank_port[bank]),
+        .i_gen_bump (i_gen_bump_valid && i_gen_bump_mask[bank]),
+        .o_hold     (bank_hold[bank]),
+        .o_ready    (bank_ready[bank]),
+        .o_out      (bank_out[bank]),
+        .o_out_port (bank_out_port[bank]),
+        .o_slot_busy(bank_busy[bank])
+    );
+  end
+
+  // Banks the build lacks are never ready and ignore bumps.
+  always_comb begin
+    o_bank_ready            = '0;
+    o_bank_ready[BANKS-1:0] = bank_ready;
+  end
+
+  if (BANKS < mhj_pkg::MAX_BANKS) begin : g_absent_banks
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_bump;
+    assign unused_bump = ^i_gen_bump_mask[mhj_pkg::MAX_BANKS-1:BANKS];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  logic            [SLOTS-1:0] full_hit;
+  mhj_pkg::epoch_t             full_epoch[SLOTS];
+  logic            [SLOTS-1:0] out_busy;
+  logic                        res_valid;
+
+  mhj_ht_out #(
+      .BUILD(BUILD)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bank_out  (bank_out),
+      .i_bank_port (bank_out_port),
+      .i_port_valid(port_valid),
+      .i_port      (port),
+      .i_grant_lane(grant_lane),
+      .o_credit_ok (credit_ok),
+      .i_slot_state(i_slot_state),
+      .i_slot_clear(i_slot_clear),
+      .o_res_valid (res_valid),
+      .i_res_ready (i_res_ready),
+      .o_res_hdr   (o_res_hdr),
+      .o_res_lane  (o_res_lane),
+      .o_full      (full_hit),
+      .o_full_epoch(full_epoch),
+      .o_slot_busy (out_busy)
+  );
+
+  // ===========================================================================
+  // Scan
+  // ===========================================================================
+
+  logic              [SLOTS-1:0] held;
+  logic              [SLOTS-1:0] scan_busy;
+  logic                          scan_finish;
+  mhj_pkg::job_tag_t             scan_finish_tag;
+
+  always_comb begin
+    held = window_busy | out_busy;
+    for (int bank = 0; bank < BANKS; bank++) held = held | bank_busy[bank];
+  end
+
+  mhj_ht_scan #(
+      .BUILD(BUILD)
+  ) u_scan (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_scan_start     (i_scan_start),
+      .i_slot_job       (i_slot_job),
+      .i_slot_state     (i_slot_state),
+      .i_slot_clear     (i_slot_clear),
+      .i_bank_base      (i_bank_base),
+      .i_bank_group_log2(i_bank_group_log2),
+      .i_slot_quiet     (~held),
+      .o_alloc_valid    (scan_valid),
+      .o_alloc          (scan_lookup),
+      .i_take           (scan_take),
+      .o_busy           (scan_busy),
+      .o_finish_valid   (scan_finish),
+      .o_finish_tag     (scan_finish_tag)
+  );
+
+  assign o_slot_idle = ~(held | scan_busy);
+
+  // ===========================================================================
+  // Stream ends
+  // ===========================================================================
+
+  logic            [SLOTS-1:0] probe_wait_r;
+  logic            [SLOTS-1:0] scan_wait_r;
+  mhj_pkg::epoch_t             probe_epoch_r[SLOTS];
+  mhj_pkg::epoch_t             scan_epoch_r [SLOTS];
+  logic            [SLOTS-1:0] probe_live;
+  logic            [SLOTS-1:0] scan_live;
+  logic            [SLOTS-1:0] probe_end;
+  logic            [SLOTS-1:0] scan_end;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      probe_live[slot] = mhj_pkg::beat_live(i_slot_state[slot], probe_epoch_r[slot]) &&
+          !i_slot_clear[slot];
+      scan_live[slot] = mhj_pkg::beat_live(i_slot_state[slot], scan_epoch_r[slot]) &&
+          !i_slot_clear[slot];
+      probe_end[slot] = probe_wait_r[slot] && probe_live[slot] && !held[slot];
+      scan_end[slot] = scan_wait_r[slot] && scan_live[slot] && !held[slot];
+    end
+  end
+
+  logic                              done_nxt;
+  logic                              done_valid_r;
+  mhj_pkg::job_tag_t                 done_tag_nxt;
+  mhj_pkg::stream_kind_e             done_kind_nxt;
+  logic                  [SLOTS-1:0] probe_sent;
+  logic                  [SLOTS-1:0] scan_sent;
+
+  always_comb begin
+    done_nxt      = 1'b0;
+    done_tag_nxt  = '0;
+    done_kind_nxt = mhj_pkg::KIND_PROBE;
+    probe_sent    = '0;
+    scan_sent     = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (scan_end[slot]) begin
+        done_nxt        = 1'b1;
+        done_tag_nxt    = '{slot: mhj_pkg::slot_t'(slot), epoch: scan_epoch_r[slot]};
+        done_kind_nxt   = mhj_pkg::KIND_SCAN;
+        probe_sent      = '0;
+        scan_sent       = '0;
+        scan_sent[slot] = 1'b1;
+      end
+      if (probe_end[slot]) begin
+        done_nxt         = 1'b1;
+        done_tag_nxt     = '{slot: mhj_pkg::slot_t'(slot), epoch: probe_epoch_r[slot]};
+        done_kind_nxt    = mhj_pkg::KIND_PROBE;
+        probe_sent       = '0;
+        scan_sent        = '0;
+        probe_sent[slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_wait_r <= '0;
+      scan_wait_r  <= '0;
+      done_valid_r <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_slot_clear[slot] || probe_sent[slot] || (probe_wait_r[slot] && !probe_live[slot])) begin
+          probe_wait_r[slot] <= 1'b0;
+        end else if (beat_take && beat_live && i_beat_hdr.last &&
+                     i_beat_hdr.kind == mhj_pkg::KIND_PROBE &&
+                     i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot)) begin
+          probe_wait_r[slot] <= 1'b1;
+        end
+
+        if (i_slot_clear[slot] || scan_sent[slot] || (scan_wait_r[slot] && !scan_live[slot])) begin
+          scan_wait_r[slot] <= 1'b0;
+        end else if (scan_finish && scan_finish_tag.slot == mhj_pkg::slot_t'(slot)) begin
+          scan_wait_r[slot] <= 1'b1;
+        end
+      end
+      done_valid_r <= done_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (beat_take && beat_live && i_beat_hdr.last && i_beat_hdr.kind == mhj_pkg::KIND_PROBE &&
+          i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot)) begin
+        probe_epoch_r[slot] <= i_beat_hdr.tag.epoch;
+      end
+      if (scan_finish && scan_finish_tag.slot == mhj_pkg::slot_t'(slot)) begin
+        scan_epoch_r[slot] <= scan_finish_tag.epoch;
+      end
+    end
+    o_done_tag  <= done_tag_nxt;
+    o_done_kind <= done_kind_nxt;
+  end
+
+  // ===========================================================================
+  // Bucket full errors
+  // ===========================================================================
+
+  logic              [SLOTS-1:0] full_pending_r;
+  mhj_pkg::epoch_t               full_epoch_r   [SLOTS];
+  logic              [SLOTS-1:0] full_live;
+  logic              [SLOTS-1:0] full_sent;
+  logic                          err_nxt;
+  logic                          err_valid_r;
+  mhj_pkg::job_tag_t             err_tag_r;
+  slot_idx_t                     err_slot;
+
+  always_comb begin
+    err_nxt   = 1'b0;
+    err_slot  = '0;
+    full_sent = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      full_live[slot] = mhj_pkg::beat_live(i_slot_state[slot], full_epoch_r[slot]) &&
+          !i_slot_clear[slot];
+    end
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (full_pending_r[slot] && full_live[slot]) begin
+        err_nxt  = 1'b1;
+        err_slot = slot_idx_t'(slot);
+      end
+    end
+    if (err_nxt) full_sent[err_slot] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_pending_r <= '0;
+      err_valid_r    <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (full_hit[slot]) full_pending_r[slot] <= 1'b1;
+        else if (i_slot_clear[slot] || full_sent[slot] || !full_live[slot]) begin
+          full_pending_r[slot] <= 1'b0;
+        end
+      end
+      err_valid_r <= err_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (full_hit[slot]) full_epoch_r[slot] <= full_epoch[slot];
+    end
+    err_tag_r <= '{slot: mhj_pkg::slot_t'(err_slot), epoch: full_epoch_r[err_slot]};
+  end
+
+  // ===========================================================================
+  // Outputs held low in reset
+  // ===========================================================================
+
+  // The registers clear only at the first edge of reset, so the valids are
+  // also gated with the reset input itself.
+  assign o_res_valid = i_rst_n && res_valid;
+  assign o_done_valid = i_rst_n && done_valid_r;
+  assign o_err = '{
+          valid: i_rst_n && err_valid_r,
+          tag: err_tag_r,
+          status: mhj_pkg::ST_BUCKET_FULL
+      };
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+      i_beat_hdr
+  ));
+
+  a_scan_take_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scan_take && beat_take));
+
+`endif
+
+endmodule

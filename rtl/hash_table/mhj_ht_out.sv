@@ -1,0 +1,357 @@
+// =============================================================================
+// mhj_ht_out.sv : result merge, per-lane result queues and beats
+// =============================================================================
+
+module mhj_ht_out
+  import mhj_ht_pkg::*;
+#(
+    parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
+    localparam int              LANES = mhj_pkg::num_lanes(BUILD),
+    localparam int              SLOTS = mhj_pkg::num_slots(BUILD),
+    localparam int              BANKS = mhj_pkg::num_banks(BUILD)
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  bank_out_t                        i_bank_out  [BANKS],
+    input  port_t                            i_bank_port [BANKS],
+    input  logic                 [LANES-1:0] i_port_valid,
+    input  lookup_t                          i_port      [LANES],
+    input  logic                 [LANES-1:0] i_grant_lane,
+    output logic                             o_credit_ok,
+    input  mhj_pkg::slot_state_t             i_slot_state[SLOTS],
+    input  logic                 [SLOTS-1:0] i_slot_clear,
+    output logic                             o_res_valid,
+    input  logic                             i_res_ready,
+    output mhj_pkg::beat_hdr_t               o_res_hdr,
+    output mhj_pkg::res_lane_t               o_res_lane  [LANES],
+    output logic                 [SLOTS-1:0] o_full,
+    output mhj_pkg::epoch_t                  o_full_epoch[SLOTS],
+    output logic                 [SLOTS-1:0] o_slot_busy
+);
+
+  localparam int EMIT_STAGES = 3;
+  localparam int COUNT_W = $clog2(LANES * QUEUE_DEPTH + 1);
+  localparam int FIFO_W = $bits(result_t);
+
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
+                                    mhj_pkg::job_tag_t tag);
+    logic live;
+    live = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
+        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
+      end
+    end
+    return live;
+  endfunction
+
+  // ===========================================================================
+  // Emit path
+  // ===========================================================================
+
+  // Never-match rows skip the banks but take as many stages, so a port never
+  // receives two results in one cycle.
+  typedef struct packed {
+    mhj_pkg::job_tag_t     tag;
+    mhj_pkg::stream_kind_e kind;
+    mhj_pkg::row_t         row;
+  } emit_t;
+
+  logic  [LANES-1:0] emit_valid_r[EMIT_STAGES];
+  emit_t             emit_r      [EMIT_STAGES] [LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < EMIT_STAGES; stage++) emit_valid_r[stage] <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        emit_valid_r[0][lane] <= i_port_valid[lane] && i_port[lane].op == OP_EMIT;
+      end
+      for (int stage = 1; stage < EMIT_STAGES; stage++)
+      emit_valid_r[stage] <= emit_valid_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      emit_r[0][lane] <= '{
+          tag: i_port[lane].tag,
+          kind: i_port[lane].kind,
+          row: i_port[lane].row
+      };
+      for (int stage = 1; stage < EMIT_STAGES; stage++)
+      emit_r[stage][lane] <= emit_r[stage-1][lane];
+    end
+  end
+
+  // ===========================================================================
+  // Merge by port
+  // ===========================================================================
+
+  bank_out_t merged[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      emit_t emit;
+      logic  emit_valid;
+      emit = emit_r[EMIT_STAGES-1][lane];
+      emit_valid = emit_valid_r[EMIT_STAGES-1][lane];
+      merged[lane] = '0;
+      merged[lane].valid = emit_valid;
+      merged[lane].result.tag = emit.tag;
+      merged[lane].result.kind = emit.kind;
+      merged[lane].result.lane.mask[0] = emit_valid;
+      merged[lane].result.lane.unit[0] = (emit.kind == mhj_pkg::KIND_BUILD) ?
+          pair(emit.row, mhj_pkg::ROW_NONE) : pair(mhj_pkg::ROW_NONE, emit.row);
+      if (!emit_valid) merged[lane] = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (i_bank_out[bank].valid && i_bank_port[bank] == port_t'(lane)) begin
+          merged[lane] = merged[lane] | i_bank_out[bank];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bucket full events
+  // ===========================================================================
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_full[slot]       = 1'b0;
+      o_full_epoch[slot] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (merged[lane].full && merged[lane].result.tag.slot == mhj_pkg::slot_t'(slot) && tag_live(
+                i_slot_state, i_slot_clear, merged[lane].result.tag
+            )) begin
+          o_full[slot]       = 1'b1;
+          o_full_epoch[slot] = merged[lane].result.tag.epoch;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Result queues
+  // ===========================================================================
+
+  logic    [LANES-1:0] push;
+  logic    [LANES-1:0] pop;
+  logic    [LANES-1:0] head_valid;
+  logic    [LANES-1:0] queue_ready;
+  result_t             head        [LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_queue
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] count;
+
+    assign push[lane] = merged[lane].valid && merged[lane].result.lane.mask != '0 && tag_live(
+        i_slot_state, i_slot_clear, merged[lane].result.tag
+    );
+
+    mhj_fifo #(
+        .WIDTH(FIFO_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .i_valid(push[lane]),
+        .o_ready(queue_ready[lane]),
+        .i_data (merged[lane].result),
+        .o_valid(head_valid[lane]),
+        .i_ready(pop[lane]),
+        .o_data (head[lane]),
+        .o_count(count)
+    );
+
+    // The credit count already bounds the queue, so its own count is unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_count;
+    assign unused_count = ^count;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  // A credit is taken at grant and returned when the result leaves its queue or
+  // turns out to carry no pair. The issue enable lags one cycle behind the
+  // count, so it asks for two credits where one would do.
+  credit_t credit_r [LANES];
+  logic    credit_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_ok_r <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) credit_r[lane] <= credit_t'(QUEUE_DEPTH);
+    end else begin
+      credit_ok_r <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        credit_r[lane] <= credit_r[lane] - credit_t'(i_grant_lane[lane]) +
+            credit_t'(merged[lane].valid && !push[lane]) + credit_t'(pop[lane]);
+        if (credit_r[lane] < credit_t'(2)) credit_ok_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_credit_ok = credit_ok_r;
+
+  // ===========================================================================
+  // Beat forming
+  // ===========================================================================
+
+  logic                  [LANES-1:0] head_live;
+  logic                  [LANES-1:0] in_beat;
+  logic                              load;
+  mhj_pkg::job_tag_t                 lead_tag;
+  mhj_pkg::stream_kind_e             lead_kind;
+  logic                              lead_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      head_live[lane] = head_valid[lane] && tag_live(i_slot_state, i_slot_clear, head[lane].tag);
+    end
+
+    lead_valid = 1'b0;
+    lead_tag   = head[0].tag;
+    lead_kind  = head[0].kind;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (head_live[lane]) begin
+        lead_valid = 1'b1;
+        lead_tag   = head[lane].tag;
+        lead_kind  = head[lane].kind;
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_beat[lane] = head_live[lane] && head[lane].tag == lead_tag && head[lane].kind == lead_kind;
+    end
+  end
+
+  logic               out_valid_r;
+  mhj_pkg::beat_hdr_t out_hdr_r;
+  mhj_pkg::res_lane_t out_lane_r  [LANES];
+
+  assign load = lead_valid && (!out_valid_r || i_res_ready);
+
+  // Dead heads leave at once, whatever the output does.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pop[lane] = (head_valid[lane] && !head_live[lane]) || (load && in_beat[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (load) begin
+      out_valid_r <= 1'b1;
+    end else if (i_res_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_hdr_r.tag  <= lead_tag;
+      out_hdr_r.kind <= lead_kind;
+      out_hdr_r.last <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        out_lane_r[lane] <= head[lane].lane;
+        if (!in_beat[lane]) out_lane_r[lane].mask <= '0;
+      end
+    end
+  end
+
+  assign o_res_valid = out_valid_r;
+  assign o_res_hdr   = out_hdr_r;
+  assign o_res_lane  = out_lane_r;
+
+  // ===========================================================================
+  // Slot occupancy
+  // ===========================================================================
+
+  count_t queued_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) queued_r[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        count_t count;
+        count = queued_r[slot];
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (push[lane] && merged[lane].result.tag.slot == mhj_pkg::slot_t'(slot)) begin
+            count = count + 1'b1;
+          end
+          if (pop[lane] && head[lane].tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
+        end
+        queued_r[slot] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_slot_busy[slot] = (queued_r[slot] != '0) ||
+          (out_valid_r && out_hdr_r.tag.slot == mhj_pkg::slot_t'(slot));
+      for (int stage = 0; stage < EMIT_STAGES; stage++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (emit_valid_r[stage][lane] && emit_r[stage][lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
+            o_slot_busy[slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    logic [BANKS:0] sources;
+
+    always_comb begin
+      sources[BANKS] = emit_valid_r[EMIT_STAGES-1][lane];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        sources[bank] = i_bank_out[bank].valid && i_bank_port[bank] == port_t'(lane);
+      end
+    end
+
+    a_one_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sources));
+
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push[lane] |-> queue_ready[lane]);
+
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_r[lane] <= credit_t'(QUEUE_DEPTH));
+
+    a_grant_has_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_grant_lane[lane] |-> credit_r[lane] != '0);
+  end
+
+  logic [LANES-1:0][$bits(mhj_pkg::res_lane_t)-1:0] out_lane_bits;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) out_lane_bits[lane] = out_lane_r[lane];
+  end
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r && !i_res_ready |=> out_valid_r && $stable(
+      out_hdr_r
+  ) && $stable(
+      out_lane_bits
+  ));
+`endif
+
+endmodule

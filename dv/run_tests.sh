@@ -3,7 +3,8 @@
 # run_tests.sh : build every testbench suite and run its tests
 # =============================================================================
 # A suite is a folder with files.f and one or more tests*.txt. A tests file may
-# start with "#! <verilator arguments>" for its build variant. Failing tests
+# start with "#! <verilator arguments>" for its build variant, and a
+# files<suffix>.f beside tests<suffix>.txt replaces files.f for that variant. Failing tests
 # named in dv/known_failures.txt are reported as known and do not fail the run.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -36,13 +37,16 @@ build_one() {
   local dir suite_dir top extra
   suite_dir=$(dirname "$list")
   dir="$build/$variant"
-  top=$(grep -m1 -o 'module tb_[A-Za-z0-9_]*' "$suite_dir"/tb_*.sv | head -1 | awk '{print $2}')
+  top=tb_mhj_$(basename "$suite_dir")
   extra=$(sed -n '1s/^#! //p' "$list")
+  files=$suite_dir/files.f
+  suffix=$(basename "$list" .txt); suffix=${suffix#tests}
+  [ -f "$suite_dir/files$suffix.f" ] && files=$suite_dir/files$suffix.f
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   if verilator --binary --timing --assert -j 2 -O2 \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -f "$suite_dir/files.f" $extra \
+      --top-module "$top" -f "$files" $extra \
       -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then
     echo ok >"$dir/build.status"
   else

@@ -57,9 +57,6 @@ package mhj_pkg;
   // Fixed field widths, sized for the large build
   // ===========================================================================
 
-  localparam int MAX_CTX        = 16;
-  localparam int MAX_SLOTS      = 4;
-  localparam int MAX_LANES      = 4;
   localparam int MAX_BANKS      = 16;
   localparam int CTX_W          = 4;
   localparam int SLOT_W         = 2;
@@ -93,8 +90,6 @@ package mhj_pkg;
   // hash bit fields
   localparam int HASH_BUCKET_LSB = 0;
   localparam int HASH_BANK_LSB   = 8;
-  localparam int HASH_FILTER_LSB = 12;
-  localparam int HASH_PART_MSB   = 31;
 
   localparam logic [31:0] HASH_MIX_MUL = 32'h9E37_79B1;
   localparam logic [31:0] CRC32C_POLY  = 32'h82F6_3B78;
@@ -347,7 +342,6 @@ package mhj_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SLOT_STATUS   = 16'h0018;
 
   localparam logic [AXIL_ADDR_W-1:0] CTX_BASE   = 16'h1000;
-  localparam int                     CTX_STRIDE = 'h100;
 
   localparam logic [7:0] CREG_CTRL        = 8'h00;
   localparam logic [7:0] CREG_STATUS      = 8'h04;

@@ -1,0 +1,2 @@
++define+MHJ_SMALL
+-f dv/top/files.f

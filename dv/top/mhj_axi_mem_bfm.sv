@@ -1,0 +1,517 @@
+// =============================================================================
+// mhj_axi_mem_bfm.sv : AXI4 memory subordinate with random latency
+// =============================================================================
+
+module mhj_axi_mem_bfm #(
+    parameter int DW     = 512,
+    parameter int RD_IDS = 64,
+    parameter int WR_IDS = 32
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    // write address
+    input  logic              i_awvalid,
+    output logic              o_awready,
+    input  logic [       5:0] i_awid,
+    input  logic [      63:0] i_awaddr,
+    input  logic [       7:0] i_awlen,
+    input  logic [       2:0] i_awsize,
+    input  logic [       1:0] i_awburst,
+    input  logic [       3:0] i_awcache,
+    input  logic [       2:0] i_awprot,
+    // write data
+    input  logic              i_wvalid,
+    output logic              o_wready,
+    input  logic [  DW-1:0]   i_wdata,
+    input  logic [DW/8-1:0]   i_wstrb,
+    input  logic              i_wlast,
+    // write response
+    output logic              o_bvalid,
+    input  logic              i_bready,
+    output logic [       5:0] o_bid,
+    output logic [       1:0] o_bresp,
+    // read address
+    input  logic              i_arvalid,
+    output logic              o_arready,
+    input  logic [       5:0] i_arid,
+    input  logic [      63:0] i_araddr,
+    input  logic [       7:0] i_arlen,
+    input  logic [       2:0] i_arsize,
+    input  logic [       1:0] i_arburst,
+    input  logic [       3:0] i_arcache,
+    input  logic [       2:0] i_arprot,
+    // read data
+    output logic              o_rvalid,
+    input  logic              i_rready,
+    output logic [       5:0] o_rid,
+    output logic [  DW-1:0]   o_rdata,
+    output logic [       1:0] o_rresp,
+    output logic              o_rlast
+);
+
+  import mhj_ref_pkg::*;
+
+  localparam int BYTES = DW / 8;
+  localparam int SIZE_LOG2 = $clog2(BYTES);
+  localparam int IDS = 64;
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+
+  // ===========================================================================
+  // Storage and settings
+  // ===========================================================================
+
+  mem_image store;
+
+  int rd_lat_min = 50;
+  int rd_lat_max = 400;
+  int wr_lat_min = 50;
+  int wr_lat_max = 400;
+  int awready_pct = 100;
+  int wready_pct = 100;
+  int arready_pct = 100;
+  int rvalid_pct = 100;
+  int bvalid_pct = 100;
+  int interleave_pct = 20;
+  bit trace = 1'b0;
+
+  typedef struct {
+    u64_t lo;
+    u64_t hi;
+    bit   on_read;
+    bit   on_write;
+    int   skip;
+    int   count;
+  } err_rule_t;
+
+  typedef struct {
+    u64_t   lo;
+    u64_t   hi;
+    int     reads;
+    int     writes;
+    longint first;
+    longint last;
+  } watch_t;
+
+  err_rule_t err_rules[$];
+  watch_t    watches[$];
+
+  // ===========================================================================
+  // Transaction state
+  // ===========================================================================
+
+  longint cycle = 0;
+  bit     reset_seen = 1'b0;
+
+  bit     rd_busy[IDS];
+  u64_t   rd_addr[IDS];
+  int     rd_len[IDS];
+  int     rd_beat[IDS];
+  longint rd_due[IDS];
+  bit     rd_err[IDS];
+  int     rd_current = -1;
+
+  bit                wr_busy[IDS];
+  u64_t              wr_addr[IDS];
+  int                wr_len[IDS];
+  int                wr_beats[IDS];
+  longint            wr_due[IDS];
+  bit                wr_err[IDS];
+  bit [  DW-1:0]     wr_data[IDS][$];
+  bit [DW/8-1:0]     wr_strb[IDS][$];
+  int                aw_order[$];
+  bit [  DW-1:0]     w_data_q[$];
+  bit [DW/8-1:0]     w_strb_q[$];
+  bit                w_last_q[$];
+  int                b_current = -1;
+  bit                wready_roll = 1'b0;
+
+  // statistics
+  int     rd_outstanding = 0;
+  int     wr_outstanding = 0;
+  int     rd_peak = 0;
+  int     wr_peak = 0;
+  longint rd_sum = 0;
+  longint wr_sum = 0;
+  longint stat_cycles = 0;
+  longint rd_count = 0;
+  longint wr_count = 0;
+  longint err_count = 0;
+
+  initial begin
+    store = new();
+    trace = $test$plusargs("mem_trace");
+    o_awready = 1'b0;
+    o_arready = 1'b0;
+    o_bvalid  = 1'b0;
+    o_rvalid  = 1'b0;
+    o_bid     = '0;
+    o_bresp   = '0;
+    o_rid     = '0;
+    o_rdata   = '0;
+    o_rresp   = '0;
+    o_rlast   = 1'b0;
+  end
+
+  // ===========================================================================
+  // Settings and queries
+  // ===========================================================================
+
+  function automatic void set_latency(int lo, int hi);
+    rd_lat_min = lo;
+    rd_lat_max = hi;
+    wr_lat_min = lo;
+    wr_lat_max = hi;
+  endfunction
+
+  function automatic void set_ready(int pct);
+    awready_pct = pct;
+    wready_pct  = pct;
+    arready_pct = pct;
+    rvalid_pct  = pct;
+    bvalid_pct  = pct;
+  endfunction
+
+  // Fail count matching transactions after skipping the first skip ones;
+  // a negative count fails every later match.
+  function automatic void add_error(u64_t lo, u64_t hi, bit on_read, bit on_write, int skip,
+                                    int count);
+    err_rule_t rule;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.on_read = on_read;
+    rule.on_write = on_write;
+    rule.skip = skip;
+    rule.count = count;
+    err_rules.push_back(rule);
+  endfunction
+
+  function automatic void clear_errors();
+    err_rules.delete();
+  endfunction
+
+  function automatic int add_watch(u64_t lo, u64_t hi);
+    watch_t watch;
+    watch.lo = lo;
+    watch.hi = hi;
+    watch.reads = 0;
+    watch.writes = 0;
+    watch.first = -1;
+    watch.last = -1;
+    watches.push_back(watch);
+    return watches.size() - 1;
+  endfunction
+
+  function automatic int watch_hits(int handle);
+    return watches[handle].reads + watches[handle].writes;
+  endfunction
+
+  function automatic void clear_stats();
+    rd_peak = rd_outstanding;
+    wr_peak = wr_outstanding;
+    rd_sum = 0;
+    wr_sum = 0;
+    stat_cycles = 0;
+  endfunction
+
+  function automatic void report(string label);
+    $display("%s: reads %0d writes %0d errors %0d, outstanding reads avg %0.1f peak %0d, writes avg %0.1f peak %0d",
+             label, rd_count, wr_count, err_count,
+             stat_cycles ? real'(rd_sum) / real'(stat_cycles) : 0.0, rd_peak,
+             stat_cycles ? real'(wr_sum) / real'(stat_cycles) : 0.0, wr_peak);
+  endfunction
+
+  function automatic bit idle();
+    return rd_outstanding == 0 && wr_outstanding == 0 && w_data_q.size() == 0;
+  endfunction
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic bit roll(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic longint latency(int lo, int hi);
+    return longint'($urandom_range(hi, lo));
+  endfunction
+
+  function automatic u64_t beat_addr(u64_t addr, int beat);
+    return (addr & ~u64_t'(BYTES - 1)) + u64_t'(beat * BYTES);
+  endfunction
+
+  function automatic u64_t burst_end(u64_t addr, int len);
+    return beat_addr(addr, len) + u64_t'(BYTES - 1);
+  endfunction
+
+  function automatic bit [DW-1:0] read_beat(u64_t addr);
+    bit [511:0] line;
+    line = store.get_line(addr >> 6);
+    if (DW == 512) return line[DW-1:0];
+    return line[DW*int'((addr >> SIZE_LOG2) & u64_t'(512 / DW - 1))+:DW];
+  endfunction
+
+  function automatic void write_beat(u64_t addr, bit [DW-1:0] data, bit [DW/8-1:0] strobe);
+    bit [511:0] line = '0;
+    bit [63:0] mask = '0;
+    int lane;
+    lane = (DW == 512) ? 0 : int'((addr >> SIZE_LOG2) & u64_t'(512 / DW - 1));
+    line[DW*lane+:DW] = data;
+    mask[BYTES*lane+:BYTES] = strobe;
+    store.put_line(addr >> 6, line, mask);
+  endfunction
+
+  function automatic bit inject(u64_t lo, u64_t hi, bit is_write);
+    for (int i = 0; i < err_rules.size(); i++) begin
+      err_rule_t rule;
+      rule = err_rules[i];
+      if ((is_write ? rule.on_write : rule.on_read) && lo <= rule.hi && hi >= rule.lo) begin
+        if (rule.skip > 0) begin
+          rule.skip--;
+          err_rules[i] = rule;
+        end else if (rule.count != 0) begin
+          if (rule.count > 0) rule.count--;
+          err_rules[i] = rule;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void note_access(u64_t lo, u64_t hi, bit is_write);
+    for (int i = 0; i < watches.size(); i++) begin
+      watch_t watch;
+      watch = watches[i];
+      if (lo <= watch.hi && hi >= watch.lo) begin
+        if (is_write) watch.writes++;
+        else watch.reads++;
+        if (watch.first < 0) watch.first = cycle;
+        watch.last = cycle;
+        watches[i] = watch;
+      end
+    end
+  endfunction
+
+  function automatic void check_request(string kind, int id, int ids, u64_t addr, int len,
+                                        bit [2:0] size, bit [1:0] burst, bit [3:0] cache,
+                                        bit [2:0] prot, bit busy);
+    if (id >= ids) $fatal(1, "mem bfm: %s id %0d beyond %0d ids", kind, id, ids);
+    if (busy) $fatal(1, "mem bfm: %s id %0d reused while outstanding", kind, id);
+    if (size != 3'(SIZE_LOG2)) $fatal(1, "mem bfm: %s size %0d, expected %0d", kind, size, SIZE_LOG2);
+    if (burst != 2'b01) $fatal(1, "mem bfm: %s burst %0d is not INCR", kind, burst);
+    if (cache != 4'b0011) $fatal(1, "mem bfm: %s cache %b", kind, cache);
+    if (prot != 3'b000) $fatal(1, "mem bfm: %s prot %b", kind, prot);
+    if ((addr & u64_t'(BYTES - 1)) != 0)
+      $fatal(1, "mem bfm: %s at %h not aligned to the %0d-byte beat", kind, addr, BYTES);
+    if ((addr >> 12) != (burst_end(addr, len) >> 12))
+      $fatal(1, "mem bfm: %s at %h len %0d crosses 4 KiB", kind, addr, len);
+  endfunction
+
+  // ===========================================================================
+  // Channel engine
+  // ===========================================================================
+
+  // W beats may arrive ahead of their AW; they wait here and are matched to
+  // addresses in AW order.
+  assign o_wready = wready_roll;
+
+  always @(posedge i_clk) begin
+    cycle++;
+    if (!i_rst_n) begin
+      // The memory is reset with the engine: outstanding work is forgotten.
+      if (reset_seen) begin
+        if (i_awvalid || i_wvalid || i_arvalid || i_bready || i_rready)
+          $fatal(1, "mem bfm: manager valid or ready high during reset");
+      end
+      reset_seen <= 1'b1;
+      for (int id = 0; id < IDS; id++) begin
+        rd_busy[id] = 1'b0;
+        wr_busy[id] = 1'b0;
+        wr_data[id].delete();
+        wr_strb[id].delete();
+      end
+      aw_order.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      rd_current = -1;
+      b_current = -1;
+      rd_outstanding = 0;
+      wr_outstanding = 0;
+      o_awready <= 1'b0;
+      wready_roll <= 1'b0;
+      o_arready <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_rvalid  <= 1'b0;
+    end else begin
+      reset_seen <= 1'b0;
+
+      // read address
+      if (i_arvalid && o_arready) begin
+        int id;
+        id = int'(i_arid);
+        check_request("AR", id, RD_IDS, i_araddr, int'(i_arlen), i_arsize, i_arburst, i_arcache,
+                      i_arprot, rd_busy[id]);
+        rd_busy[id] = 1'b1;
+        rd_addr[id] = i_araddr;
+        rd_len[id]  = int'(i_arlen);
+        rd_beat[id] = 0;
+        rd_due[id]  = cycle + latency(rd_lat_min, rd_lat_max);
+        rd_err[id]  = inject(i_araddr, burst_end(i_araddr, int'(i_arlen)), 1'b0);
+        note_access(i_araddr, burst_end(i_araddr, int'(i_arlen)), 1'b0);
+        if (trace)
+          $display("[%0d] mem AR id %0d addr %h len %0d%s", cycle, id, i_araddr, i_arlen,
+                   rd_err[id] ? " SLVERR" : "");
+        rd_outstanding++;
+        rd_count++;
+      end
+
+      // write address
+      if (i_awvalid && o_awready) begin
+        int id;
+        id = int'(i_awid);
+        check_request("AW", id, WR_IDS, i_awaddr, int'(i_awlen), i_awsize, i_awburst, i_awcache,
+                      i_awprot, wr_busy[id]);
+        wr_busy[id]  = 1'b1;
+        wr_addr[id]  = i_awaddr;
+        wr_len[id]   = int'(i_awlen);
+        wr_beats[id] = 0;
+        wr_due[id]   = cycle + latency(wr_lat_min, wr_lat_max);
+        wr_err[id]   = inject(i_awaddr, burst_end(i_awaddr, int'(i_awlen)), 1'b1);
+        wr_data[id].delete();
+        wr_strb[id].delete();
+        note_access(i_awaddr, burst_end(i_awaddr, int'(i_awlen)), 1'b1);
+        if (trace)
+          $display("[%0d] mem AW id %0d addr %h len %0d%s", cycle, id, i_awaddr, i_awlen,
+                   wr_err[id] ? " SLVERR" : "");
+        aw_order.push_back(id);
+        wr_outstanding++;
+        wr_count++;
+      end
+
+      // write data, matched to addresses in AW order
+      if (i_wvalid && o_wready) begin
+        w_data_q.push_back(i_wdata);
+        w_strb_q.push_back(i_wstrb);
+        w_last_q.push_back(i_wlast);
+      end
+      while (aw_order.size() != 0 && w_data_q.size() != 0) begin
+        int id;
+        bit last;
+        id = aw_order[0];
+        wr_data[id].push_back(w_data_q.pop_front());
+        wr_strb[id].push_back(w_strb_q.pop_front());
+        last = w_last_q.pop_front();
+        wr_beats[id]++;
+        if (last != (wr_beats[id] == wr_len[id] + 1))
+          $fatal(1, "mem bfm: wlast=%0d on beat %0d of %0d (id %0d)", last, wr_beats[id],
+                 wr_len[id] + 1, id);
+        if (last) void'(aw_order.pop_front());
+      end
+
+      // read data handshake
+      if (o_rvalid && i_rready) begin
+        int id;
+        id = int'(o_rid);
+        if (!rd_busy[id]) $fatal(1, "mem bfm: read data for unknown id %0d", id);
+        rd_beat[id]++;
+        if (rd_beat[id] > rd_len[id]) begin
+          rd_busy[id] = 1'b0;
+          rd_outstanding--;
+          if (rd_err[id]) err_count++;
+          rd_current = -1;
+        end
+      end
+
+      // write response handshake
+      if (o_bvalid && i_bready) begin
+        int id;
+        id = int'(o_bid);
+        if (!wr_busy[id]) $fatal(1, "mem bfm: write response for unknown id %0d", id);
+        if (trace) $display("[%0d] mem B id %0d%s", cycle, id, wr_err[id] ? " SLVERR" : "");
+        if (!wr_err[id]) begin
+          for (int beat = 0; beat <= wr_len[id]; beat++)
+            write_beat(beat_addr(wr_addr[id], beat), wr_data[id][beat], wr_strb[id][beat]);
+        end else begin
+          err_count++;
+        end
+        wr_busy[id] = 1'b0;
+        wr_data[id].delete();
+        wr_strb[id].delete();
+        wr_outstanding--;
+        b_current = -1;
+      end
+
+      // statistics
+      stat_cycles++;
+      rd_sum += rd_outstanding;
+      wr_sum += wr_outstanding;
+      if (rd_outstanding > rd_peak) rd_peak = rd_outstanding;
+      if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
+
+      // readies
+      o_arready <= roll(arready_pct);
+      o_awready <= roll(awready_pct);
+      wready_roll <= roll(wready_pct) && w_data_q.size() < 16;
+
+      // next read beat
+      if (!(o_rvalid && !i_rready)) begin
+        automatic int eligible[$];
+        automatic int id = -1;
+        for (int i = 0; i < IDS; i++) begin
+          if (rd_busy[i] && rd_due[i] <= cycle) eligible.push_back(i);
+        end
+        if (rd_current >= 0 && rd_busy[rd_current] && !roll(interleave_pct)) id = rd_current;
+        else if (eligible.size() != 0) id = eligible[$urandom_range(eligible.size() - 1)];
+        if (id >= 0 && roll(rvalid_pct)) begin
+          rd_current = id;
+          o_rvalid <= 1'b1;
+          o_rid    <= 6'(id);
+          o_rdata  <= rd_err[id] ? '0 : read_beat(beat_addr(rd_addr[id], rd_beat[id]));
+          o_rresp  <= rd_err[id] ? RESP_SLVERR : RESP_OKAY;
+          o_rlast  <= rd_beat[id] == rd_len[id];
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end
+
+      // next write response
+      if (!(o_bvalid && !i_bready)) begin
+        automatic int eligible[$];
+        for (int i = 0; i < IDS; i++) begin
+          if (wr_busy[i] && wr_beats[i] == wr_len[i] + 1 && wr_due[i] <= cycle) eligible.push_back(i);
+        end
+        if (eligible.size() != 0 && roll(bvalid_pct)) begin
+          b_current = eligible[$urandom_range(eligible.size() - 1)];
+          o_bvalid <= 1'b1;
+          o_bid    <= 6'(b_current);
+          o_bresp  <= wr_err[b_current] ? RESP_SLVERR : RESP_OKAY;
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Manager handshake rules
+  // ===========================================================================
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arvalid && !o_arready |=> i_arvalid && $stable({i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arcache, i_arprot}))
+  else $fatal(1, "mem bfm: AR dropped or changed before arready");
+
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_awvalid && !o_awready |=> i_awvalid && $stable({i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awcache, i_awprot}))
+  else $fatal(1, "mem bfm: AW dropped or changed before awready");
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wvalid && !o_wready |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}))
+  else $fatal(1, "mem bfm: W dropped or changed before wready");
+
+endmodule

@@ -23,7 +23,9 @@ module tb_mhj_hash_table #(
   // {slot, epoch, kind, unit}
   typedef logic [SLOT_W+EPOCH_W+3+OUT_UNIT_W-1:0] pair_key_t;
 
+  // gap is the number of idle input cycles before the beat is offered
   typedef struct packed {
+    logic [7:0]                gap;
     beat_hdr_t                 hdr;
     norm_lane_t [TB_LANES-1:0] lane;
   } tb_beat_t;
@@ -220,7 +222,9 @@ module tb_mhj_hash_table #(
         for (int step = 0; step < SLOTS && !beat_valid; step++) begin
           int slot;
           slot = (start + step) % SLOTS;
-          if (beat_q[slot].size() != 0) begin
+          if (beat_q[slot].size() != 0 && beat_q[slot][0].gap != '0) begin
+            beat_q[slot][0].gap = beat_q[slot][0].gap - 1'b1;
+          end else if (beat_q[slot].size() != 0) begin
             beat_slot  = slot;
             beat_valid = 1'b1;
             beat_hdr   = beat_q[slot][0].hdr;
@@ -234,6 +238,7 @@ module tb_mhj_hash_table #(
       res_ready = urand(100) >= backpressure_pct;
       beat_fire = beat_valid && beat_ready;
       res_fire  = res_valid && res_ready;
+      if (beat_fire) log_allocation();
       if (res_fire) record_results();
     end
   end
@@ -323,6 +328,88 @@ module tb_mhj_hash_table #(
       end
     end
   endfunction
+
+  // ===========================================================================
+  // Bank pipeline monitors
+  // ===========================================================================
+
+  // Lookups entering the window, kept for a few cycles so that bank reads and
+  // slot writes can be matched against the cycle each lookup arrived.
+  typedef struct {
+    int unsigned period;
+    int          bank;
+    int          bucket;
+  } tb_alloc_t;
+
+  tb_alloc_t             alloc_log       [    $];
+  int                    write_cycle_hits[BANKS];
+  int                    same_cycle_hits [BANKS];
+
+  logic      [BANKS-1:0] mon_read;
+  logic      [BANKS-1:0] mon_read_writer;
+  int                    mon_read_bucket [BANKS];
+  logic      [BANKS-1:0] mon_write;
+  int                    mon_write_bucket[BANKS];
+
+  function automatic void log_allocation();
+    int slot;
+    slot = int'(beat_hdr.tag.slot);
+    if (slot >= SLOTS || !job_running[slot] || beat_hdr.tag.epoch != job_epoch[slot]) return;
+    if (killed[slot][beat_hdr.tag.epoch]) return;
+    if (!(beat_hdr.kind inside {KIND_BUILD, KIND_PROBE})) return;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (beat_lane[lane].valid && !beat_lane[lane].never_match) begin
+        logic [BANK_W-1:0] offset;
+        offset = beat_lane[lane].hash[HASH_BANK_LSB+:BANK_W] & BANK_W'((1 << bank_log2[slot]) - 1);
+        alloc_log.push_back('{period: cycle, bank: int'(BANK_W'(bank_base[slot] + offset)),
+                            bucket: int'(beat_lane[lane].hash[HASH_BUCKET_LSB+:BUCKET_W])});
+      end
+    end
+  endfunction
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_monitor
+    assign mon_read[bank]         = u_dut.g_bank[bank].u_bank.i_req_valid;
+    assign mon_read_writer[bank]  = u_dut.g_bank[bank].u_bank.i_req.writer;
+    assign mon_read_bucket[bank]  = int'(u_dut.g_bank[bank].u_bank.i_req.bucket);
+    assign mon_write[bank]        = u_dut.g_bank[bank].u_bank.write_en != '0;
+    assign mon_write_bucket[bank] = int'(u_dut.g_bank[bank].u_bank.write_addr);
+
+    // Every slot macro has one port, so a bucket read must reach each of them
+    // as a read and never meet a slot write.
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      a_macro_read_alone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_dut.g_bank[bank].u_bank.i_req_valid |->
+          u_dut.g_bank[bank].u_bank.g_way[way].u_ram.i_en &&
+          !u_dut.g_bank[bank].u_bank.g_way[way].u_ram.i_we)
+      else $fatal(1, "bank %0d way %0d: read and write in one cycle", bank, way);
+    end
+  end
+
+  // A write-cycle hit is a lookup of another bucket whose read, issued at
+  // once, would land on a slot write of its bank. A same-cycle hit is a lookup
+  // entering the window in the cycle an older writer of its bucket issues.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (alloc_log[index]) begin
+        int bank;
+        bank = alloc_log[index].bank;
+        if (bank < BANKS) begin
+          if (mon_write[bank] && alloc_log[index].period + 2 == cycle &&
+              alloc_log[index].bucket != mon_write_bucket[bank]) begin
+            write_cycle_hits[bank]++;
+          end
+          if (mon_read[bank] && mon_read_writer[bank] && alloc_log[index].period + 1 == cycle &&
+              alloc_log[index].bucket == mon_read_bucket[bank]) begin
+            same_cycle_hits[bank]++;
+          end
+        end
+      end
+      while (alloc_log.size() != 0 && alloc_log[0].period + 4 < cycle) void'(alloc_log.pop_front());
+    end else begin
+      alloc_log.delete();
+    end
+  end
 
   // ===========================================================================
   // Waits
@@ -665,6 +752,12 @@ module tb_mhj_hash_table #(
     model_join(cfg, build, probe);
     queue_stream(cfg, build, KIND_BUILD);
     queue_stream(cfg, probe, KIND_PROBE);
+    finish_job(cfg);
+  endtask
+
+  task automatic finish_job(job_cfg_t cfg);
+    int slot;
+    slot = cfg.slot;
 
     // A job that overflows a bucket waits for its error and is then killed.
     if (job_expect_full[slot]) begin
@@ -757,6 +850,176 @@ module tb_mhj_hash_table #(
 
   function automatic void submit(job_cfg_t cfg);
     job_q[cfg.slot].push_back(cfg);
+  endfunction
+
+  // ===========================================================================
+  // Directed streams
+  // ===========================================================================
+
+  localparam int BUILD_SIDE = 0;
+  localparam int PROBE_SIDE = 1;
+  localparam int QUIET_GAP = 8;
+
+  // The small build has a single lane position, so it repeats each case with
+  // other buckets and seeds instead.
+  localparam int DIRECTED_ROUNDS = (LANES == 1) ? 4 : 1;
+
+  tb_beat_t plan_beats        [2] [$];
+  row_t     plan_next_row     [2];
+  key_t     plan_keys         [$];
+  key_t     plan_fillers      [$];
+  int       plan_groups;
+  int       plan_filler_count;
+
+  // A directed key holds its bank offset and bucket in its low twelve bits,
+  // and its hash repeats them, so equal keys always share a bucket.
+  function automatic key_t placed_key(int bank_offset, int bucket);
+    key_t key;
+    key       = rand_key();
+    key[11:0] = {4'(bank_offset), 8'(bucket)};
+    return key;
+  endfunction
+
+  function automatic hash_t placed_hash(key_t key);
+    hash_t hash;
+    hash       = key_hash(key);
+    hash[11:0] = key[11:0];
+    return hash;
+  endfunction
+
+  function automatic void plan_start(job_cfg_t cfg);
+    for (int side = 0; side < 2; side++) plan_beats[side].delete();
+    plan_next_row[BUILD_SIDE] = row_t'(urand(1 << 30));
+    plan_next_row[PROBE_SIDE] = row_t'(urand(1 << 30)) + 32'h4000_0000;
+    plan_keys.delete();
+    plan_fillers.delete();
+    plan_groups       = 1 << cfg.log2;
+    plan_filler_count = urand(256);
+  endfunction
+
+  function automatic void plan_beat(int side, int gap);
+    tb_beat_t beat;
+    beat     = '0;
+    beat.gap = 8'(gap);
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat.lane[lane].hash = hash_t'(rand64());
+      beat.lane[lane].key  = rand_key();
+      beat.lane[lane].row  = row_t'(rand64());
+    end
+    plan_beats[side].push_back(beat);
+  endfunction
+
+  function automatic int plan_lanes_used(int side);
+    int beat;
+    int used;
+    beat = plan_beats[side].size() - 1;
+    used = 0;
+    while (used < LANES && plan_beats[side][beat].lane[used].valid) used++;
+    return used;
+  endfunction
+
+  // Rows fill the last beat from lane 0 up, so valid lanes stay contiguous.
+  function automatic void plan_row(int side, key_t key);
+    int beat;
+    int lane;
+    beat = plan_beats[side].size() - 1;
+    lane = plan_lanes_used(side);
+    if (lane == LANES) $fatal(1, "directed beat overfilled");
+    plan_beats[side][beat].lane[lane] = '{
+        valid: 1'b1,
+        never_match: 1'b0,
+        row: plan_next_row[side],
+        key: key,
+        hash: placed_hash(key)
+    };
+    row_info[plan_next_row[side]] = '{key: key, never_match: 1'b0};
+    plan_next_row[side]++;
+    if (side == BUILD_SIDE) plan_keys.push_back(key);
+  endfunction
+
+  // Fillers use the other banks of the group, at most three to a bucket, so
+  // they never meet the target bank. Probe fillers often match a build filler.
+  function automatic void plan_fill(int side, int count);
+    for (int index = 0; index < count; index++) begin
+      key_t key;
+      if (side == PROBE_SIDE && plan_fillers.size() != 0 && urand(2) == 0) begin
+        key = plan_fillers[urand(plan_fillers.size())];
+      end else begin
+        key = placed_key(1 + plan_filler_count % (plan_groups - 1), plan_filler_count / 3 % 256);
+        plan_filler_count++;
+        if (side == BUILD_SIDE) plan_fillers.push_back(key);
+      end
+      plan_row(side, key);
+    end
+  endfunction
+
+  function automatic void plan_spread(int side, key_t keys[$], int gap);
+    plan_beat(side, gap);
+    foreach (keys[index]) begin
+      if (plan_lanes_used(side) == LANES) plan_beat(side, 0);
+      plan_row(side, keys[index]);
+    end
+  endfunction
+
+  // Inner joins end with a probe of every build key. Outer joins probe only
+  // the fillers and leave the target bank to the scan, which must return
+  // exactly its rows whose match bit is clear.
+  function automatic void plan_tail(join_type_e join_type);
+    key_t keys[$];
+    if (join_type == JT_INNER) keys = plan_keys;
+    else keys = plan_fillers;
+    if (keys.size() != 0) plan_spread(PROBE_SIDE, keys, QUIET_GAP);
+  endfunction
+
+  function automatic void queue_planned(int slot, int side);
+    if (plan_beats[side].size() == 0) plan_beat(side, 0);
+    foreach (plan_beats[side][index]) begin
+      tb_beat_t beat;
+      beat          = plan_beats[side][index];
+      beat.hdr.tag  = '{slot: slot_t'(slot), epoch: job_epoch[slot]};
+      beat.hdr.kind = (side == BUILD_SIDE) ? KIND_BUILD : KIND_PROBE;
+      beat.hdr.last = (index == plan_beats[side].size() - 1);
+      beat_q[slot].push_back(beat);
+      stream_beats[slot]++;
+    end
+  endfunction
+
+  task automatic run_planned(job_cfg_t cfg);
+    tb_row_t rows[2][$];
+    start_job(cfg);
+    for (int side = 0; side < 2; side++) begin
+      foreach (plan_beats[side][beat]) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          norm_lane_t lane_row;
+          lane_row = plan_beats[side][beat].lane[lane];
+          if (lane_row.valid)
+            rows[side].push_back('{row: lane_row.row, key: lane_row.key, never_match: 1'b0});
+        end
+      end
+    end
+    model_join(cfg, rows[BUILD_SIDE], rows[PROBE_SIDE]);
+    queue_planned(cfg.slot, BUILD_SIDE);
+    queue_planned(cfg.slot, PROBE_SIDE);
+    finish_job(cfg);
+    jobs_run++;
+  endtask
+
+  // One slot with a group wide enough for fillers outside the target bank
+  function automatic job_cfg_t directed_cfg(join_type_e join_type);
+    job_cfg_t cfg;
+    cfg      = default_cfg(0, join_type);
+    cfg.base = 0;
+    cfg.log2 = (BANKS / SLOTS >= 4) ? 2 : 1;
+    return cfg;
+  endfunction
+
+  function automatic int other_bucket(int bucket);
+    return (bucket + 1 + urand(255)) % 256;
+  endfunction
+
+  function automatic void plan_seeds(int bucket, int count, ref key_t keys[$]);
+    keys.delete();
+    for (int index = 0; index < count; index++) keys.push_back(placed_key(0, bucket));
   endfunction
 
   // ===========================================================================
@@ -951,6 +1214,216 @@ module tb_mhj_hash_table #(
   endtask
 
   // ===========================================================================
+  // Directed tests of the bank pipeline rules
+  // ===========================================================================
+
+  // Two lookups of different buckets in one bank, the second entering the
+  // window in the cycle the first reads, so that its own read, issued at once,
+  // would fall on the first one's slot write. Shapes: insert then insert,
+  // last insert then first probe, probe then probe.
+  task automatic run_write_cycle_case(join_type_e join_type, int shape, int first, int second);
+    job_cfg_t cfg;
+    int       bucket_first;
+    int       bucket_second;
+    key_t     seeds_first   [$];
+    key_t     seeds_second  [$];
+    key_t     seeds         [$];
+
+    cfg = directed_cfg(join_type);
+    plan_start(cfg);
+    bucket_first  = urand(256);
+    bucket_second = other_bucket(bucket_first);
+    plan_seeds(bucket_first, 1 + urand(2), seeds_first);
+    plan_seeds(bucket_second, 1 + urand(2), seeds_second);
+    seeds = {seeds_first, seeds_second};
+    plan_spread(BUILD_SIDE, seeds, 0);
+
+    case (shape)
+      0: begin
+        plan_beat(BUILD_SIDE, QUIET_GAP);
+        plan_fill(BUILD_SIDE, first);
+        plan_row(BUILD_SIDE, placed_key(0, bucket_first));
+        plan_beat(BUILD_SIDE, 1);
+        plan_fill(BUILD_SIDE, second);
+        plan_row(BUILD_SIDE, placed_key(0, bucket_second));
+      end
+      1: begin
+        plan_beat(BUILD_SIDE, QUIET_GAP);
+        plan_fill(BUILD_SIDE, first);
+        plan_row(BUILD_SIDE, placed_key(0, bucket_first));
+        plan_beat(PROBE_SIDE, 1);
+        plan_fill(PROBE_SIDE, second);
+        plan_row(PROBE_SIDE, seeds_second[urand(seeds_second.size())]);
+      end
+      default: begin
+        plan_beat(PROBE_SIDE, QUIET_GAP);
+        plan_fill(PROBE_SIDE, first);
+        plan_row(PROBE_SIDE, seeds_first[urand(seeds_first.size())]);
+        plan_beat(PROBE_SIDE, 1);
+        plan_fill(PROBE_SIDE, second);
+        plan_row(PROBE_SIDE, seeds_second[urand(seeds_second.size())]);
+      end
+    endcase
+    plan_tail(join_type);
+    run_planned(cfg);
+  endtask
+
+  task automatic test_bank_write_cycle();
+    join_type_e types     [2] = '{JT_INNER, JT_RIGHT};
+    int         cases = 0;
+    for (int pass = 0; pass < 2 * DIRECTED_ROUNDS; pass++) begin
+      stall_pct        = 0;
+      backpressure_pct = (pass % 2 == 0) ? 0 : 50;
+      foreach (types[index]) begin
+        for (int shape = 0; shape < 3; shape++) begin
+          for (int first = 0; first < LANES; first++) begin
+            for (int second = 0; second < LANES; second++) begin
+              int hits;
+              hits = write_cycle_hits[0];
+              run_write_cycle_case(types[index], shape, first, second);
+
+              // Inner probes write nothing, so only the other cases must meet
+              // a slot write.
+              if (pass % 2 == 0 && (shape != 2 || types[index] != JT_INNER)) begin
+                if (write_cycle_hits[0] == hits) begin
+                  $fatal(1, "join %0d shape %0d lanes %0d %0d: no read met a slot write",
+                         types[index], shape, first, second);
+                end
+                cases++;
+              end
+            end
+          end
+        end
+      end
+    end
+    $display("write-cycle cases: %0d, hits: %0d", cases, write_cycle_hits[0]);
+  endtask
+
+  // A lookup entering the window in the cycle an older writer of its bucket
+  // issues. Shapes: last insert then first probe in the next beat, insert then
+  // insert in the next beat, outer probe then probe in the next beat, writer
+  // and lookup in one beat, and a last insert held back by older inserts of
+  // its bank while the probe beat comes after a varying gap.
+  task automatic run_same_cycle_case(join_type_e join_type, int shape, int first, int second,
+                                     int gap);
+    job_cfg_t cfg;
+    int       bucket;
+    key_t     seeds  [$];
+    key_t     target;
+    key_t     other;
+
+    cfg = directed_cfg(join_type);
+    plan_start(cfg);
+    bucket = urand(256);
+    target = placed_key(0, bucket);
+    other  = placed_key(0, bucket);
+    plan_seeds(bucket, (shape == 2) ? urand(2) : urand(3), seeds);
+    if (shape == 2) seeds = {seeds, target, other};
+    plan_spread(BUILD_SIDE, seeds, 0);
+
+    case (shape)
+      0: begin
+        plan_beat(BUILD_SIDE, QUIET_GAP);
+        plan_fill(BUILD_SIDE, first);
+        plan_row(BUILD_SIDE, target);
+        plan_beat(PROBE_SIDE, 0);
+        plan_fill(PROBE_SIDE, second);
+        plan_row(PROBE_SIDE, target);
+      end
+      1: begin
+        plan_beat(BUILD_SIDE, QUIET_GAP);
+        plan_fill(BUILD_SIDE, first);
+        plan_row(BUILD_SIDE, target);
+        plan_beat(BUILD_SIDE, 0);
+        plan_fill(BUILD_SIDE, second);
+        plan_row(BUILD_SIDE, other);
+      end
+      2: begin
+        plan_beat(PROBE_SIDE, QUIET_GAP);
+        plan_fill(PROBE_SIDE, first);
+        plan_row(PROBE_SIDE, target);
+        plan_beat(PROBE_SIDE, 0);
+        plan_fill(PROBE_SIDE, second);
+        plan_row(PROBE_SIDE, (urand(4) == 0) ? target : other);
+      end
+      3: begin
+        // one beat, lanes first and second, with inserts or outer probes
+        int side;
+        side = (join_type == JT_FULL && urand(2) == 0 && seeds.size() != 0) ? PROBE_SIDE :
+            BUILD_SIDE;
+        if (side == PROBE_SIDE) begin
+          target = seeds[urand(seeds.size())];
+          other  = seeds[urand(seeds.size())];
+        end
+        plan_beat(side, QUIET_GAP);
+        plan_fill(side, first);
+        plan_row(side, target);
+        plan_fill(side, second - first - 1);
+        plan_row(side, other);
+      end
+      default: begin
+        plan_beat(BUILD_SIDE, QUIET_GAP);
+        for (int lane = 0; lane < first; lane++) begin
+          plan_row(BUILD_SIDE, placed_key(0, other_bucket(bucket)));
+        end
+        plan_row(BUILD_SIDE, target);
+        plan_beat(PROBE_SIDE, gap);
+        plan_fill(PROBE_SIDE, second);
+        plan_row(PROBE_SIDE, target);
+      end
+    endcase
+    plan_tail(join_type);
+    run_planned(cfg);
+  endtask
+
+  task automatic test_same_cycle_hazard();
+    join_type_e types     [2] = '{JT_INNER, JT_FULL};
+    int         cases = 0;
+    for (int pass = 0; pass < 2 * DIRECTED_ROUNDS; pass++) begin
+      stall_pct        = 0;
+      backpressure_pct = (pass % 2 == 0) ? 0 : 50;
+      foreach (types[index]) begin
+        for (int shape = 0; shape < 4; shape++) begin
+          if (shape == 2 && types[index] == JT_INNER) continue;
+          for (int first = 0; first < LANES; first++) begin
+            for (int second = 0; second < LANES; second++) begin
+              int hits;
+              if (shape == 3 && second <= first) continue;
+              hits = same_cycle_hits[0];
+              run_same_cycle_case(types[index], shape, first, second, 0);
+              if (pass % 2 == 0 && shape != 3) begin
+                if (same_cycle_hits[0] == hits) begin
+                  $fatal(1, "join %0d shape %0d lanes %0d %0d: no lookup met its writer's issue",
+                         types[index], shape, first, second);
+                end
+                cases++;
+              end
+            end
+          end
+        end
+
+        // The held-back insert issues late, so the probe beat gap is swept
+        // until the probe arrives in the insert's issue cycle.
+        for (int first = 1; first < LANES; first++) begin
+          int hits;
+          hits = same_cycle_hits[0];
+          for (int gap = 0; gap < 4 * LANES; gap++) begin
+            run_same_cycle_case(types[index], 4, first, gap % LANES, gap);
+          end
+          if (pass % 2 == 0) begin
+            if (same_cycle_hits[0] == hits) begin
+              $fatal(1, "join %0d: no probe met the issue of an insert behind %0d others",
+                     types[index], first);
+            end
+            cases++;
+          end
+        end
+      end
+    end
+    $display("same-cycle cases: %0d, hits: %0d", cases, same_cycle_hits[0]);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -965,6 +1438,10 @@ module tb_mhj_hash_table #(
       worker_busy[slot] = 1'b0;
       for (int epoch = 0; epoch < 256; epoch++) killed[slot][epoch] = 1'b0;
     end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      write_cycle_hits[bank] = 0;
+      same_cycle_hits[bank]  = 0;
+    end
     reset_dut(4);
     wait_cycles(SWEEP_CYCLES + 4);
 
@@ -976,14 +1453,16 @@ module tb_mhj_hash_table #(
     end
 
     case (test_name)
-      "joins":       test_joins();
-      "interleave":  test_interleave();
-      "hazard":      test_hazard();
-      "bucket_full": test_bucket_full();
-      "kill_reset":  test_kill_reset();
-      "gen_wrap":    test_gen_wrap();
-      "throughput":  test_throughput();
-      default:       $fatal(1, "unknown test %s", test_name);
+      "joins":                test_joins();
+      "interleave":           test_interleave();
+      "hazard":               test_hazard();
+      "bucket_full":          test_bucket_full();
+      "kill_reset":           test_kill_reset();
+      "gen_wrap":             test_gen_wrap();
+      "throughput":           test_throughput();
+      "ht_bank_write_cycle":  test_bank_write_cycle();
+      "ht_same_cycle_hazard": test_same_cycle_hazard();
+      default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
 

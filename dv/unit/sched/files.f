@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/common/models.f
+-f rtl/sched/sched.f
+dv/unit/sched/tb_mhj_sched_job.sv
+dv/unit/sched/tb_mhj_sched.sv

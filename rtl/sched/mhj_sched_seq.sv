@@ -1,0 +1,373 @@
+// =============================================================================
+// mhj_sched_seq.sv : job sequencer of one plan slot
+// =============================================================================
+
+module mhj_sched_seq #(
+    parameter mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
+    parameter int SLOT = 0
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    // loaded shadow
+    input  logic                                         i_loaded,
+    input  mhj_pkg::ctx_t                                i_ld_ctx,
+    /* verilator lint_off UNUSEDSIGNAL */  // table addresses are the loader's alone
+    input  mhj_pkg::job_desc_t                           i_ld_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mhj_pkg::ring_idx_t                           i_ld_index,
+    input  mhj_pkg::plan_t                               i_ld_plan,
+    input  logic                                         i_ld_plan_ok,
+    input  logic                                         i_ld_on_chip,
+    input  logic                  [                 2:0] i_ld_bank_log2,
+    input  mhj_pkg::chunk_table_t                        i_ld_build_cols,
+    input  mhj_pkg::chunk_table_t                        i_ld_probe_cols,
+    input  mhj_pkg::status_e                             i_ld_status,
+    input  logic                                         i_ld_cancelled,
+    input  logic                  [mhj_pkg::QUOTA_W-1:0] i_ld_quota,
+    output logic                                         o_commit,
+    // active job
+    input  mhj_pkg::epoch_t                              i_epoch,
+    output logic                                         o_active,
+    output mhj_pkg::ctx_t                                o_ctx,
+    output logic                                         o_kill,
+    output mhj_pkg::slot_job_t                           o_job,
+    input  logic                                         i_abort,
+    input  logic                                         i_err_valid,
+    input  mhj_pkg::status_e                             i_err_status,
+    // banks
+    output logic                                         o_bank_req,
+    output logic                  [                 2:0] o_bank_log2,
+    input  logic                                         i_bank_grant,
+    // column reader
+    output logic                                         o_col_req,
+    output mhj_pkg::col_cmd_t                            o_col_cmd,
+    input  logic                                         i_col_take,
+    input  logic                                         i_col_done,
+    // hash table
+    output logic                                         o_scan_start,
+    input  logic                                         i_probe_done,
+    input  logic                                         i_scan_done,
+    // result writer
+    output logic                                         o_flush,
+    input  logic                                         i_flush_done,
+    input  logic                  [                63:0] i_rows_written,
+    // job end
+    output logic                                         o_end_valid,
+    output mhj_pkg::cpl_t                                o_end_cpl,
+    input  logic                                         i_end_ready,
+    input  logic                                         i_release
+);
+
+  import mhj_pkg::*;
+
+  localparam int KILL_SETTLE = 3;
+
+  // Error events are registered in the units and may trail the flush done by
+  // a cycle or two, so a job waits this long before it ends with OK.
+  localparam int DRAIN_CYCLES = 4;
+
+  if (SLOT >= num_slots(BUILD)) begin : g_slot_check
+    $error("SLOT out of range for the build");
+  end
+
+  // One state per phase. Partitioned joins and sorts add their phases between
+  // SEQ_CHECK and SEQ_FLUSH.
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_CHECK,
+    SEQ_BANKS,
+    SEQ_BUILD_CMD,
+    SEQ_BUILD,
+    SEQ_PROBE_CMD,
+    SEQ_PROBE,
+    SEQ_SCAN,
+    SEQ_FLUSH,
+    SEQ_DRAIN,
+    SEQ_KILL,
+    SEQ_END,
+    SEQ_RELEASE
+  } seq_state_e;
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+
+  seq_state_e                 state_r;
+  logic                       kill_r;
+  logic         [        1:0] settle_r;
+  logic                       ran_r;
+  logic                       scan_start_r;
+  logic                       flush_r;
+
+  ctx_t                       ctx_r;
+  addr_t                      out_addr_r;
+  addr_t                      out_size_r;
+  row_t                       build_rows_r;
+  row_t                       probe_rows_r;
+  row_t                       build_base_r;
+  row_t                       probe_base_r;
+  logic         [       31:0] cookie_r;
+  ring_idx_t                  index_r;
+  plan_t                      plan_r;
+  logic                       plan_ok_r;
+  logic                       on_chip_r;
+  logic         [        2:0] bank_log2_r;
+  chunk_table_t               build_cols_r;
+  chunk_table_t               probe_cols_r;
+  status_e                    load_status_r;
+  logic                       cancelled_r;
+  logic         [QUOTA_W-1:0] quota_r;
+  logic         [QUOTA_W-1:0] page_bound_r;
+  status_e                    status_r;
+  logic         [       63:0] rows_r;
+
+  logic                       running;
+  logic                       stop_now;
+  status_e                    stop_status;
+  logic                       outer_scan;
+
+  assign o_commit = (state_r == SEQ_IDLE) && i_loaded;
+  assign running    = (state_r inside {SEQ_CHECK, SEQ_BANKS, SEQ_BUILD_CMD, SEQ_BUILD,
+                                       SEQ_PROBE_CMD, SEQ_PROBE, SEQ_SCAN, SEQ_FLUSH,
+                                       SEQ_DRAIN});
+  assign outer_scan = (plan_r.join_type == JT_RIGHT) || (plan_r.join_type == JT_FULL);
+
+  // first error of the job wins over an abort in the same cycle
+  assign stop_now = running && (i_err_valid || i_abort);
+  assign stop_status = i_err_valid ? i_err_status : ST_ABORTED;
+
+  // On-chip joins draw no scratch pages. Other jobs are ended as unsupported
+  // before the quota check, so their bound is held at the maximum.
+  function automatic logic [QUOTA_W-1:0] page_bound(logic on_chip);
+    return on_chip ? '0 : '1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (o_commit) begin
+      ctx_r         <= i_ld_ctx;
+      out_addr_r    <= i_ld_desc.out_addr;
+      out_size_r    <= i_ld_desc.out_size;
+      build_rows_r  <= i_ld_desc.build_rows;
+      probe_rows_r  <= i_ld_desc.probe_rows;
+      build_base_r  <= i_ld_desc.build_base;
+      probe_base_r  <= i_ld_desc.probe_base;
+      cookie_r      <= i_ld_desc.cookie;
+      index_r       <= i_ld_index;
+      plan_r        <= i_ld_plan;
+      plan_ok_r     <= i_ld_plan_ok;
+      on_chip_r     <= i_ld_on_chip;
+      bank_log2_r   <= i_ld_bank_log2;
+      build_cols_r  <= i_ld_build_cols;
+      probe_cols_r  <= i_ld_probe_cols;
+      load_status_r <= i_ld_status;
+      cancelled_r   <= i_ld_cancelled;
+      quota_r       <= i_ld_quota;
+      page_bound_r  <= page_bound(i_ld_on_chip);
+    end
+  end
+
+  // ===========================================================================
+  // Phase sequence
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= SEQ_IDLE;
+      kill_r       <= 1'b0;
+      settle_r     <= '0;
+      ran_r        <= 1'b0;
+      scan_start_r <= 1'b0;
+      flush_r      <= 1'b0;
+      status_r     <= ST_OK;
+      rows_r       <= '0;
+    end else begin
+      scan_start_r <= 1'b0;
+      flush_r      <= 1'b0;
+
+      if (stop_now) begin
+        state_r  <= SEQ_KILL;
+        status_r <= stop_status;
+        kill_r   <= 1'b1;
+        settle_r <= 2'(KILL_SETTLE - 1);
+      end else begin
+        case (state_r)
+          SEQ_IDLE: begin
+            if (o_commit) begin
+              state_r  <= SEQ_CHECK;
+              status_r <= ST_OK;
+              ran_r    <= 1'b0;
+            end
+          end
+
+          // commit-time checks, in order of precedence
+          SEQ_CHECK: begin
+            state_r  <= SEQ_KILL;
+            kill_r   <= 1'b1;
+            settle_r <= 2'(KILL_SETTLE - 1);
+            if (cancelled_r) status_r <= ST_ABORTED;
+            else if (load_status_r != ST_OK) status_r <= load_status_r;
+            else if (!plan_ok_r) status_r <= ST_PLAN_INVALID;
+            else if (!on_chip_r) status_r <= ST_UNSUPPORTED;
+            else if (page_bound_r > quota_r) status_r <= ST_QUOTA;
+            else begin
+              state_r <= SEQ_BANKS;
+              kill_r  <= 1'b0;
+              ran_r   <= 1'b1;
+            end
+          end
+
+          SEQ_BANKS: begin
+            if (i_bank_grant) state_r <= SEQ_BUILD_CMD;
+          end
+
+          SEQ_BUILD_CMD: begin
+            if (i_col_take) state_r <= SEQ_BUILD;
+          end
+
+          SEQ_BUILD: begin
+            if (i_col_done) state_r <= SEQ_PROBE_CMD;
+          end
+
+          SEQ_PROBE_CMD: begin
+            if (i_col_take) state_r <= SEQ_PROBE;
+          end
+
+          SEQ_PROBE: begin
+            if (i_probe_done) begin
+              if (outer_scan) begin
+                state_r      <= SEQ_SCAN;
+                scan_start_r <= 1'b1;
+              end else begin
+                state_r <= SEQ_FLUSH;
+                flush_r <= 1'b1;
+              end
+            end
+          end
+
+          SEQ_SCAN: begin
+            if (i_scan_done) begin
+              state_r <= SEQ_FLUSH;
+              flush_r <= 1'b1;
+            end
+          end
+
+          SEQ_FLUSH: begin
+            if (i_flush_done) begin
+              state_r  <= SEQ_DRAIN;
+              settle_r <= 2'(DRAIN_CYCLES - 1);
+            end
+          end
+
+          SEQ_DRAIN: begin
+            settle_r <= settle_r - 1'b1;
+            if (settle_r == '0) begin
+              state_r <= SEQ_END;
+              rows_r  <= i_rows_written;
+            end
+          end
+
+          // Rows are sampled only after the kill has stopped the result writer.
+          SEQ_KILL: begin
+            settle_r <= settle_r - 1'b1;
+            if (settle_r == '0) begin
+              state_r <= SEQ_END;
+              rows_r  <= ran_r ? i_rows_written : '0;
+            end
+          end
+
+          SEQ_END: begin
+            if (i_end_ready) state_r <= SEQ_RELEASE;
+          end
+
+          SEQ_RELEASE: begin
+            if (i_release) begin
+              state_r <= SEQ_IDLE;
+              kill_r  <= 1'b0;
+            end
+          end
+
+          default: state_r <= SEQ_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_active     = (state_r != SEQ_IDLE);
+  assign o_ctx        = ctx_r;
+  assign o_kill       = kill_r;
+  assign o_bank_req   = (state_r == SEQ_BANKS);
+  assign o_bank_log2  = bank_log2_r;
+  assign o_col_req    = (state_r == SEQ_BUILD_CMD) || (state_r == SEQ_PROBE_CMD);
+  assign o_scan_start = scan_start_r;
+  assign o_flush      = flush_r;
+  assign o_end_valid  = (state_r == SEQ_END);
+
+  always_comb begin
+    o_job.ctx      = ctx_r;
+    o_job.plan     = plan_r;
+    o_job.out_addr = out_addr_r;
+    o_job.out_size = out_size_r;
+  end
+
+  always_comb begin
+    o_col_cmd.tag.slot  = slot_t'(SLOT);
+    o_col_cmd.tag.epoch = i_epoch;
+    o_col_cmd.num_cols  = plan_r.num_keys;
+    for (int col = 0; col < KEY_COLS; col++) begin
+      o_col_cmd.width_log2[col] = plan_r.col[col].width_log2;
+    end
+    if (state_r == SEQ_PROBE_CMD) begin
+      o_col_cmd.kind     = KIND_PROBE;
+      o_col_cmd.rows     = probe_rows_r;
+      o_col_cmd.row_base = probe_base_r;
+      o_col_cmd.cols     = probe_cols_r;
+    end else begin
+      o_col_cmd.kind     = KIND_BUILD;
+      o_col_cmd.rows     = build_rows_r;
+      o_col_cmd.row_base = build_base_r;
+      o_col_cmd.cols     = build_cols_r;
+    end
+  end
+
+  always_comb begin
+    o_end_cpl.ctx    = ctx_r;
+    o_end_cpl.cookie = cookie_r;
+    o_end_cpl.status = status_r;
+    o_end_cpl.rows   = rows_r;
+    o_end_cpl.index  = index_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_end_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid && !i_end_ready |=> o_end_valid && $stable(
+      o_end_cpl
+  ));
+
+  a_kill_before_error_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid && (o_end_cpl.status != ST_OK) |-> kill_r);
+
+  a_no_kill_on_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid && (o_end_cpl.status == ST_OK) |-> !kill_r);
+
+  a_commit_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !o_active);
+
+  a_col_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_take |-> o_col_req);
+
+  a_release_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> state_r == SEQ_RELEASE);
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/sched/mhj_sched_wrr.sv
+rtl/sched/mhj_sched_loader.sv
+rtl/sched/mhj_sched_seq.sv
+rtl/sched/mhj_sched.sv

@@ -1,0 +1,259 @@
+// =============================================================================
+// mhj_rac.sv : job end fence, slot release and completion queue
+// =============================================================================
+
+module mhj_rac #(
+    parameter mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
+    localparam int SLOTS = mhj_pkg::num_slots(BUILD),
+    localparam int MAX_BANKS = mhj_pkg::MAX_BANKS
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // bank allocation
+    input  logic                 [    SLOTS-1:0] i_bank_req,
+    input  logic                 [          2:0] i_bank_log2      [SLOTS],
+    output logic                 [    SLOTS-1:0] o_bank_grant,
+    output logic                 [          3:0] o_bank_base      [SLOTS],
+    output logic                 [          2:0] o_bank_group_log2[SLOTS],
+    output logic                                 o_gen_bump_valid,
+    output logic                 [MAX_BANKS-1:0] o_gen_bump_mask,
+    input  logic                 [MAX_BANKS-1:0] i_bank_ready,
+    // job end from the sequencers
+    input  logic                 [    SLOTS-1:0] i_end_valid,
+    input  mhj_pkg::cpl_t                        i_end_cpl        [SLOTS],
+    output logic                 [    SLOTS-1:0] o_end_ready,
+    input  mhj_pkg::slot_state_t                 i_slot_state     [SLOTS],
+    // quiesce inputs
+    input  logic                 [          1:0] i_mem_busy       [SLOTS],
+    input  logic                 [    SLOTS-1:0] i_col_idle,
+    input  logic                 [    SLOTS-1:0] i_norm_idle,
+    input  logic                 [    SLOTS-1:0] i_ht_idle,
+    input  logic                 [    SLOTS-1:0] i_rw_idle,
+    output logic                 [    SLOTS-1:0] o_slot_clear,
+    output logic                 [    SLOTS-1:0] o_slot_release,
+    // completions to the host interface
+    output logic                                 o_cpl_valid,
+    input  logic                                 i_cpl_ready,
+    output mhj_pkg::cpl_t                        o_cpl
+);
+
+  import mhj_pkg::*;
+
+  // Idle must hold this long before the fence closes, to cover the pipeline
+  // registers between a unit's last beat and its idle flag.
+  localparam int IDLE_HOLD = 4;
+  localparam int HOLD_W = $clog2(IDLE_HOLD + 1);
+  localparam int CPL_DEPTH = 2 * SLOTS;
+  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int CPL_W = $bits(cpl_t);
+  localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam logic [CPL_COUNT_W-1:0] ROOM_LIMIT = CPL_COUNT_W'(CPL_DEPTH - SLOTS);
+  localparam logic [HOLD_W-1:0] HOLD_LAST = HOLD_W'(IDLE_HOLD - 1);
+
+  typedef enum logic [2:0] {
+    END_IDLE,
+    END_QUIESCE,
+    END_FENCE,
+    END_CLEAR,
+    END_RELEASE,
+    END_PUSH
+  } end_state_e;
+
+  // ===========================================================================
+  // Bank owner table
+  // ===========================================================================
+
+  logic [SLOTS-1:0] bank_free;
+
+  mhj_rac_banks #(
+      .BUILD(BUILD)
+  ) u_banks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_bank_req),
+      .i_log2      (i_bank_log2),
+      .o_grant     (o_bank_grant),
+      .o_base      (o_bank_base),
+      .o_group_log2(o_bank_group_log2),
+      .o_bump_valid(o_gen_bump_valid),
+      .o_bump_mask (o_gen_bump_mask),
+      .i_bank_ready(i_bank_ready),
+      .i_free      (bank_free),
+      .i_owner_idle(i_ht_idle)
+  );
+
+  // ===========================================================================
+  // Completion queue
+  // ===========================================================================
+
+  // Room for a completion is reserved when the end is accepted, so a slot
+  // that has been released never waits for the queue.
+  logic                   cpl_push;
+  logic                   cpl_push_ready;
+  cpl_t                   cpl_push_data;
+  logic [CPL_COUNT_W-1:0] cpl_count;
+  logic [CPL_COUNT_W-1:0] in_flight;
+  logic                   room;
+
+  mhj_fifo #(
+      .WIDTH(CPL_W),
+      .DEPTH(CPL_DEPTH)
+  ) u_cpl_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(cpl_push),
+      .o_ready(cpl_push_ready),
+      .i_data (cpl_push_data),
+      .o_valid(o_cpl_valid),
+      .i_ready(i_cpl_ready),
+      .o_data (o_cpl),
+      .o_count(cpl_count)
+  );
+
+  // ===========================================================================
+  // End sequence per slot
+  // ===========================================================================
+
+  end_state_e                  state_r     [SLOTS];
+  cpl_t                        cpl_r       [SLOTS];
+  logic                        parity_r    [SLOTS];
+  logic       [    HOLD_W-1:0] hold_r      [SLOTS];
+  logic       [     SLOTS-1:0] quiet;
+  logic       [     SLOTS-1:0] fence_req;
+  logic       [     SLOTS-1:0] fence_grant;
+  logic       [SLOT_IDX_W-1:0] fence_idx;
+  logic                        fence_valid;
+  logic       [     SLOTS-1:0] pushing;
+
+  always_comb begin
+    in_flight = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      in_flight = in_flight + CPL_COUNT_W'(state_r[slot] != END_IDLE);
+    end
+  end
+
+  assign room = (cpl_count + in_flight) <= ROOM_LIMIT;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_end
+    assign quiet[slot] = !i_mem_busy[slot][parity_r[slot]] && i_col_idle[slot] &&
+        i_norm_idle[slot] && i_ht_idle[slot] && i_rw_idle[slot];
+    assign o_end_ready[slot] = (state_r[slot] == END_IDLE) && room && i_rst_n;
+    assign fence_req[slot] = (state_r[slot] == END_FENCE);
+    assign bank_free[slot] = (state_r[slot] == END_CLEAR);
+    assign o_slot_clear[slot] = (state_r[slot] == END_CLEAR);
+    assign o_slot_release[slot] = (state_r[slot] == END_RELEASE);
+    assign pushing[slot] = (state_r[slot] == END_PUSH);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_r[slot] <= END_IDLE;
+        hold_r[slot]  <= '0;
+      end else begin
+        case (state_r[slot])
+          END_IDLE: begin
+            if (i_end_valid[slot] && o_end_ready[slot]) begin
+              state_r[slot] <= END_QUIESCE;
+              hold_r[slot]  <= '0;
+            end
+          end
+
+          END_QUIESCE: begin
+            if (!quiet[slot]) begin
+              hold_r[slot] <= '0;
+            end else if (hold_r[slot] == HOLD_LAST) begin
+              state_r[slot] <= END_FENCE;
+            end else begin
+              hold_r[slot] <= hold_r[slot] + 1'b1;
+            end
+          end
+
+          END_FENCE: begin
+            if (fence_grant[slot]) state_r[slot] <= END_CLEAR;
+          end
+
+          END_CLEAR:   state_r[slot] <= END_RELEASE;
+          END_RELEASE: state_r[slot] <= END_PUSH;
+          END_PUSH:    state_r[slot] <= END_IDLE;
+          default:     state_r[slot] <= END_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (state_r[slot] == END_IDLE && i_end_valid[slot]) begin
+        cpl_r[slot]    <= i_end_cpl[slot];
+        parity_r[slot] <= i_slot_state[slot].epoch[0];
+      end
+    end
+  end
+
+  // One slot a cycle passes the fence, so clears, releases and completions
+  // keep one order.
+  mhj_rr_arb #(
+      .N(SLOTS)
+  ) u_fence_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fence_req),
+      .i_advance  (fence_valid),
+      .o_grant    (fence_grant),
+      .o_grant_idx(fence_idx),
+      .o_valid    (fence_valid)
+  );
+
+  assign cpl_push = |pushing;
+
+  always_comb begin
+    cpl_push_data = cpl_r[0];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (pushing[slot]) cpl_push_data = cpl_r[slot];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_assert
+    logic held_r;
+    cpl_t held_cpl_r;
+
+    always_ff @(posedge i_clk) begin
+      held_r     <= i_end_valid[slot] && !o_end_ready[slot];
+      held_cpl_r <= i_end_cpl[slot];
+    end
+
+    a_end_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r |-> i_end_valid[slot] && i_end_cpl[slot] == held_cpl_r);
+
+    a_release_after_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_release[slot] |-> $past(
+        o_slot_clear[slot]
+    ));
+
+    a_push_after_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pushing[slot] |-> $past(
+        o_slot_release[slot]
+    ));
+
+    a_clear_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_clear[slot] |-> quiet[slot]);
+  end
+
+  a_one_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slot_clear));
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pushing));
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_push_ready);
+
+  a_fence_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid |-> int'(fence_idx) < SLOTS);
+`endif
+
+endmodule

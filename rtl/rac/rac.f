@@ -1,0 +1,2 @@
+rtl/rac/mhj_rac_banks.sv
+rtl/rac/mhj_rac.sv

@@ -1,0 +1,560 @@
+// =============================================================================
+// mhj_top.sv : Morehead-JSE engine top level
+// =============================================================================
+
+module mhj_top
+  import mhj_pkg::*;
+#(
+    parameter build_e BUILD  = BUILD_LARGE,
+    localparam int    CTXS   = num_ctx(BUILD),
+    localparam int    SLOTS  = num_slots(BUILD),
+    localparam int    LANES  = num_lanes(BUILD),
+    localparam int    AXI_DW = axi_data_w(BUILD),
+    localparam int    AXI_SW = AXI_DW / 8
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+
+    // AXI4-Lite subordinate
+    input  logic                   i_axil_awvalid,
+    output logic                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic [2:0]             i_axil_awprot,
+    input  logic                   i_axil_wvalid,
+    output logic                   o_axil_wready,
+    input  logic [31:0]            i_axil_wdata,
+    input  logic [3:0]             i_axil_wstrb,
+    output logic                   o_axil_bvalid,
+    input  logic                   i_axil_bready,
+    output logic [1:0]             o_axil_bresp,
+    input  logic                   i_axil_arvalid,
+    output logic                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic [2:0]             i_axil_arprot,
+    output logic                   o_axil_rvalid,
+    input  logic                   i_axil_rready,
+    output logic [31:0]            o_axil_rdata,
+    output logic [1:0]             o_axil_rresp,
+
+    // AXI4 manager
+    output logic                   o_axi_awvalid,
+    input  logic                   i_axi_awready,
+    output logic [AXI_ID_W-1:0]    o_axi_awid,
+    output logic [ADDR_W-1:0]      o_axi_awaddr,
+    output logic [7:0]             o_axi_awlen,
+    output logic [2:0]             o_axi_awsize,
+    output logic [1:0]             o_axi_awburst,
+    output logic [3:0]             o_axi_awcache,
+    output logic [2:0]             o_axi_awprot,
+    output logic                   o_axi_wvalid,
+    input  logic                   i_axi_wready,
+    output logic [AXI_DW-1:0]      o_axi_wdata,
+    output logic [AXI_SW-1:0]      o_axi_wstrb,
+    output logic                   o_axi_wlast,
+    input  logic                   i_axi_bvalid,
+    output logic                   o_axi_bready,
+    input  logic [AXI_ID_W-1:0]    i_axi_bid,
+    input  logic [1:0]             i_axi_bresp,
+    output logic                   o_axi_arvalid,
+    input  logic                   i_axi_arready,
+    output logic [AXI_ID_W-1:0]    o_axi_arid,
+    output logic [ADDR_W-1:0]      o_axi_araddr,
+    output logic [7:0]             o_axi_arlen,
+    output logic [2:0]             o_axi_arsize,
+    output logic [1:0]             o_axi_arburst,
+    output logic [3:0]             o_axi_arcache,
+    output logic [2:0]             o_axi_arprot,
+    input  logic                   i_axi_rvalid,
+    output logic                   o_axi_rready,
+    input  logic [AXI_ID_W-1:0]    i_axi_rid,
+    input  logic [AXI_DW-1:0]      i_axi_rdata,
+    input  logic [1:0]             i_axi_rresp,
+    input  logic                   i_axi_rlast,
+
+    // interrupts
+    output logic [CTXS-1:0]        o_irq
+);
+
+  // ===========================================================================
+  // Host interface and scheduler wires
+  // ===========================================================================
+
+  logic [CTXS-1:0]     ctx_ready;
+  logic [3:0]          ctx_weight  [CTXS];
+  window_t             ctx_win     [CTXS];
+  logic [15:0]         ctx_quota   [CTXS];
+  logic [CTXS-1:0]     ctx_abort;
+  logic [CTXS-1:0]     ctx_busy;
+  logic [SLOTS-1:0]    slot_active;
+  logic [SLOTS-1:0]    slot_shadow;
+  page_t               scratch_base;
+  logic [15:0]         scratch_count;
+
+  logic                fetch_valid;
+  logic                fetch_ready;
+  ctx_t                fetch_ctx;
+  job_tag_t            fetch_tag;
+  logic                desc_valid;
+  ctx_t                desc_ctx;
+  job_tag_t            desc_tag;
+  logic [511:0]        desc_data;
+  ring_idx_t           desc_index;
+  logic                desc_err;
+
+  logic                cpl_valid;
+  logic                cpl_ready;
+  cpl_t                cpl;
+
+  slot_state_t         slot_state  [SLOTS];
+  slot_job_t           slot_job    [SLOTS];
+  logic [SLOTS-1:0]    slot_clear;
+  logic [SLOTS-1:0]    slot_release;
+
+  logic                win_wr_valid;
+  slot_t               win_wr_slot;
+  logic                win_wr_parity;
+  ctx_t                win_wr_ctx;
+  window_t             win_wr_win;
+
+  // ===========================================================================
+  // Memory port client wires
+  // ===========================================================================
+
+  logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
+  mem_req_t                  rd_req       [NUM_RD_CLIENTS];
+  logic [NUM_RD_CLIENTS-1:0] rd_valid;
+  logic [AXI_DW-1:0]         rd_data;
+  logic                      rd_err;
+  logic                      rd_last;
+  logic [MEM_USER_W-1:0]     rd_user;
+
+  logic [NUM_WR_CLIENTS-1:0] wr_req_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_ready;
+  mem_req_t                  wr_req       [NUM_WR_CLIENTS];
+  logic [NUM_WR_CLIENTS-1:0] wr_data_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_data_ready;
+  logic [AXI_DW-1:0]         wr_data      [NUM_WR_CLIENTS];
+  logic [AXI_SW-1:0]         wr_strb      [NUM_WR_CLIENTS];
+  logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
+  logic                      wr_resp_err;
+  logic [MEM_USER_W-1:0]     wr_resp_user;
+
+  logic [1:0]                mem_busy     [SLOTS];
+
+  // ===========================================================================
+  // Datapath wires
+  // ===========================================================================
+
+  logic                col_cmd_valid;
+  logic                col_cmd_ready;
+  col_cmd_t            col_cmd;
+  logic                col_done_valid;
+  job_tag_t            col_done_tag;
+
+  logic                tuple_valid;
+  logic                tuple_ready;
+  beat_hdr_t           tuple_hdr;
+  tuple_lane_t         tuple_lane  [LANES];
+
+  logic                norm_valid;
+  logic                norm_ready;
+  beat_hdr_t           norm_hdr;
+  norm_lane_t          norm_lane   [LANES];
+
+  logic                res_valid;
+  logic                res_ready;
+  beat_hdr_t           res_hdr;
+  res_lane_t           res_lane    [LANES];
+
+  logic [SLOTS-1:0]    scan_start;
+  logic                ht_done_valid;
+  job_tag_t            ht_done_tag;
+  stream_kind_e        ht_done_kind;
+  logic [SLOTS-1:0]    flush;
+  logic [SLOTS-1:0]    flush_done;
+  logic [63:0]         rows_written [SLOTS];
+
+  logic [SLOTS-1:0]    bank_req;
+  logic [2:0]          bank_log2    [SLOTS];
+  logic [SLOTS-1:0]    bank_grant;
+  logic [3:0]          bank_base    [SLOTS];
+  logic [2:0]          group_log2   [SLOTS];
+  logic                gen_bump_valid;
+  logic [MAX_BANKS-1:0] gen_bump_mask;
+  logic [MAX_BANKS-1:0] bank_ready;
+
+  logic [SLOTS-1:0]    end_valid;
+  cpl_t                end_cpl      [SLOTS];
+  logic [SLOTS-1:0]    end_ready;
+
+  logic [SLOTS-1:0]    col_idle;
+  logic [SLOTS-1:0]    norm_idle;
+  logic [SLOTS-1:0]    ht_idle;
+  logic [SLOTS-1:0]    rw_idle;
+
+  err_evt_t            errors       [4];
+
+  // ===========================================================================
+  // Host interface
+  // ===========================================================================
+
+  mhj_host_if #(
+      .BUILD(BUILD)
+  ) u_host_if (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_axil_awvalid  (i_axil_awvalid),
+      .o_axil_awready  (o_axil_awready),
+      .i_axil_awaddr   (i_axil_awaddr),
+      .i_axil_awprot   (i_axil_awprot),
+      .i_axil_wvalid   (i_axil_wvalid),
+      .o_axil_wready   (o_axil_wready),
+      .i_axil_wdata    (i_axil_wdata),
+      .i_axil_wstrb    (i_axil_wstrb),
+      .o_axil_bvalid   (o_axil_bvalid),
+      .i_axil_bready   (i_axil_bready),
+      .o_axil_bresp    (o_axil_bresp),
+      .i_axil_arvalid  (i_axil_arvalid),
+      .o_axil_arready  (o_axil_arready),
+      .i_axil_araddr   (i_axil_araddr),
+      .i_axil_arprot   (i_axil_arprot),
+      .o_axil_rvalid   (o_axil_rvalid),
+      .i_axil_rready   (i_axil_rready),
+      .o_axil_rdata    (o_axil_rdata),
+      .o_axil_rresp    (o_axil_rresp),
+      .o_irq           (o_irq),
+      .o_ctx_ready     (ctx_ready),
+      .o_ctx_weight    (ctx_weight),
+      .o_ctx_win       (ctx_win),
+      .o_ctx_quota     (ctx_quota),
+      .o_ctx_abort     (ctx_abort),
+      .i_ctx_busy      (ctx_busy),
+      .i_slot_active   (slot_active),
+      .i_slot_shadow   (slot_shadow),
+      .o_scratch_base  (scratch_base),
+      .o_scratch_pages (scratch_count),
+      .i_fetch_valid   (fetch_valid),
+      .o_fetch_ready   (fetch_ready),
+      .i_fetch_ctx     (fetch_ctx),
+      .i_fetch_tag     (fetch_tag),
+      .o_desc_valid    (desc_valid),
+      .o_desc_ctx      (desc_ctx),
+      .o_desc_tag      (desc_tag),
+      .o_desc_data     (desc_data),
+      .o_desc_index    (desc_index),
+      .o_desc_err      (desc_err),
+      .i_cpl_valid     (cpl_valid),
+      .o_cpl_ready     (cpl_ready),
+      .i_cpl           (cpl),
+      .o_rd_req_valid  (rd_req_valid[RD_HOST]),
+      .i_rd_req_ready  (rd_req_ready[RD_HOST]),
+      .o_rd_req        (rd_req[RD_HOST]),
+      .i_rd_valid      (rd_valid[RD_HOST]),
+      .i_rd_data       (rd_data),
+      .i_rd_err        (rd_err),
+      .i_rd_last       (rd_last),
+      .i_rd_user       (rd_user),
+      .o_wr_req_valid  (wr_req_valid[WR_HOST]),
+      .i_wr_req_ready  (wr_req_ready[WR_HOST]),
+      .o_wr_req        (wr_req[WR_HOST]),
+      .o_wr_data_valid (wr_data_valid[WR_HOST]),
+      .i_wr_data_ready (wr_data_ready[WR_HOST]),
+      .o_wr_data       (wr_data[WR_HOST]),
+      .o_wr_strb       (wr_strb[WR_HOST]),
+      .i_wr_resp_valid (wr_resp_valid[WR_HOST]),
+      .i_wr_resp_err   (wr_resp_err),
+      .i_wr_resp_user  (wr_resp_user)
+  );
+
+  // ===========================================================================
+  // Scheduler and job sequencers
+  // ===========================================================================
+
+  mhj_sched #(
+      .BUILD(BUILD)
+  ) u_sched (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctx_ready      (ctx_ready),
+      .i_ctx_weight     (ctx_weight),
+      .i_ctx_win        (ctx_win),
+      .i_ctx_quota      (ctx_quota),
+      .i_ctx_abort      (ctx_abort),
+      .o_ctx_busy       (ctx_busy),
+      .o_slot_active    (slot_active),
+      .o_slot_shadow    (slot_shadow),
+      .o_fetch_valid    (fetch_valid),
+      .i_fetch_ready    (fetch_ready),
+      .o_fetch_ctx      (fetch_ctx),
+      .o_fetch_tag      (fetch_tag),
+      .i_desc_valid     (desc_valid),
+      .i_desc_ctx       (desc_ctx),
+      .i_desc_tag       (desc_tag),
+      .i_desc_data      (desc_data),
+      .i_desc_index     (desc_index),
+      .i_desc_err       (desc_err),
+      .o_rd_req_valid   (rd_req_valid[RD_SCHED]),
+      .i_rd_req_ready   (rd_req_ready[RD_SCHED]),
+      .o_rd_req         (rd_req[RD_SCHED]),
+      .i_rd_valid       (rd_valid[RD_SCHED]),
+      .i_rd_data        (rd_data),
+      .i_rd_err         (rd_err),
+      .i_rd_last        (rd_last),
+      .i_rd_user        (rd_user),
+      .o_win_wr_valid   (win_wr_valid),
+      .o_win_wr_slot    (win_wr_slot),
+      .o_win_wr_parity  (win_wr_parity),
+      .o_win_wr_ctx     (win_wr_ctx),
+      .o_win_wr_win     (win_wr_win),
+      .o_slot_state     (slot_state),
+      .o_slot_job       (slot_job),
+      .o_col_cmd_valid  (col_cmd_valid),
+      .i_col_cmd_ready  (col_cmd_ready),
+      .o_col_cmd        (col_cmd),
+      .i_col_done_valid (col_done_valid),
+      .i_col_done_tag   (col_done_tag),
+      .o_scan_start     (scan_start),
+      .i_ht_done_valid  (ht_done_valid),
+      .i_ht_done_tag    (ht_done_tag),
+      .i_ht_done_kind   (ht_done_kind),
+      .o_flush          (flush),
+      .i_flush_done     (flush_done),
+      .i_rows_written   (rows_written),
+      .i_err            (errors),
+      .o_bank_req       (bank_req),
+      .o_bank_log2      (bank_log2),
+      .i_bank_grant     (bank_grant),
+      .o_end_valid      (end_valid),
+      .o_end_cpl        (end_cpl),
+      .i_end_ready      (end_ready),
+      .i_slot_release   (slot_release)
+  );
+
+  // ===========================================================================
+  // Job end and bank ownership
+  // ===========================================================================
+
+  mhj_rac #(
+      .BUILD(BUILD)
+  ) u_rac (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_bank_req        (bank_req),
+      .i_bank_log2       (bank_log2),
+      .o_bank_grant      (bank_grant),
+      .o_bank_base       (bank_base),
+      .o_bank_group_log2 (group_log2),
+      .o_gen_bump_valid  (gen_bump_valid),
+      .o_gen_bump_mask   (gen_bump_mask),
+      .i_bank_ready      (bank_ready),
+      .i_end_valid       (end_valid),
+      .i_end_cpl         (end_cpl),
+      .o_end_ready       (end_ready),
+      .i_slot_state      (slot_state),
+      .i_mem_busy        (mem_busy),
+      .i_col_idle        (col_idle),
+      .i_norm_idle       (norm_idle),
+      .i_ht_idle         (ht_idle),
+      .i_rw_idle         (rw_idle),
+      .o_slot_clear      (slot_clear),
+      .o_slot_release    (slot_release),
+      .o_cpl_valid       (cpl_valid),
+      .i_cpl_ready       (cpl_ready),
+      .o_cpl             (cpl)
+  );
+
+  // ===========================================================================
+  // Memory port
+  // ===========================================================================
+
+  mhj_mem_port #(
+      .BUILD(BUILD)
+  ) u_mem_port (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_valid      (rd_valid),
+      .o_rd_data       (rd_data),
+      .o_rd_err        (rd_err),
+      .o_rd_last       (rd_last),
+      .o_rd_user       (rd_user),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_data_valid (wr_data_valid),
+      .o_wr_data_ready (wr_data_ready),
+      .i_wr_data       (wr_data),
+      .i_wr_strb       (wr_strb),
+      .o_wr_resp_valid (wr_resp_valid),
+      .o_wr_resp_err   (wr_resp_err),
+      .o_wr_resp_user  (wr_resp_user),
+      .i_win_wr_valid  (win_wr_valid),
+      .i_win_wr_slot   (win_wr_slot),
+      .i_win_wr_parity (win_wr_parity),
+      .i_win_wr_ctx    (win_wr_ctx),
+      .i_win_wr_win    (win_wr_win),
+      .i_ctx_win       (ctx_win),
+      .i_scratch_base  (scratch_base),
+      .i_scratch_pages (scratch_count),
+      .i_slot_state    (slot_state),
+      .o_tag_busy      (mem_busy),
+      .o_err           (errors[0]),
+      .o_axi_awvalid   (o_axi_awvalid),
+      .i_axi_awready   (i_axi_awready),
+      .o_axi_awid      (o_axi_awid),
+      .o_axi_awaddr    (o_axi_awaddr),
+      .o_axi_awlen     (o_axi_awlen),
+      .o_axi_awsize    (o_axi_awsize),
+      .o_axi_awburst   (o_axi_awburst),
+      .o_axi_awcache   (o_axi_awcache),
+      .o_axi_awprot    (o_axi_awprot),
+      .o_axi_wvalid    (o_axi_wvalid),
+      .i_axi_wready    (i_axi_wready),
+      .o_axi_wdata     (o_axi_wdata),
+      .o_axi_wstrb     (o_axi_wstrb),
+      .o_axi_wlast     (o_axi_wlast),
+      .i_axi_bvalid    (i_axi_bvalid),
+      .o_axi_bready    (o_axi_bready),
+      .i_axi_bid       (i_axi_bid),
+      .i_axi_bresp     (i_axi_bresp),
+      .o_axi_arvalid   (o_axi_arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arsize    (o_axi_arsize),
+      .o_axi_arburst   (o_axi_arburst),
+      .o_axi_arcache   (o_axi_arcache),
+      .o_axi_arprot    (o_axi_arprot),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (o_axi_rready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast)
+  );
+
+  // ===========================================================================
+  // Column reader
+  // ===========================================================================
+
+  mhj_col_reader #(
+      .BUILD(BUILD)
+  ) u_col_reader (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cmd_valid    (col_cmd_valid),
+      .o_cmd_ready    (col_cmd_ready),
+      .i_cmd          (col_cmd),
+      .o_done_valid   (col_done_valid),
+      .o_done_tag     (col_done_tag),
+      .o_rd_req_valid (rd_req_valid[RD_COL]),
+      .i_rd_req_ready (rd_req_ready[RD_COL]),
+      .o_rd_req       (rd_req[RD_COL]),
+      .i_rd_valid     (rd_valid[RD_COL]),
+      .i_rd_data      (rd_data),
+      .i_rd_err       (rd_err),
+      .i_rd_last      (rd_last),
+      .i_rd_user      (rd_user),
+      .o_beat_valid   (tuple_valid),
+      .i_beat_ready   (tuple_ready),
+      .o_beat_hdr     (tuple_hdr),
+      .o_beat_lane    (tuple_lane),
+      .i_slot_state   (slot_state),
+      .i_slot_clear   (slot_clear),
+      .o_slot_idle    (col_idle)
+  );
+
+  // ===========================================================================
+  // Key normalizer and hash
+  // ===========================================================================
+
+  mhj_key_norm #(
+      .BUILD(BUILD)
+  ) u_key_norm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat_valid (tuple_valid),
+      .o_beat_ready (tuple_ready),
+      .i_beat_hdr   (tuple_hdr),
+      .i_beat_lane  (tuple_lane),
+      .i_slot_job   (slot_job),
+      .i_slot_state (slot_state),
+      .o_ht_valid   (norm_valid),
+      .i_ht_ready   (norm_ready),
+      .o_ht_hdr     (norm_hdr),
+      .o_ht_lane    (norm_lane),
+      .o_err        (errors[1]),
+      .o_slot_idle  (norm_idle)
+  );
+
+  // ===========================================================================
+  // Hash build and probe
+  // ===========================================================================
+
+  mhj_hash_table #(
+      .BUILD(BUILD)
+  ) u_hash_table (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_beat_valid      (norm_valid),
+      .o_beat_ready      (norm_ready),
+      .i_beat_hdr        (norm_hdr),
+      .i_beat_lane       (norm_lane),
+      .i_slot_job        (slot_job),
+      .i_slot_state      (slot_state),
+      .i_slot_clear      (slot_clear),
+      .o_slot_idle       (ht_idle),
+      .i_bank_base       (bank_base),
+      .i_bank_group_log2 (group_log2),
+      .i_gen_bump_valid  (gen_bump_valid),
+      .i_gen_bump_mask   (gen_bump_mask),
+      .o_bank_ready      (bank_ready),
+      .i_scan_start      (scan_start),
+      .o_done_valid      (ht_done_valid),
+      .o_done_tag        (ht_done_tag),
+      .o_done_kind       (ht_done_kind),
+      .o_res_valid       (res_valid),
+      .i_res_ready       (res_ready),
+      .o_res_hdr         (res_hdr),
+      .o_res_lane        (res_lane),
+      .o_err             (errors[2])
+  );
+
+  // ===========================================================================
+  // Result writer
+  // ===========================================================================
+
+  mhj_result_writer #(
+      .BUILD(BUILD)
+  ) u_result_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_res_valid     (res_valid),
+      .o_res_ready     (res_ready),
+      .i_res_hdr       (res_hdr),
+      .i_res_lane      (res_lane),
+      .i_slot_job      (slot_job),
+      .i_slot_state    (slot_state),
+      .i_slot_clear    (slot_clear),
+      .o_slot_idle     (rw_idle),
+      .i_flush         (flush),
+      .o_flush_done    (flush_done),
+      .o_rows_written  (rows_written),
+      .o_wr_req_valid  (wr_req_valid[WR_RESULT]),
+      .i_wr_req_ready  (wr_req_ready[WR_RESULT]),
+      .o_wr_req        (wr_req[WR_RESULT]),
+      .o_wr_data_valid (wr_data_valid[WR_RESULT]),
+      .i_wr_data_ready (wr_data_ready[WR_RESULT]),
+      .o_wr_data       (wr_data[WR_RESULT]),
+      .o_wr_strb       (wr_strb[WR_RESULT]),
+      .i_wr_resp_valid (wr_resp_valid[WR_RESULT]),
+      .i_wr_resp_err   (wr_resp_err),
+      .i_wr_resp_user  (wr_resp_user),
+      .o_err           (errors[3])
+  );
+
+endmodule

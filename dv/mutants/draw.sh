@@ -36,7 +36,7 @@ candidates() {
   # logic lines of the unit: no comments, no assertions, no declarations
   grep -n -E '(<=|=|\?|if \(|case)' rtl/"$unit"/*.sv /dev/null \
     | grep -v -E '^\S+:[0-9]+:\s*//' \
-    | grep -v -E 'assert|assume|cover|\$error|\$fatal|localparam|parameter|input|output|typedef' \
+    | grep -v -E 'assert|assume|cover|\|->|\|=>|\$error|\$fatal|localparam|parameter|input|output|typedef' \
     | grep -v -E '^\S+:[0-9]+:\s*(logic|wire|int|genvar)\b'
 }
 

@@ -266,8 +266,8 @@ module mhj_host_if_cpl
 
   assign resp_idx = i_wr_resp_user[CIDX_W-1:0];
 
-  // A failed entry stays at the head and is written again once the host
-  // enables the context, so CQ_TAIL only ever counts entries that landed.
+  // A failed entry is dropped with the fault and CQ_TAIL does not count it, so
+  // a ring the host sets up again after the fault never sees the stale entry.
   always_comb begin
     inflight_set = '0;
     inflight_clr = '0;
@@ -283,7 +283,7 @@ module mhj_host_if_cpl
     end
   end
 
-  assign pop = o_cq_advance;
+  assign pop = inflight_clr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -619,6 +619,7 @@ module tb_mhj_host_if;
     if (job.err) begin
       model.raise_fault(c, cycle);
       cpl_faults[c]++;
+      void'(cpl_pending[c].pop_front());
     end else begin
       model.cpl_done(c, cpl_pending[c][0].status != ST_OK, cycle);
       void'(cpl_pending[c].pop_front());
@@ -1470,15 +1471,20 @@ module tb_mhj_host_if;
     reg_check(ctx_addr(c, CREG_CQ_TAIL));
     reg_check(ctx_addr(c, CREG_IRQ_STATUS));
 
-    // the other context is untouched and the faulted one holds its entry
+    // the other context is untouched and the failed entry is dropped
     push_cpl(random_cpl(other, 0));
     wait_cpl_drained(other);
     settle(200);
-    if (cpl_pending[c].size() != 1) $fatal(1, "failed completion lost or written while faulted");
+    if (cpl_pending[c].size() != 0 || wr_inflight[c])
+      $fatal(1, "failed completion kept or written again while faulted");
     check_outputs();
 
-    // enabling again writes the held entry
+    // enabling again writes nothing more, then a new entry lands
     reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    settle(200);
+    if (wr_inflight[c]) $fatal(1, "dropped completion written after the context was enabled");
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    push_cpl(random_cpl(c, 0));
     wait_cpl_drained(c);
     reg_check(ctx_addr(c, CREG_CQ_TAIL));
     reg_write(ctx_addr(c, CREG_IRQ_STATUS), 32'h7);
@@ -1493,6 +1499,7 @@ module tb_mhj_host_if;
     reg_check(ctx_addr(c, CREG_STATUS));
     open_window(c);
     reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    push_cpl(random_cpl(c, 0));
     wait_cpl_drained(c);
     firewall = 0;
     settle();

@@ -5,7 +5,8 @@
 module mhj_rac #(
     parameter mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
     localparam int SLOTS = mhj_pkg::num_slots(BUILD),
-    localparam int MAX_BANKS = mhj_pkg::MAX_BANKS
+    localparam int MAX_BANKS = mhj_pkg::MAX_BANKS,
+    localparam int ERR_SOURCES = 4
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -29,6 +30,7 @@ module mhj_rac #(
     input  logic                 [    SLOTS-1:0] i_norm_idle,
     input  logic                 [    SLOTS-1:0] i_ht_idle,
     input  logic                 [    SLOTS-1:0] i_rw_idle,
+    input  mhj_pkg::err_evt_t                    i_err            [ERR_SOURCES],
     output logic                 [    SLOTS-1:0] o_slot_clear,
     output logic                 [    SLOTS-1:0] o_slot_release,
     // completions to the host interface
@@ -118,6 +120,7 @@ module mhj_rac #(
   end_state_e                  state_r     [SLOTS];
   cpl_t                        cpl_r       [SLOTS];
   logic                        parity_r    [SLOTS];
+  epoch_t                      epoch_r     [SLOTS];
   logic       [    HOLD_W-1:0] hold_r      [SLOTS];
   logic       [     SLOTS-1:0] quiet;
   logic       [     SLOTS-1:0] fence_req;
@@ -180,10 +183,32 @@ module mhj_rac #(
       end
     end
 
+    // late errors
+    // Write responses of the job come back while it quiesces, so an error
+    // response that arrives then still decides a status that was OK.
+    logic    late_err;
+    status_e late_status;
+
+    always_comb begin
+      late_err    = 1'b0;
+      late_status = ST_OK;
+      for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+        if (i_err[source].valid && i_err[source].tag.slot == slot_t'(slot) &&
+            i_err[source].tag.epoch == epoch_r[slot]) begin
+          late_err    = 1'b1;
+          late_status = i_err[source].status;
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (state_r[slot] == END_IDLE && i_end_valid[slot]) begin
         cpl_r[slot]    <= i_end_cpl[slot];
         parity_r[slot] <= i_slot_state[slot].epoch[0];
+        epoch_r[slot]  <= i_slot_state[slot].epoch;
+      end else if (state_r[slot] != END_IDLE && state_r[slot] != END_PUSH && late_err &&
+                   cpl_r[slot].status == ST_OK) begin
+        cpl_r[slot].status <= late_status;
       end
     end
   end

@@ -357,6 +357,7 @@ module mhj_top
       .i_norm_idle       (norm_idle),
       .i_ht_idle         (ht_idle),
       .i_rw_idle         (rw_idle),
+      .i_err             (errors),
       .o_slot_clear      (slot_clear),
       .o_slot_release    (slot_release),
       .o_cpl_valid       (cpl_valid),

@@ -55,6 +55,13 @@ module tb_mhj_rac
   logic                        cpl_ready;
   cpl_t                        cpl;
 
+  // late errors are checked at the top level
+  mhj_pkg::err_evt_t no_errors[4];
+
+  always_comb begin
+    for (int source = 0; source < 4; source++) no_errors[source] = '0;
+  end
+
   mhj_rac #(
       .BUILD(BUILD)
   ) u_dut (
@@ -77,6 +84,7 @@ module tb_mhj_rac
       .i_norm_idle      (norm_idle),
       .i_ht_idle        (ht_idle),
       .i_rw_idle        (rw_idle),
+      .i_err            (no_errors),
       .o_slot_clear     (slot_clear),
       .o_slot_release   (slot_release),
       .o_cpl_valid      (cpl_valid),

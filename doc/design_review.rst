@@ -27,14 +27,14 @@ changed before any RTL was written. The findings are listed below.
      - The shadow job gets its own epoch and window copy at grant. Requests
        carry the tag and the context, and completion writes are host
        interface traffic counted per context
-     - Not yet written
+     - Tests ``abort_dr1`` and ``ring_fault`` (top), ``shadow_tag`` (scheduler), ``fault_cpl`` (host interface)
    * - DR-2
      - A probe right behind the last insert read a chain node whose write was
        still outstanding, and memory answered the read first
      - High
      - Bucket lookups may follow the build at once, but chain reads wait for
        every chain log write response
-     - Not yet written
+     - Not built yet (overflow chains); test not yet written
    * - DR-3
      - One 32-byte write for each chained entry allowed only 0.16 writes a
        cycle, stretching a 12K-row build from about 3,100 to about 8,300
@@ -42,7 +42,7 @@ changed before any RTL was written. The findings are listed below.
      - Medium
      - A full bucket spills as one 128-byte node into a chain log written in
        bursts of up to 1 KiB
-     - Not yet written
+     - Not built yet (overflow chains); test not yet written
    * - DR-4
      - The outer scan read uncleared scratch bytes of a partly written node,
        and a partitioned full outer join scanned the first partition's chain
@@ -50,7 +50,7 @@ changed before any RTL was written. The findings are listed below.
      - High
      - Nodes are written whole, the scan stops at the log's write pointer,
        and the log restarts for each partition
-     - Not yet written
+     - Not built yet (chain log scan); test not yet written
    * - DR-5
      - Null and NaN keys normalized to equal keys and matched each other,
        adding pairs to inner joins and dropping unmatched rows from outer
@@ -58,14 +58,14 @@ changed before any RTL was written. The findings are listed below.
      - High
      - Such rows are marked never-match. Build rows are not inserted, probe
        rows skip the table, and each join type emits them as unmatched
-     - Not yet written
+     - Tests ``null_nan`` and ``join_types`` (top), ``joins`` (hash table), ``directed`` (key normalizer)
    * - DR-6
      - A sort of one to sixteen records ran no merge pass and wrote nothing,
        and a sort of zero records had no end
      - High
      - Zero records complete at once with zero rows. Up to 64 runs go through
        the tree in one pass straight to the output
-     - Not yet written
+     - Not built yet (sort); test not yet written
    * - DR-7
      - A large commit on one context emptied the page pool, so another
        context's running join failed a page allocation
@@ -73,20 +73,20 @@ changed before any RTL was written. The findings are listed below.
      - The pool grows to 16,384 pages. A job reserves its page bound at
        commit, fails only against its own quota, waits holding nothing if
        the pool is short, and never fails an allocation afterwards
-     - Not yet written
+     - Not built yet (scratch pages); test not yet written
    * - DR-8
      - A leaf that borrowed merge-pool blocks left the leaf with the smallest
        keys without a block, so the root stopped and the tree hung
      - High
      - Two blocks a leaf are reserved and never lent
-     - Not yet written
+     - Not built yet (merge tree); test not yet written
    * - DR-9
      - A reorder buffer of two side-by-side single-port macros moved one beat
        a cycle in or out, half of what filling and draining needs
      - High
      - Every RAM read and written at full rate in one cycle uses at least two
        beat-interleaved banks with a skid buffer
-     - Not yet written
+     - Tests ``tput`` (memory port), ``rate`` (column reader) and ``probe_rate`` (top); the merge run is not built yet
    * - DR-10
      - Merge output in 256-byte writes needed about 45 writes outstanding
        against 32 IDs, capping the root near 2.5 records a cycle
@@ -94,14 +94,14 @@ changed before any RTL was written. The findings are listed below.
      - The result writer stages bursts of up to 1 KiB, and consecutive runs
        share bursts. Partition spill keeps 256-byte bursts at about 1.25
        records a cycle
-     - Not yet written
+     - Test ``throughput`` (result writer); the merge run is not built yet
    * - DR-11
      - The dispatch window's issue loop came to about 29 gate levels, about
        3.5 ns
      - Low
      - Fixed entry places with an age matrix, matches computed at entry
        write, registered hazard bits and a registered upstream ready
-     - Not yet written
+     - ``make synth`` timing of the hash table at the slow corner
 
 2 Review of later changes
 =========================
@@ -127,7 +127,7 @@ findings are listed below.
      - An abort ends every granted job of the context, active and shadow,
        each with an aborted completion in ring order. A cancelled shadow's
        fetches drain before its tag is reused
-     - Not yet written
+     - Tests ``abort`` (top and scheduler)
    * - R2-2
      - The host changed a 64-bit window base with two 32-bit writes, and a
        grant between them copied a base that lay in neither window
@@ -135,7 +135,7 @@ findings are listed below.
      - The window registers are staged, and a write of the last one moves
        all four to the live window in one cycle. Grants copy only the live
        window
-     - Not yet written
+     - Tests ``window_change`` (top) and ``window`` (host interface)
    * - R2-3
      - A join needing all 16 banks, or 10,000 scratch pages, never started
        while smaller jobs of other contexts kept taking banks or pages as
@@ -144,7 +144,7 @@ findings are listed below.
      - Bank and page waits are served oldest first, and no later request
        takes the resource while an older one waits. A page bound larger than
        the whole scratch region is rejected at commit
-     - Not yet written
+     - Test ``oldest_first`` (job-end controller) for banks; pages are not built yet
    * - R2-4
      - Spills move whole buckets, so a quarter of the build rows live in
        chains. With a 16-bit filter about 10% of probes read memory, 60
@@ -154,11 +154,11 @@ findings are listed below.
      - The filter grows to 256 bits in the spare bits of slots 1 to 3,
        written at each spill. About 6.5% of probes then read memory, about
        59 reads in flight with the column reads
-     - Not yet written
+     - Not built yet (overflow chains); test not yet written
    * - R2-5
      - Merging runs of equal or presorted keys sends all output through one
        leaf path, whose one-record cells held the root at one record a cycle
      - Medium
      - Every merge cell and leaf is four records wide, and the sort target is
        measured on equal and presorted keys as well as random ones
-     - Not yet written
+     - Not built yet (merge tree); test not yet written

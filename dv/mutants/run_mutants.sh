@@ -28,8 +28,12 @@ run_row() {
   local copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  # a line that moved is followed by its text while that text is unique
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "$id GONE"; return
+    local hits
+    hits=$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1)
+    if [ "$(wc -w <<<"$hits")" -ne 1 ]; then echo "$id GONE"; return; fi
+    line=$hits
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys

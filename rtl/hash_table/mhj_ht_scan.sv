@@ -138,6 +138,9 @@ module mhj_ht_scan
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_slot_clear[slot] || (start && arb_grant[slot])) pending_r[slot] <= 1'b0;
         else if (i_scan_start[slot] && i_slot_state[slot].active) pending_r[slot] <= 1'b1;
+        // A request whose job was killed before its scan started is dropped,
+        // because the slot clear that would reset it waits for this slot to idle.
+        else if (!pending_live[slot]) pending_r[slot] <= 1'b0;
       end
 
       if (start) begin

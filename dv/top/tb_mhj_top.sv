@@ -1450,6 +1450,10 @@ module tb_mhj_top;
     while (streams_running != 0) @(posedge clk);
     streams_stop = 1'b0;
     stop_collectors();
+
+    // A running job can go quiet on the memory port while it builds from
+    // buffered columns, so wait a bounded time for its next request.
+    for (int n = 0; n < 2000 && u_mem.idle(); n++) @(posedge clk);
     if (u_mem.idle()) $fatal(1, "%s: no memory traffic at reset", test_name);
     u_host.flush();
 

@@ -851,8 +851,9 @@ equal.
 The sort key is 12 bytes, built column by column in order. A nullable column
 first contributes an indicator byte (0x00 for a value, 0x01 for null) and
 then its w value bytes, which are all zero for a null. The value bytes of a
-descending column are inverted. After that, the value bytes of a NaN are
-forced to all ones. The key is padded with zero bytes. Nulls therefore sort
+descending column are inverted, except those of a null, which stay zero in
+either direction. After that, the value bytes of a NaN are forced to all
+ones. The key is padded with zero bytes. Nulls therefore sort
 after every value in either direction, and NaN sorts after every number and
 before null. The indicator byte is never inverted.
 

@@ -387,7 +387,7 @@ package mhj_ref_pkg;
         offset += 1;
       end
       bytes = valid[i] ? norm_value(plan.col_type[i], width, values[i]) : 0;
-      if (plan.col_flags[i][1]) bytes = ~bytes & mask;
+      if (plan.col_flags[i][1] && valid[i]) bytes = ~bytes & mask;
       if (valid[i] && is_nan(plan.col_type[i], width, values[i])) bytes = mask;
       key = put_bytes(key, offset, width, bytes);
       offset += width;

@@ -289,7 +289,7 @@ module tb_bfm_selftest;
     check(key == 128'h00EF_7FFE_0000_0000_0000_0000_0000_0000, "sort key");
     valid[0] = 1'b0;
     key = sort_key(plan, values, valid);
-    check(key == 128'h01FF_7FFE_0000_0000_0000_0000_0000_0000, "sort key null descending");
+    check(key == 128'h0100_7FFE_0000_0000_0000_0000_0000_0000, "sort key null descending");
 
     // sort key examples: nullable u16, then descending f32
     plan.col_type = {8'd0, 8'd0, CT_FLOAT, CT_UNSIGNED};

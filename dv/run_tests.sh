@@ -44,9 +44,10 @@ build_one() {
   [ -f "$suite_dir/files$suffix.f" ] && files=$suite_dir/files$suffix.f
   mkdir -p "$dir"
   # shellcheck disable=SC2086
+  case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
   if verilator --binary --timing --assert -j 2 -O2 \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -f "$files" $extra \
+      -f "$files" $extra \
       -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then
     echo ok >"$dir/build.status"
   else

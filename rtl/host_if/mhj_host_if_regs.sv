@@ -135,7 +135,9 @@ module mhj_host_if_regs
   // Register reads
   // ===========================================================================
 
-  ctx_regs_t ctx_r   [CTXS];
+  // Packed so that synthesis keeps the registers as flops: every context is
+  // read in parallel, and an inferred memory would exceed the macro limit.
+  ctx_regs_t [CTXS-1:0] ctx_r;
   ctx_regs_t ctx_nxt [CTXS];
   logic [LO_PAGE_W-1:0] scratch_lo_r;
   logic [31:0] scratch_hi_r;

@@ -190,6 +190,13 @@ module mhj_ht_scan
 
   a_group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> log2_r <= 3'd4);
+
+  // dead requests dropped
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pending_check
+    a_dead_request_dropped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_r[slot] && !pending_live[slot] && !i_scan_start[slot] |=> !pending_r[slot]);
+  end
 `endif
 
 endmodule

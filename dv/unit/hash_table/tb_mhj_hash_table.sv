@@ -1424,6 +1424,91 @@ module tb_mhj_hash_table #(
   endtask
 
   // ===========================================================================
+  // Kill of a waiting scan request
+  // ===========================================================================
+
+  localparam int KILL_IDLE_LIMIT = 4;
+  localparam int KILL_DELAY_MAX = 32;
+
+  task automatic queue_job(job_cfg_t cfg);
+    tb_row_t build[$];
+    tb_row_t probe[$];
+    start_job(cfg);
+    make_rows(cfg, build, probe);
+    model_join(cfg, build, probe);
+    queue_stream(cfg, build, KIND_BUILD);
+    queue_stream(cfg, probe, KIND_PROBE);
+  endtask
+
+  task automatic pulse_scan_start(int slot);
+    scan_start[slot] = 1'b1;
+    @(negedge clk);
+    scan_start[slot] = 1'b0;
+  endtask
+
+  // The scanner is busy with slot first while the request of slot second
+  // waits. Killing the second job must let its slot go idle with no slot
+  // clear, because the job-end controller clears a slot only once it is idle.
+  task automatic run_scan_kill_case(int first, int second, int delay);
+    int waited;
+
+    queue_job(default_cfg(first, (urand(2) == 0) ? JT_RIGHT : JT_FULL));
+    queue_job(default_cfg(second, (urand(2) == 0) ? JT_RIGHT : JT_FULL));
+    wait_done(first, KIND_PROBE);
+    wait_done(second, KIND_PROBE);
+    check_kind(first, KIND_PROBE);
+    check_kind(first, KIND_BUILD);
+    check_kind(second, KIND_PROBE);
+    check_kind(second, KIND_BUILD);
+
+    // scan requests on consecutive cycles
+    @(negedge clk);
+    pulse_scan_start(first);
+    pulse_scan_start(second);
+    wait_cycles(delay);
+    if (!(u_dut.u_scan.active_r && int'(u_dut.u_scan.tag_r.slot) == first &&
+          u_dut.u_scan.pending_r[second])) begin
+      $fatal(1, "slot %0d scan request is not waiting behind slot %0d", second, first);
+    end
+
+    // kill while waiting
+    kill_job(second);
+    waited = 0;
+    while (!slot_idle[second]) begin
+      @(negedge clk);
+      waited++;
+      if (slot_clear != '0) $fatal(1, "slot clear while waiting for the killed slot");
+      if (waited > KILL_IDLE_LIMIT) begin
+        $fatal(1, "slot %0d not idle %0d cycles after the kill of its waiting scan", second,
+               waited);
+      end
+    end
+    if (done_seen[first][KIND_SCAN]) $fatal(1, "scan of slot %0d ended before the kill", first);
+    if (done_seen[second][KIND_SCAN]) $fatal(1, "killed slot %0d reported a scan done", second);
+    end_job(second);
+
+    // The next job of the killed slot runs while the first scan may still be going.
+    submit(default_cfg(second, (urand(2) == 0) ? JT_RIGHT : JT_FULL));
+    wait_done(first, KIND_SCAN);
+    check_kind(first, KIND_SCAN);
+    end_job(first);
+    jobs_run++;
+  endtask
+
+  task automatic test_scan_kill_waiting();
+    for (int round = 0; round < 8; round++) begin
+      int first;
+      int second;
+      stall_pct        = 10;
+      backpressure_pct = (round % 2 == 0) ? 0 : 50;
+      first            = urand(SLOTS);
+      second           = (first + 1 + urand(SLOTS - 1)) % SLOTS;
+      run_scan_kill_case(first, second, urand(KILL_DELAY_MAX));
+      wait_workers();
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1462,6 +1547,7 @@ module tb_mhj_hash_table #(
       "throughput":           test_throughput();
       "ht_bank_write_cycle":  test_bank_write_cycle();
       "ht_same_cycle_hazard": test_same_cycle_hazard();
+      "scan_kill_waiting":    test_scan_kill_waiting();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();

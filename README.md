@@ -58,7 +58,8 @@ built yet (see the known issues).
 
 The interface specification is `doc/interface.rst`, the architecture
 `doc/architecture.rst`, the review table `doc/design_review.rst` and the model
-checks `doc/models.rst`. Software sees the registers through `sw/mhj_regs.h`.
+checks `doc/models.rst`, and the test plan is `doc/test_plan.rst`. Software sees the
+registers through `sw/mhj_regs.h`.
 
 ## Running
 

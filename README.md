@@ -100,7 +100,8 @@ with 500 ps maximum and 50 ps minimum delay on every data port. The run was made
 register file was declared packed. Without the override that revision stopped,
 because Yosys read the register file as a 6,736-bit memory. The design has not been
 synthesized again as a whole since that change and the later hash table and
-job-end fixes; the host interface alone was.
+job-end fixes. The host interface alone was, without the override, by
+`syn/run_synth.sh mhj_host_if` (worst slack +587.1 ps, no memory refused).
 
 | Quantity | Value |
 |---|---|

@@ -2,7 +2,7 @@
 # =============================================================================
 # run_mutants.sh : apply each planted fault to a copy and run its suite
 # =============================================================================
-# usage: run_mutants.sh [--ci]
+# usage: [MUTANTS="M01 M02"] run_mutants.sh [--ci]
 # With --ci only the rows whose suite passed in the last make test are run.
 # The faults are deliberate test bugs applied to copies; the product is untouched.
 # A build error or a wall-clock time-out is not a kill. A survivor that is not
@@ -28,12 +28,13 @@ run_row() {
   local copy=$work/$id
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  # a line that moved is followed by its text while that text is unique
+  # a line that moved is followed by its text, taking the nearest copy
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     local hits
-    hits=$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1)
-    if [ "$(wc -w <<<"$hits")" -ne 1 ]; then echo "$id GONE"; return; fi
-    line=$hits
+    hits=$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1 |
+      awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 1)
+    if [ -z "$hits" ]; then echo "$id GONE"; return; fi
+    line=${hits#* }
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
@@ -60,6 +61,7 @@ while IFS=$'\t' read -r id unit file line class op old new suite; do
   [ -n "$id" ] || continue
   variant=${suite}
   if [ $ci -eq 1 ] && ! suite_passed "$variant"; then continue; fi
+  if [ -n "${MUTANTS:-}" ] && ! grep -qw -- "$id" <<<"$MUTANTS"; then continue; fi
   selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$suite"$'\n'
 done <<<"$rows"
 

@@ -572,6 +572,43 @@ module tb_mhj_rac
     $display("cpl_queue: %0d completions in release order", cpl_popped);
   endtask
 
+  // An end must be taken while the completion queue still has a place for
+  // every slot: one completion queued and all slots but the last quiescing.
+  task automatic end_now(int slot, int wait_max);
+    int waited = 0;
+    end_cpl[slot]        = '0;
+    end_cpl[slot].cookie = 32'(next_cookie);
+    next_cookie++;
+    end_valid[slot] = 1'b1;
+    @(posedge clk);
+    while (!end_ready[slot]) begin
+      waited++;
+      if (waited > wait_max) $fatal(1, "slot %0d end not taken with room in the queue", slot);
+      @(posedge clk);
+    end
+    @(negedge clk);
+    end_valid[slot] = 1'b0;
+  endtask
+
+  task automatic test_end_room();
+    cpl_ready = 1'b0;
+    end_now(SLOTS - 1, 20);
+    repeat (20) @(negedge clk);
+    if (!cpl_valid) $fatal(1, "first completion not queued");
+    for (int slot = 0; slot < SLOTS - 1; slot++) begin
+      mem_busy[slot][0] = 1'b1;
+      end_now(slot, 4);
+    end
+    repeat (4) @(negedge clk);
+    end_now(SLOTS - 1, 4);
+    for (int slot = 0; slot < SLOTS - 1; slot++) mem_busy[slot][0] = 1'b0;
+    cpl_ready = 1'b1;
+    repeat (SLOTS * 20) @(negedge clk);
+    if (cpl_valid) $fatal(1, "completions left in the queue");
+    $display("end_room: ends taken with one completion queued and %0d slots quiescing",
+             SLOTS - 1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -595,6 +632,7 @@ module tb_mhj_rac
       "random":       test_random(1'b0);
       "reset":        test_random(1'b1);
       "cpl_queue":    test_cpl_queue();
+      "end_room":     test_end_room();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 

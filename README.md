@@ -56,10 +56,9 @@ built yet (see the known issues).
 | Abort of a context's active and shadow jobs | Built |
 | Overflow chains, radix partitioning, sort (run generator, merge tree), scratch pages | Not built |
 
-The interface specification is `doc/interface.rst`, the architecture
-`doc/architecture.rst`, the review table `doc/design_review.rst` and the model
-checks `doc/models.rst`, and the test plan is `doc/test_plan.rst`. Software sees the
-registers through `sw/mhj_regs.h`.
+The interface specification, the architecture, the design review, the model
+checks and the test plan are in `doc/`. Software sees the registers through
+`sw/mhj_regs.h`.
 
 ## Running
 

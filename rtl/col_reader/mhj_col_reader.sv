@@ -44,7 +44,9 @@ module mhj_col_reader
 
   // Key columns read in 512 B blocks into a pool of COL_BEATS beats per
   // column, shared by the slots. Streams 0 to 3 are the key columns and 4 to
-  // 7 their validity bitmaps, which keep a ring of BITMAP_RING beats each.
+  // 7 their validity bitmaps. The fetch reserves up to BITMAP_RING beats of a
+  // bitmap, and its RAM ring holds one more, for the beat whose chunks are
+  // being read.
   localparam int STREAMS = 2 * KEY_COLS;
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int DSTREAMS = SLOTS * KEY_COLS;
@@ -59,7 +61,10 @@ module mhj_col_reader
   localparam int COL_BLOCKS = COL_BEATS / BLOCK_BEATS;
   localparam int BLOCK_W = $clog2(COL_BLOCKS);
   localparam int BITMAP_RING = 4;
-  localparam int BITMAP_SLOT_BEATS = KEY_COLS * BITMAP_RING;
+  localparam int BITMAP_SLOT_BEATS = KEY_COLS * 2 * BITMAP_RING;
+  localparam int CHUNK_W = 32;
+  localparam int CHUNK_LOG2 = $clog2(CHUNK_W);
+  localparam int CHUNK_IDX_W = $clog2(AXI_DW / CHUNK_W);
   localparam int BITMAP_RING_W = $clog2(BITMAP_SLOT_BEATS);
   localparam int BITMAP_COUNT_W = $clog2(BITMAP_SLOT_BEATS + 1);
   localparam int GRANT_W = $clog2(SLOTS * STREAMS);
@@ -109,6 +114,8 @@ module mhj_col_reader
   logic [KEY_COLS-1:0][    BLOCK_LOG2-1:0] load_start;
   logic [KEY_COLS-1:0][ BITMAP_RING_W-1:0] bitmap_base;
   logic [KEY_COLS-1:0][BITMAP_COUNT_W-1:0] bitmap_size;
+  logic [KEY_COLS-1:0][   CHUNK_IDX_W-1:0] bitmap_chunk;
+  logic [KEY_COLS-1:0][    CHUNK_LOG2-1:0] chunk_bit_offset;
 
   // Beat counts cover the first beat's offset and round up to whole beats.
   // A bitmap's bit count is 8 * offset + rows, so it needs one add too.
@@ -130,8 +137,10 @@ module mhj_col_reader
       load_active[KEY_COLS+col] = load_bitmap[col] && (cmd_r.rows != '0);
       load_addr[KEY_COLS+col] = cmd_r.cols[col].valid_addr[ADDR_W-1:BEAT_LOG2];
       load_beats[KEY_COLS+col] = ROW_W'(bitmap_bits >> BIT_POS_W);
-      bitmap_base[col] = BITMAP_RING_W'(unsigned'(col * BITMAP_RING));
-      bitmap_size[col] = BITMAP_COUNT_W'(BITMAP_RING);
+      bitmap_base[col] = BITMAP_RING_W'(unsigned'(col * 2 * BITMAP_RING));
+      bitmap_size[col] = BITMAP_COUNT_W'(BITMAP_RING + 1);
+      bitmap_chunk[col] = load_bit_offset[col][BIT_POS_W-1:CHUNK_LOG2];
+      chunk_bit_offset[col] = load_bit_offset[col][CHUNK_LOG2-1:0];
     end
   end
 
@@ -191,7 +200,7 @@ module mhj_col_reader
   logic [     DSTREAMS-1:0]                          want;
   logic                                              bitmap_valid;
   logic [    DSTREAM_W-1:0]                          bitmap_stream;
-  logic [       AXI_DW-1:0]                          bitmap_data;
+  logic [      CHUNK_W-1:0]                          bitmap_data;
   logic [     DSTREAMS-1:0]                          need;
   logic [     DSTREAMS-1:0]                          take_ok;
   logic [     KEY_COLS-1:0][BLOCK_W-1:0]             free_block;
@@ -304,7 +313,8 @@ module mhj_col_reader
   mhj_col_reader_bitmap #(
       .BUILD     (BUILD),
       .STREAMS   (KEY_COLS),
-      .SLOT_BEATS(BITMAP_SLOT_BEATS)
+      .SLOT_BEATS(BITMAP_SLOT_BEATS),
+      .CHUNK_W   (CHUNK_W)
   ) u_bitmap (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -313,6 +323,7 @@ module mhj_col_reader
       .i_load_active(load_active[STREAMS-1:KEY_COLS]),
       .i_load_base  (bitmap_base),
       .i_load_size  (bitmap_size),
+      .i_load_chunk (bitmap_chunk),
       .i_slot_reset (slot_reset),
       .i_rd_valid   (bitmap_arrive),
       .i_rd_data    (i_rd_data),
@@ -326,7 +337,8 @@ module mhj_col_reader
   );
 
   mhj_col_reader_assembler #(
-      .BUILD(BUILD)
+      .BUILD  (BUILD),
+      .CHUNK_W(CHUNK_W)
   ) u_assembler (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -340,7 +352,7 @@ module mhj_col_reader
       .i_load_width_log2(cmd_r.width_log2),
       .i_load_bitmap    (load_bitmap),
       .i_load_offset    (load_offset),
-      .i_load_bit_offset(load_bit_offset),
+      .i_load_bit_offset(chunk_bit_offset),
       .i_slot_state     (i_slot_state),
       .i_slot_live      (slot_live),
       .i_slot_reset     (slot_reset),

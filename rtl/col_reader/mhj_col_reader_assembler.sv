@@ -6,6 +6,7 @@ module mhj_col_reader_assembler
   import mhj_pkg::*;
 #(
     parameter  build_e BUILD      = BUILD_LARGE,
+    parameter  int     CHUNK_W    = 32,
     localparam int     LANES      = num_lanes(BUILD),
     localparam int     SLOTS      = num_slots(BUILD),
     localparam int     AXI_DW     = axi_data_w(BUILD),
@@ -13,48 +14,48 @@ module mhj_col_reader_assembler
     localparam int     DSTREAMS   = SLOTS * KEY_COLS,
     localparam int     GRANT_W    = $clog2(DSTREAMS),
     localparam int     BEAT_LOG2  = $clog2(AXI_DW / 8),
-    localparam int     BIT_POS_W  = BEAT_LOG2 + 3
+    localparam int     CHUNK_LOG2 = $clog2(CHUNK_W)
 ) (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
     // stream setup
-    input  logic                                                     i_load,
-    input  logic         [SLOT_IDX_W-1:0]                            i_load_slot,
-    input  job_tag_t                                                 i_load_tag,
-    input  stream_kind_e                                             i_load_kind,
-    input  row_t                                                     i_load_rows,
-    input  row_t                                                     i_load_row_base,
-    input  logic         [           2:0]                            i_load_num_cols,
-    input  logic         [  KEY_COLS-1:0][          1:0]             i_load_width_log2,
-    input  logic         [  KEY_COLS-1:0]                            i_load_bitmap,
-    input  logic         [  KEY_COLS-1:0][BEAT_LOG2-1:0]             i_load_offset,
-    input  logic         [  KEY_COLS-1:0][BIT_POS_W-1:0]             i_load_bit_offset,
+    input  logic                                                      i_load,
+    input  logic         [SLOT_IDX_W-1:0]                             i_load_slot,
+    input  job_tag_t                                                  i_load_tag,
+    input  stream_kind_e                                              i_load_kind,
+    input  row_t                                                      i_load_rows,
+    input  row_t                                                      i_load_row_base,
+    input  logic         [           2:0]                             i_load_num_cols,
+    input  logic         [  KEY_COLS-1:0][           1:0]             i_load_width_log2,
+    input  logic         [  KEY_COLS-1:0]                             i_load_bitmap,
+    input  logic         [  KEY_COLS-1:0][ BEAT_LOG2-1:0]             i_load_offset,
+    input  logic         [  KEY_COLS-1:0][CHUNK_LOG2-1:0]             i_load_bit_offset,
     // slot control
-    input  slot_state_t                                              i_slot_state     [SLOTS],
-    input  logic         [     SLOTS-1:0]                            i_slot_live,
-    input  logic         [     SLOTS-1:0]                            i_slot_reset,
-    output logic         [     SLOTS-1:0]                            o_finish,
-    output logic         [     SLOTS-1:0]                            o_slot_idle,
+    input  slot_state_t                                               i_slot_state     [SLOTS],
+    input  logic         [     SLOTS-1:0]                             i_slot_live,
+    input  logic         [     SLOTS-1:0]                             i_slot_reset,
+    output logic         [     SLOTS-1:0]                             o_finish,
+    output logic         [     SLOTS-1:0]                             o_slot_idle,
     // column pair reads
-    output logic         [  DSTREAMS-1:0]                            o_two,
-    input  logic         [  DSTREAMS-1:0]                            i_ready,
-    output logic                                                     o_pick,
-    output logic         [SLOT_IDX_W-1:0]                            o_pick_slot,
-    output logic         [  KEY_COLS-1:0]                            o_pick_used,
-    output logic         [  KEY_COLS-1:0]                            o_pick_pop,
-    input  logic         [  KEY_COLS-1:0][          1:0][AXI_DW-1:0] i_pair_data,
+    output logic         [  DSTREAMS-1:0]                             o_two,
+    input  logic         [  DSTREAMS-1:0]                             i_ready,
+    output logic                                                      o_pick,
+    output logic         [SLOT_IDX_W-1:0]                             o_pick_slot,
+    output logic         [  KEY_COLS-1:0]                             o_pick_used,
+    output logic         [  KEY_COLS-1:0]                             o_pick_pop,
+    input  logic         [  KEY_COLS-1:0][           1:0][AXI_DW-1:0] i_pair_data,
     // bitmap ring reads
-    output logic         [  DSTREAMS-1:0]                            o_want,
-    input  logic                                                     i_read_valid,
-    input  logic         [   GRANT_W-1:0]                            i_read_stream,
-    input  logic         [    AXI_DW-1:0]                            i_read_data,
+    output logic         [  DSTREAMS-1:0]                             o_want,
+    input  logic                                                      i_read_valid,
+    input  logic         [   GRANT_W-1:0]                             i_read_stream,
+    input  logic         [   CHUNK_W-1:0]                             i_read_data,
     // tuples
-    output logic                                                     o_beat_valid,
-    input  logic                                                     i_beat_ready,
-    output beat_hdr_t                                                o_beat_hdr,
-    output tuple_lane_t                                              o_beat_lane      [LANES],
-    output logic                                                     o_done_valid,
-    output job_tag_t                                                 o_done_tag
+    output logic                                                      o_beat_valid,
+    input  logic                                                      i_beat_ready,
+    output beat_hdr_t                                                 o_beat_hdr,
+    output tuple_lane_t                                               o_beat_lane      [LANES],
+    output logic                                                      o_done_valid,
+    output job_tag_t                                                  o_done_tag
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
@@ -71,30 +72,31 @@ module mhj_col_reader_assembler
   // Slot state
   // ===========================================================================
 
-  logic         [SLOTS-1:0]                                run_r;
-  job_tag_t     [SLOTS-1:0]                                tag_r;
-  stream_kind_e [SLOTS-1:0]                                kind_r;
-  row_t         [SLOTS-1:0]                                rows_left_r;
-  row_t         [SLOTS-1:0]                                row_next_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                used_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][          1:0] width_log2_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                bitmap_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][BEAT_LOG2-1:0] offset_r;
+  logic         [SLOTS-1:0]                                              run_r;
+  job_tag_t     [SLOTS-1:0]                                              tag_r;
+  stream_kind_e [SLOTS-1:0]                                              kind_r;
+  row_t         [SLOTS-1:0]                                              rows_left_r;
+  row_t         [SLOTS-1:0]                                              row_next_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              used_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              width_log2_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              bitmap_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
 
-  // bitmap windows, one beat each
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][   AXI_DW-1:0] bitmap_window_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                bitmap_full_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][BIT_POS_W-1:0] bit_pos_r;
+  // bitmap chunks, two a column
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0][CHUNK_W-1:0] chunk_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              chunk_count_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              chunk_head_r;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
 
   // ===========================================================================
   // Readiness
   // ===========================================================================
 
   // A group whose slice runs past the end of its beat needs the pair.
-  logic         [SLOTS-1:0][LANE_CNT_W-1:0]                group_rows;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][  BEAT_LOG2:0] data_end;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][  BIT_POS_W:0] bit_end;
-  logic         [SLOTS-1:0]                                slot_ready;
+  logic         [SLOTS-1:0][LANE_CNT_W-1:0]                              group_rows;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][   BEAT_LOG2:0]              data_end;
+  logic         [SLOTS-1:0][  KEY_COLS-1:0][  CHUNK_LOG2:0]              bit_end;
+  logic         [SLOTS-1:0]                                              slot_ready;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -103,7 +105,7 @@ module mhj_col_reader_assembler
       for (int col = 0; col < KEY_COLS; col++) begin
         data_end[slot][col] = {1'b0, offset_r[slot][col]}
             + ((BEAT_LOG2 + 1)'(group_rows[slot]) << width_log2_r[slot][col]);
-        bit_end[slot][col] = {1'b0, bit_pos_r[slot][col]} + (BIT_POS_W + 1)'(group_rows[slot]);
+        bit_end[slot][col] = {1'b0, bit_pos_r[slot][col]} + (CHUNK_LOG2 + 1)'(group_rows[slot]);
         o_two[data_stream(slot, col)] = (data_end[slot][col] > BEAT_SIZE);
       end
     end
@@ -116,21 +118,25 @@ module mhj_col_reader_assembler
       for (int col = 0; col < KEY_COLS; col++) begin
         if (used_r[slot][col] && group_rows[slot] != '0) begin
           if (!i_ready[data_stream(slot, col)]) need_ok = 1'b0;
-          if (bitmap_r[slot][col] && !bitmap_full_r[slot][col]) need_ok = 1'b0;
+          if (bitmap_r[slot][col] && chunk_count_r[slot][col] == '0) need_ok = 1'b0;
         end
       end
       slot_ready[slot] = run_r[slot] && i_slot_live[slot] && !i_slot_reset[slot] && need_ok;
     end
   end
 
-  // bitmap reads are wanted while the window is empty and none is arriving
+  // Bitmap chunks are wanted while one of the two places is neither full nor
+  // about to be filled.
+  logic [SLOTS-1:0][KEY_COLS-1:0] chunk_fill;
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int col = 0; col < KEY_COLS; col++) begin
-        logic bitmap_arriving;
-        bitmap_arriving = i_read_valid && int'(i_read_stream) == data_stream(slot, col);
+        chunk_fill[slot][col] = i_read_valid && int'(i_read_stream) == data_stream(slot, col) &&
+            run_r[slot];
         o_want[data_stream(slot, col)] = run_r[slot] && bitmap_r[slot][col] &&
-            !bitmap_full_r[slot][col] && !bitmap_arriving;
+            (chunk_count_r[slot][col] == '0 ||
+             (chunk_count_r[slot][col] == 2'd1 && !chunk_fill[slot][col]));
       end
     end
   end
@@ -212,7 +218,9 @@ module mhj_col_reader_assembler
     pick_next.bitmap     = bitmap_r[pick_slot];
     pick_next.offset     = offset_r[pick_slot];
     for (int col = 0; col < KEY_COLS; col++) begin
-      pick_next.valid_bits[col] = bitmap_window_r[pick_slot][col][bit_pos_r[pick_slot][col]+:LANES];
+      logic [CHUNK_W-1:0] chunk;
+      chunk = chunk_r[pick_slot][col][chunk_head_r[pick_slot][col]];
+      pick_next.valid_bits[col] = chunk[bit_pos_r[pick_slot][col]+:LANES];
       o_pick_pop[col] = data_end[pick_slot][col][BEAT_LOG2];
     end
   end
@@ -275,20 +283,34 @@ module mhj_col_reader_assembler
     end
   end
 
+  logic [SLOTS-1:0][KEY_COLS-1:0] chunk_pop;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int col = 0; col < KEY_COLS; col++) begin
+        chunk_pop[slot][col] = slot_pick[slot] && bitmap_r[slot][col]
+            && bit_end[slot][col][CHUNK_LOG2];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r         <= '0;
-      bitmap_full_r <= '0;
+      chunk_count_r <= '0;
+      chunk_head_r  <= '0;
       rows_left_r   <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_slot_reset[slot]) begin
           run_r[slot]         <= 1'b0;
-          bitmap_full_r[slot] <= '0;
+          chunk_count_r[slot] <= '0;
+          chunk_head_r[slot]  <= '0;
           rows_left_r[slot]   <= '0;
         end else if (slot_load[slot]) begin
           run_r[slot]         <= 1'b1;
-          bitmap_full_r[slot] <= '0;
+          chunk_count_r[slot] <= '0;
+          chunk_head_r[slot]  <= '0;
           rows_left_r[slot]   <= i_load_rows;
         end else begin
           if (slot_pick[slot]) begin
@@ -296,11 +318,9 @@ module mhj_col_reader_assembler
             if (pick_next.hdr.last) run_r[slot] <= 1'b0;
           end
           for (int col = 0; col < KEY_COLS; col++) begin
-            logic bit_pop;
-            logic bit_fill;
-            bit_pop = slot_pick[slot] && bitmap_r[slot][col] && bit_end[slot][col][BIT_POS_W];
-            bit_fill = i_read_valid && int'(i_read_stream) == data_stream(slot, col) && run_r[slot];
-            bitmap_full_r[slot][col] <= (bitmap_full_r[slot][col] && !bit_pop) || bit_fill;
+            chunk_count_r[slot][col] <= chunk_count_r[slot][col]
+                + 2'(chunk_fill[slot][col]) - 2'(chunk_pop[slot][col]);
+            chunk_head_r[slot][col] <= chunk_head_r[slot][col] ^ chunk_pop[slot][col];
           end
         end
       end
@@ -324,17 +344,19 @@ module mhj_col_reader_assembler
         row_next_r[slot] <= row_next_r[slot] + ROW_W'(group_rows[slot]);
         for (int col = 0; col < KEY_COLS; col++) begin
           offset_r[slot][col]  <= data_end[slot][col][BEAT_LOG2-1:0];
-          bit_pos_r[slot][col] <= bit_end[slot][col][BIT_POS_W-1:0];
+          bit_pos_r[slot][col] <= bit_end[slot][col][CHUNK_LOG2-1:0];
         end
       end
     end
   end
 
+  // A fill lands behind the head, or in the head place when the pair of
+  // places is empty.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int col = 0; col < KEY_COLS; col++) begin
-        if (i_read_valid && int'(i_read_stream) == data_stream(slot, col)) begin
-          bitmap_window_r[slot][col] <= i_read_data;
+        if (chunk_fill[slot][col]) begin
+          chunk_r[slot][col][chunk_head_r[slot][col]^chunk_count_r[slot][col][0]] <= i_read_data;
         end
       end
     end
@@ -434,12 +456,19 @@ module mhj_col_reader_assembler
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     for (genvar col = 0; col < KEY_COLS; col++) begin : g_col_check
-      a_bitmap_fill_room :
+      a_chunk_fill_room :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_read_valid && int'(i_read_stream) == data_stream(
-          slot, col
-      ) && run_r[slot] |-> !bitmap_full_r[slot][col] ||
-          (slot_pick[slot] && bit_end[slot][col][BIT_POS_W]));
+          chunk_fill[slot][col] |-> chunk_count_r[slot][col] < 2'd2);
+
+      a_chunk_pop_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          chunk_pop[slot][col] |-> chunk_count_r[slot][col] != '0);
+
+      // A group starts on a multiple of LANES bits, so it never spans two
+      // chunks.
+      a_group_in_chunk :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          chunk_pop[slot][col] |-> bit_end[slot][col][CHUNK_LOG2-1:0] == '0);
     end
   end
 `endif

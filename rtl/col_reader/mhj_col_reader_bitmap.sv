@@ -8,34 +8,38 @@ module mhj_col_reader_bitmap
     parameter  build_e BUILD       = BUILD_LARGE,
     parameter  int     STREAMS     = 8,
     parameter  int     SLOT_BEATS  = 128,
+    parameter  int     CHUNK_W     = 32,
     localparam int     SLOTS       = num_slots(BUILD),
     localparam int     AXI_DW      = axi_data_w(BUILD),
     localparam int     SLOT_IDX_W  = (SLOTS > 1) ? $clog2(SLOTS) : 1,
     localparam int     ALL_STREAMS = SLOTS * STREAMS,
     localparam int     GRANT_W     = $clog2(ALL_STREAMS),
     localparam int     RING_W      = $clog2(SLOT_BEATS),
-    localparam int     COUNT_W     = $clog2(SLOT_BEATS + 1)
+    localparam int     COUNT_W     = $clog2(SLOT_BEATS + 1),
+    localparam int     CHUNKS      = AXI_DW / CHUNK_W,
+    localparam int     CHUNK_IDX_W = $clog2(CHUNKS)
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // stream setup
-    input  logic                                i_load,
-    input  logic [ SLOT_IDX_W-1:0]              i_load_slot,
-    input  logic [    STREAMS-1:0]              i_load_active,
-    input  logic [    STREAMS-1:0][ RING_W-1:0] i_load_base,
-    input  logic [    STREAMS-1:0][COUNT_W-1:0] i_load_size,
-    input  logic [      SLOTS-1:0]              i_slot_reset,
+    input  logic                                    i_load,
+    input  logic [ SLOT_IDX_W-1:0]                  i_load_slot,
+    input  logic [    STREAMS-1:0]                  i_load_active,
+    input  logic [    STREAMS-1:0][     RING_W-1:0] i_load_base,
+    input  logic [    STREAMS-1:0][    COUNT_W-1:0] i_load_size,
+    input  logic [    STREAMS-1:0][CHUNK_IDX_W-1:0] i_load_chunk,
+    input  logic [      SLOTS-1:0]                  i_slot_reset,
     // read data from the memory port
-    input  logic                                i_rd_valid,
-    input  logic [     AXI_DW-1:0]              i_rd_data,
-    input  logic [ MEM_USER_W-1:0]              i_rd_user,
+    input  logic                                    i_rd_valid,
+    input  logic [     AXI_DW-1:0]                  i_rd_data,
+    input  logic [ MEM_USER_W-1:0]                  i_rd_user,
     // ring reads toward the assembler
-    input  logic [ALL_STREAMS-1:0]              i_want,
-    output logic [ALL_STREAMS-1:0]              o_pop,
-    output logic                                o_read_valid,
-    output logic [    GRANT_W-1:0]              o_read_stream,
-    output logic [     AXI_DW-1:0]              o_read_data,
-    output logic [      SLOTS-1:0]              o_slot_idle
+    input  logic [ALL_STREAMS-1:0]                  i_want,
+    output logic [ALL_STREAMS-1:0]                  o_pop,
+    output logic                                    o_read_valid,
+    output logic [    GRANT_W-1:0]                  o_read_stream,
+    output logic [    CHUNK_W-1:0]                  o_read_data,
+    output logic [      SLOTS-1:0]                  o_slot_idle
 );
 
   localparam int RAM_ADDR_W = SLOT_IDX_W + RING_W;
@@ -56,14 +60,16 @@ module mhj_col_reader_bitmap
   // Ring pointers
   // ===========================================================================
 
-  logic [ALL_STREAMS-1:0]              active_r;
-  logic [ALL_STREAMS-1:0][ RING_W-1:0] base_r;
-  logic [ALL_STREAMS-1:0][ RING_W-1:0] last_r;
-  logic [ALL_STREAMS-1:0][ RING_W-1:0] fill_r;
-  logic [ALL_STREAMS-1:0][ RING_W-1:0] read_r;
-  logic [ALL_STREAMS-1:0][COUNT_W-1:0] landed_r;
-  logic [ALL_STREAMS-1:0]              stream_reset;
-  logic [ALL_STREAMS-1:0]              stream_load;
+  logic [ALL_STREAMS-1:0]                  active_r;
+  logic [ALL_STREAMS-1:0][     RING_W-1:0] base_r;
+  logic [ALL_STREAMS-1:0][     RING_W-1:0] last_r;
+  logic [ALL_STREAMS-1:0][     RING_W-1:0] fill_r;
+  logic [ALL_STREAMS-1:0][     RING_W-1:0] read_r;
+  logic [ALL_STREAMS-1:0][    COUNT_W-1:0] landed_r;
+  logic [ALL_STREAMS-1:0][CHUNK_IDX_W-1:0] chunk_r;
+  logic [ALL_STREAMS-1:0]                  open_r;
+  logic [ALL_STREAMS-1:0]                  stream_reset;
+  logic [ALL_STREAMS-1:0]                  stream_load;
 
   always_comb begin
     for (int stream = 0; stream < ALL_STREAMS; stream++) begin
@@ -104,6 +110,9 @@ module mhj_col_reader_bitmap
   // Bank schedule
   // ===========================================================================
 
+  // Beats are read a chunk at a time. The first chunk read of a beat returns
+  // its ring place to the fetch, because the ring holds one beat more than
+  // the fetch may reserve, so the open beat is never overwritten.
   // The skid entry always gets its bank, because reads to that bank wait a
   // cycle. The new beat takes its bank when neither the read nor the skid
   // entry uses it, else it replaces the skid entry, so one entry is enough.
@@ -114,6 +123,8 @@ module mhj_col_reader_bitmap
   logic        [    GRANT_W-1:0] read_index;
   logic                          read_go;
   logic                          read_bank;
+  logic        [ALL_STREAMS-1:0] read_open;
+  logic        [ALL_STREAMS-1:0] read_last;
   logic        [ RAM_ADDR_W-1:0] read_addr;
   logic                          new_direct;
   logic                          new_to_skid;
@@ -121,7 +132,8 @@ module mhj_col_reader_bitmap
 
   always_comb begin
     for (int stream = 0; stream < ALL_STREAMS; stream++) begin
-      read_request[stream] = active_r[stream] && (landed_r[stream] != '0) && i_want[stream]
+      read_request[stream] = active_r[stream] && (open_r[stream] || landed_r[stream] != '0)
+                             && i_want[stream]
                              && !stream_reset[stream]
                              && !(skid_valid_r && read_r[stream][0] == skid_r.addr[0]);
     end
@@ -145,7 +157,14 @@ module mhj_col_reader_bitmap
   assign new_direct  = new_valid_r && !(read_go && new_r.addr[0] == read_bank)
                        && !(skid_valid_r && new_r.addr[0] == skid_r.addr[0]);
   assign new_to_skid = new_valid_r && !new_direct && !new_drop;
-  assign o_pop = read_grant;
+  assign read_open = read_grant & ~open_r;
+  assign o_pop = read_open;
+
+  always_comb begin
+    for (int stream = 0; stream < ALL_STREAMS; stream++) begin
+      read_last[stream] = read_grant[stream] && (chunk_r[stream] == '1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,9 +229,10 @@ module mhj_col_reader_bitmap
   // Read data
   // ===========================================================================
 
-  logic               read_valid_r;
-  logic [GRANT_W-1:0] read_stream_r;
-  logic               read_bank_r;
+  logic                   read_valid_r;
+  logic [    GRANT_W-1:0] read_stream_r;
+  logic                   read_bank_r;
+  logic [CHUNK_IDX_W-1:0] read_chunk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,12 +246,13 @@ module mhj_col_reader_bitmap
     if (read_go) begin
       read_stream_r <= read_index;
       read_bank_r   <= read_bank;
+      read_chunk_r  <= chunk_r[read_index];
     end
   end
 
   assign o_read_valid  = read_valid_r;
   assign o_read_stream = read_stream_r;
-  assign o_read_data   = bank_rdata[read_bank_r];
+  assign o_read_data   = bank_rdata[read_bank_r][int'(read_chunk_r)*CHUNK_W+:CHUNK_W];
 
   // ===========================================================================
   // Pointer and count updates
@@ -251,17 +272,21 @@ module mhj_col_reader_bitmap
     if (!i_rst_n) begin
       active_r <= '0;
       landed_r <= '0;
+      open_r   <= '0;
     end else begin
       for (int stream = 0; stream < ALL_STREAMS; stream++) begin
         if (stream_reset[stream]) begin
           active_r[stream] <= 1'b0;
           landed_r[stream] <= '0;
+          open_r[stream]   <= 1'b0;
         end else if (stream_load[stream]) begin
           active_r[stream] <= i_load_active[stream%STREAMS];
           landed_r[stream] <= '0;
+          open_r[stream]   <= 1'b0;
         end else begin
+          if (read_grant[stream]) open_r[stream] <= !read_last[stream];
           landed_r[stream] <= landed_r[stream] + COUNT_W'(landing[stream])
-                              + COUNT_W'(landing_second[stream]) - COUNT_W'(read_grant[stream]);
+                              + COUNT_W'(landing_second[stream]) - COUNT_W'(read_open[stream]);
         end
       end
     end
@@ -274,11 +299,13 @@ module mhj_col_reader_bitmap
         last_r[stream] <= i_load_base[stream%STREAMS] + RING_W'(i_load_size[stream%STREAMS] - 1'b1);
         fill_r[stream] <= i_load_base[stream%STREAMS];
         read_r[stream] <= i_load_base[stream%STREAMS];
+        chunk_r[stream] <= i_load_chunk[stream%STREAMS];
       end else begin
         if (arrive && int'(arrive_stream) == stream) begin
           fill_r[stream] <= ring_next(fill_r[stream], base_r[stream], last_r[stream]);
         end
-        if (read_grant[stream]) begin
+        if (read_grant[stream]) chunk_r[stream] <= chunk_r[stream] + 1'b1;
+        if (read_last[stream]) begin
           read_r[stream] <= ring_next(read_r[stream], base_r[stream], last_r[stream]);
         end
       end
@@ -316,6 +343,10 @@ module mhj_col_reader_bitmap
   for (genvar stream = 0; stream < ALL_STREAMS; stream++) begin : g_stream_check
     a_landed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(landed_r[stream]) <= SLOT_BEATS);
+
+    a_open_read_landed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_grant[stream] && !open_r[stream] |-> landed_r[stream] != '0);
   end
 `endif
 

@@ -5,7 +5,6 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=${1:-mhj_top}
-unit=${top#mhj_}
 work=${SYN_WORK:-$root/build/syn}
 mkdir -p "$work"
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -22,11 +21,9 @@ expand() {
     esac
   done
 }
-if [ "$top" = mhj_top ]; then
-  files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
-else
-  files=$(cat "$root/rtl/common/common.f" "$root/rtl/$unit/$unit.f" | expand | tr '\n' ' ')
-fi
+# Every file of the design is read for a unit top too, because units take
+# packages and RAM wrappers from other folders. Only the top's tree is elaborated.
+files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
 
 # Synthesis. The flow's synth-report step is skipped because its metrics pass
 # adds about 20 minutes on the full design.

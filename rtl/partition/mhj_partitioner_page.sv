@@ -185,6 +185,7 @@ module mhj_partitioner_page
         o_wr.kind  = PART_WR_BURST;
         o_wr.addr  = burst_addr;
       end
+      ST_IDLE, ST_LOOK, ST_DRAW_REC, ST_DRAW_IDX: ;
       default: ;
     endcase
   end

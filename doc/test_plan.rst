@@ -80,7 +80,9 @@ named in each unit's ``tests.txt``.
        outer joins whose chain log passes the 8,192 on-chip match bits (R3-2)
    * - ``chain_slverr``, ``chain_abort``
      - SLVERR on a chain log write and on a chain read, and an abort with 64
-       probes walking chains, each followed by a check that every page is back
+       probes walking chains and a chain read outstanding, each followed by a
+       check that every page is back. The small build walks 1,024 equal keys
+       beside a 1,024-row join, so that both fit the four banks at once
    * - ``sort_sizes``, ``sort_two_pass``, ``sort_keys``
      - Sorts of 0, 1, 16, 17, 1,024 and 1,025 records (DR-6), two and three
        merge passes, and every key format with nulls, NaN and signed zeros in
@@ -122,23 +124,29 @@ named in each unit's ``tests.txt``.
        or has long joins aborted in build and probe, some with a shadow job.
        The other contexts stream on-chip joins and a sort meanwhile
        (``iso_part``: partitioned joins and a sort) at a fixed 200-cycle
-       latency. A gap of a column read or output write stream that overlaps
-       the window from 100 cycles before to 400 cycles after an event of
-       context 0 is compared with the longest gap of the same stream away
-       from events, and the excess must not pass 32 cycles
+       latency. The measure is given in section 3
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an
        SLVERR on an outstanding scratch write after the abort. PAGES must
        read 0 and the completion write must start within 512 cycles of the
        later of the abort and the job's last response, and never before that
-       response
+       response. On-chip join streams of other contexts run beside, and the
+       isolation measure of section 3 is applied to them
    * - ``reset_busy``, ``reset_busy_part``
      - Reset while a chain walk, an on-chip join and a sort in run generation,
        then in a merge pass, all move data (``reset_busy_part``: also a
-       partitioned join), a register access in the first cycle after reset,
-       no memory traffic before a doorbell, then a clean on-chip join,
-       chain-spilling join, sort and partitioned join
+       partitioned join reading its partitions back), a register access in
+       the first cycle after reset, no memory traffic before a doorbell, then
+       a clean on-chip join, chain-spilling join, sort and partitioned join.
+       The reset waits until every one of these streams has moved data in the
+       last 400 cycles, and the test fails if that does not happen. A
+       scratch read counts as read-back when its page starts with a partition
+       record whose hash field matches its key
+   * - ``commit_race_mixed``
+     - Doorbells of one context timed to race the commits of its own jobs,
+       while the other contexts stream on-chip joins, partitioned joins and
+       sorts, every output checked against the models
    * - ``selftest``
      - The bus models and the reference model against values of the interface
        specification
@@ -147,3 +155,75 @@ No test provokes a scratch window or page violation during a spill. The
 scratch registers ignore writes while any context is enabled, and every
 scratch address is formed by the engine, so the host has no way to cause one.
 ``part_slverr`` checks that such register writes are ignored.
+
+3 Isolation measure
+===================
+
+A stall of the shared path stops every context at once, while the pacing gaps
+of different streams do not line up. The isolation tests therefore judge the
+other contexts together from the AXI4 port alone. A cycle is idle when no
+handshake moves on any of the five channels for a request addressed to another
+context. A request belongs to the context whose memory region holds its
+address. Scratch requests belong to the other contexts, except in
+``abort_reclaim`` and ``abort_spill``, where only the aborted jobs use scratch.
+
+Idle cycles count only while at least one other context streams steadily,
+which is from 500 cycles after the first beat of one of its column read or
+output write streams to 500 cycles before the last. Outside that span a job
+waits on its own descriptor, plan and table reads or on its last write
+responses. An idle run near an event overlaps the window from 100 cycles
+before to 400 cycles after an event of the event context. The events are its
+descriptor reads, completion writes, the responses to its plan and chunk
+table reads, each abort write and each aborted job's last response.
+
+The results printed by each test are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Result
+     - Meaning
+   * - ``stall``
+     - Longest idle run near an event. It must not exceed 32 cycles
+   * - ``away``
+     - Longest idle run away from events, printed for comparison
+   * - ``judged``
+     - Events whose window meets a steady span. The test fails when it is 0
+   * - ``stream_stall``
+     - The longest gap of one stream near an event less its longest gap away
+       from events. It counts the stream's own pacing and is not judged
+
+The plusarg ``+iso_plant_stall`` holds every channel of the memory model for
+64 cycles from the third event after the streams are steady. The test must
+then fail. The run is made by hand and is not part of the suite.
+
+The isolation tests use the sizes in the following table. Rows are build and
+probe rows of one job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stream or event
+     - Large build
+     - Small build
+   * - Other contexts streaming
+     - 3
+     - 1
+   * - On-chip join stream
+     - 2,000 and 40,000
+     - 1,000 and 12,000
+   * - Sort stream
+     - 16,384
+     - 4,000
+   * - Partitioned join stream (``iso_part``)
+     - 3,000 and 8,000, fan-out 16
+     - 3,000 and 6,000, fan-out 16
+   * - Aborted joins
+     - 4,000 and 40,000
+     - 1,000 and 12,000
+   * - Events of context 0
+     - 24 commits (``iso_commit``), 6 aborts (``iso_abort``), 8 commits
+       and 3 aborts (``iso_part``)
+     - Same as the large build

@@ -868,6 +868,15 @@
   // Abort in mid-walk with another context streaming output
   task automatic test_chain_abort();
     localparam int WINDOW = 3000;
+`ifdef MHJ_SMALL
+    // Both joins fit two of the four banks, so the other join runs beside the
+    // walk and does not wait for its banks.
+    localparam int WALK_ROWS = 1024;
+    localparam int OTHER_ROWS = 1024;
+`else
+    localparam int WALK_ROWS = 3000;
+    localparam int OTHER_ROWS = 2000;
+`endif
     job_expect e;
     desc_t     desc;
     gen_t      g;
@@ -886,12 +895,12 @@
     scratch_watch = u_mem.add_watch(CHAIN_SCRATCH_BASE, chain_scratch_end());
     heap_watch = u_mem.add_watch(region_of(0) + HEAP_OFFSET, region_of(0) + REGION_SIZE - 1);
 
-    // every matching probe walks a chain of about 750 nodes
-    chain_submit(0, chain_equal_job(0, JT_INNER, 3000, 64, 32), e);
+    // every matching probe walks a chain of WALK_ROWS / 4 nodes
+    chain_submit(0, chain_equal_job(0, JT_INNER, WALK_ROWS, 64, 32), e);
     while (u_mem.watch_reads(scratch_watch) < 200) wait_cycles(20);
 
     // the other context's join has no chain, so no scratch traffic
-    g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 8, 1'b0), 2000, 100000);
+    g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 8, 1'b0), OTHER_ROWS, 100000);
     g.unique_build = 1'b1;
     g.match_pct = 100;
     g.null_pct = 0;
@@ -906,7 +915,13 @@
     wait_cycles(WINDOW);
 
     // abort while reads of the chain are in flight
+    for (int n = 0; n < WINDOW && exp_q[0].size() != 0; n++) begin
+      if (u_mem.outstanding_in(CHAIN_SCRATCH_BASE, chain_scratch_end(), 1'b0) != 0) break;
+      @(posedge clk);
+    end
     if (exp_q[0].size() == 0) $fatal(1, "%s: the walking job ended before the abort", test_name);
+    if (u_mem.outstanding_in(CHAIN_SCRATCH_BASE, chain_scratch_end(), 1'b0) == 0)
+      $fatal(1, "%s: no chain read in flight at the abort", test_name);
     $display("[%0d] %s: abort with %0d chain reads issued, %0d reads outstanding", cycle,
              test_name, u_mem.watch_reads(scratch_watch), u_mem.rd_outstanding);
     exp_q[0][0].result.status = ST_ABORTED;

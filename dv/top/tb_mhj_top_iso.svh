@@ -13,6 +13,8 @@
   localparam int ISO_EDGE = 500;
   localparam int ISO_MAX = 160;
   localparam int ISO_BEAT = DW / 8;
+  localparam int ISO_PLANT_CYCLES = 64;
+  localparam int ISO_PLANT_AFTER = 3;
 `ifdef MHJ_SMALL
   localparam int ISO_BACKGROUND = 1;
   localparam int ISO_JOIN_BUILD = 1000;
@@ -23,6 +25,9 @@
   localparam int ISO_WALK_ROWS = 1000;
   localparam int ISO_PART_ROWS = 6000;
   localparam int ISO_FANOUT = 16;
+  localparam int ISO_PART_STREAM_BUILD = 3000;
+  localparam int ISO_PART_STREAM_PROBE = 6000;
+  localparam int ISO_PART_STREAM_FANOUT = 16;
 `else
   localparam int ISO_BACKGROUND = 3;
   localparam int ISO_JOIN_BUILD = 2000;
@@ -33,7 +38,12 @@
   localparam int ISO_WALK_ROWS = 3000;
   localparam int ISO_PART_ROWS = 24000;
   localparam int ISO_FANOUT = 64;
+  localparam int ISO_PART_STREAM_BUILD = 3000;
+  localparam int ISO_PART_STREAM_PROBE = 8000;
+  localparam int ISO_PART_STREAM_FANOUT = 16;
 `endif
+  localparam int ISO_PART_COMMITS = 8;
+  localparam int ISO_PART_ABORTS = 3;
 
   localparam int ISO_KIND_JOIN = 0;
   localparam int ISO_KIND_SORT = 1;
@@ -82,11 +92,62 @@
   int                iso_aborts = 0;
   u64_t              iso_scratch_lo = 0;
   u64_t              iso_scratch_hi = 0;
+  bit                iso_abort_scratch = 1'b0;
+
+  // Idle runs of the other contexts' traffic, each from the cycle after one
+  // of their beats to the cycle before the next
+  bit     [CTXS-1:0] iso_event_ctx = '0;
+  longint            iso_last_move = -1;
+  longint            iso_idle_lo         [      $];
+  longint            iso_idle_hi         [      $];
+  longint            iso_planted_at = -1;
 
   function automatic void iso_note(u64_t addr, bit is_write, longint when);
     for (int s = 0; s < iso_count; s++) begin
       if (iso_write[s] == is_write && addr + u64_t'(ISO_BEAT) > iso_lo[s] && addr <= iso_hi[s])
         iso_beats[s].push_back(when);
+    end
+  endfunction
+
+  // Scratch belongs to the event contexts while their aborted jobs use it,
+  // and to the streams otherwise.
+  function automatic bit iso_other(u64_t addr);
+    int c;
+    if (iso_scratch_hi != 0 && addr >= iso_scratch_lo && addr <= iso_scratch_hi)
+      return !iso_abort_scratch;
+    if (addr < REGION_BASE || addr >= REGION_BASE + u64_t'(CTXS) * REGION_SIZE) return 1'b0;
+    c = int'((addr - REGION_BASE) / REGION_SIZE);
+    return !iso_event_ctx[c];
+  endfunction
+
+  function automatic void iso_move(u64_t addr, longint when);
+    if (!iso_other(addr)) return;
+    if (when > iso_last_move) begin
+      if (iso_last_move >= 0 && when > iso_last_move + 1) begin
+        iso_idle_lo.push_back(iso_last_move + 1);
+        iso_idle_hi.push_back(when - 1);
+      end
+      iso_last_move = when;
+      return;
+    end
+
+    // A W beat that ran ahead of its AW is placed late, so it splits the
+    // idle run that it fell in.
+    for (int r = iso_idle_lo.size() - 1; r >= 0 && iso_idle_hi[r] >= when; r--) begin
+      if (iso_idle_lo[r] <= when) begin
+        longint hi;
+        hi = iso_idle_hi[r];
+        if (when < hi) begin
+          iso_idle_lo.insert(r + 1, when + 1);
+          iso_idle_hi.insert(r + 1, hi);
+        end
+        if (when > iso_idle_lo[r]) iso_idle_hi[r] = when - 1;
+        else begin
+          iso_idle_lo.delete(r);
+          iso_idle_hi.delete(r);
+        end
+        break;
+      end
     end
   endfunction
 
@@ -113,9 +174,11 @@
         iso_ar_addr[axi_arid] = axi_araddr;
         iso_ar_beat[axi_arid] = 0;
         iso_mark(axi_araddr);
+        iso_move(axi_araddr, cycle);
       end
       if (axi_rvalid && axi_rready) begin
         iso_note(iso_ar_addr[axi_rid] + u64_t'(iso_ar_beat[axi_rid] * ISO_BEAT), 1'b0, cycle);
+        iso_move(iso_ar_addr[axi_rid], cycle);
         iso_ar_beat[axi_rid]++;
         if (axi_rlast) iso_mark(iso_ar_addr[axi_rid]);
       end
@@ -127,11 +190,18 @@
         iso_w_addr.push_back(axi_awaddr);
         iso_w_len.push_back(int'(axi_awlen));
         iso_mark(axi_awaddr);
+        iso_move(axi_awaddr, cycle);
       end
-      if (axi_bvalid && axi_bready) iso_mark(iso_aw_addr[axi_bid]);
+      if (axi_bvalid && axi_bready) begin
+        iso_mark(iso_aw_addr[axi_bid]);
+        iso_move(iso_aw_addr[axi_bid], cycle);
+      end
       if (axi_wvalid && axi_wready) iso_w_cycle.push_back(cycle);
       while (iso_w_addr.size() != 0 && iso_w_cycle.size() != 0) begin
-        iso_note(iso_w_addr[0] + u64_t'(iso_w_beat * ISO_BEAT), 1'b1, iso_w_cycle.pop_front());
+        longint when;
+        when = iso_w_cycle.pop_front();
+        iso_note(iso_w_addr[0] + u64_t'(iso_w_beat * ISO_BEAT), 1'b1, when);
+        iso_move(iso_w_addr[0], when);
         iso_w_beat++;
         if (iso_w_beat == iso_w_len[0] + 1) begin
           iso_w_beat = 0;
@@ -198,6 +268,7 @@
 
   // Descriptor and completion traffic of the context, and its job tables
   function automatic void iso_mark_job(int c, desc_t desc);
+    iso_event_ctx[c] = 1'b1;
     iso_mark_range(region_of(c), region_of(c) + HEAP_OFFSET - 1);
     iso_mark_range(desc.plan_addr, desc.plan_addr + PLAN_BYTES - 1);
     iso_mark_range(desc.build_table, desc.build_table + TABLE_BYTES - 1);
@@ -301,7 +372,104 @@
   endtask
 
   // ===========================================================================
-  // Gap attribution
+  // Stall of every other context
+  // ===========================================================================
+
+  // The streams are steady from ISO_EDGE cycles after a gauge stream's first
+  // beat to ISO_EDGE cycles before its last. Outside that span a stream waits
+  // on its own descriptor, plan and table reads and on its last responses.
+  longint iso_steady_lo[$];
+  longint iso_steady_hi[$];
+
+  function automatic void iso_steady_spans();
+    longint lo[$];
+    longint hi[$];
+    iso_steady_lo.delete();
+    iso_steady_hi.delete();
+    for (int s = 0; s < iso_count; s++) begin
+      int at;
+      if (!iso_gauge[s] || iso_beats[s].size() < 2) continue;
+      if (iso_beats[s][$] - iso_beats[s][0] <= 2 * ISO_EDGE) continue;
+      at = 0;
+      while (at < lo.size() && lo[at] < iso_beats[s][0] + ISO_EDGE) at++;
+      lo.insert(at, iso_beats[s][0] + ISO_EDGE);
+      hi.insert(at, iso_beats[s][$] - ISO_EDGE);
+    end
+    foreach (lo[i]) begin
+      if (iso_steady_hi.size() != 0 && lo[i] <= iso_steady_hi[$] + 1) begin
+        if (hi[i] > iso_steady_hi[$]) iso_steady_hi[$] = hi[i];
+      end else begin
+        iso_steady_lo.push_back(lo[i]);
+        iso_steady_hi.push_back(hi[i]);
+      end
+    end
+  endfunction
+
+  // Every idle run of the other contexts' traffic is clipped to the steady
+  // spans. A clipped run that overlaps an event window counts near the
+  // events, any other run counts away from them. The near figure is held to
+  // ISO_STALL_LIMIT.
+  task automatic iso_judge_idle(string what, output longint near, output longint away,
+                                output int judged);
+    longint near_lo = -1;
+    longint away_lo = -1;
+    int     span = 0;
+    int     e = 0;
+    near   = 0;
+    away   = 0;
+    judged = 0;
+    iso_steady_spans();
+    foreach (iso_events[i]) begin
+      foreach (iso_steady_lo[k]) begin
+        if (iso_events[i] + ISO_POST > iso_steady_lo[k] &&
+            iso_events[i] - ISO_PRE <= iso_steady_hi[k]) begin
+          judged++;
+          break;
+        end
+      end
+    end
+    foreach (iso_idle_lo[r]) begin
+      while (span < iso_steady_lo.size() && iso_steady_hi[span] < iso_idle_lo[r]) span++;
+      for (int k = span; k < iso_steady_lo.size() && iso_steady_lo[k] <= iso_idle_hi[r]; k++) begin
+        longint lo;
+        longint hi;
+        longint length;
+        lo = iso_idle_lo[r] > iso_steady_lo[k] ? iso_idle_lo[r] : iso_steady_lo[k];
+        hi = iso_idle_hi[r] < iso_steady_hi[k] ? iso_idle_hi[r] : iso_steady_hi[k];
+        length = hi - lo + 1;
+        while (e < iso_events.size() && iso_events[e] + ISO_POST <= lo) e++;
+        if (e < iso_events.size() && iso_events[e] - ISO_PRE <= hi) begin
+          if (length > near) begin
+            near = length;
+            near_lo = lo;
+          end
+        end else if (length > away) begin
+          away = length;
+          away_lo = lo;
+        end
+      end
+    end
+    if (near_lo >= 0) begin
+      $display("%s: longest idle run of the other contexts near an event: %0d cycles from %0d",
+               what, near, near_lo);
+      iso_trace_span("all others near", near_lo, near_lo + near);
+    end
+    if (away_lo >= 0) begin
+      $display("%s: longest idle run of the other contexts away from events: %0d cycles from %0d",
+               what, away, away_lo);
+      iso_trace_span("all others away", away_lo, away_lo + away);
+    end
+    if (iso_planted_at >= 0) begin
+      foreach (iso_idle_lo[r]) begin
+        if (iso_idle_lo[r] <= iso_planted_at + ISO_PLANT_CYCLES && iso_idle_hi[r] >= iso_planted_at)
+          $display("%s: idle run %0d to %0d (%0d cycles) overlaps the planted stall", what,
+                   iso_idle_lo[r], iso_idle_hi[r], iso_idle_hi[r] - iso_idle_lo[r] + 1);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Gap of each stream, kept for comparison
   // ===========================================================================
 
   // A gap is the distance between two consecutive beats of a stream. It is
@@ -310,17 +478,15 @@
   // context's descriptor reads and completion writes, the responses to its
   // plan and chunk table reads, each abort write and the aborted job's last
   // response. The other gaps form the stream's baseline. Gaps within
-  // ISO_EDGE cycles of a stream's first or last beat are its own job's start
-  // and end and count for neither. The stall of an event is the longest
-  // attributed gap less the longest baseline gap of the same stream.
-  task automatic iso_judge(string what);
-    longint worst_stall = 0;
-    longint worst_gap = 0;
-    longint worst_base = 0;
-    int     judged = 0;
-    int     seen_events = 0;
-    string  worst_label = "none";
-    iso_events.sort();
+  // ISO_EDGE cycles of a stream's first or last beat count for neither. This
+  // figure includes a stream's own pacing, so it is printed and not judged.
+  task automatic iso_judge_streams(string what, output longint worst_stall,
+                                   output longint worst_gap, output longint worst_base);
+    int    judged = 0;
+    string worst_label = "none";
+    worst_stall = 0;
+    worst_gap   = 0;
+    worst_base  = 0;
     for (int s = 0; s < iso_count; s++) begin
       longint first;
       longint last;
@@ -364,13 +530,8 @@
                what, iso_label[s], iso_beats[s].size(), n_near, near, n_base, base);
       if (n_near != 0) iso_trace_span({iso_label[s], " near"}, near_lo, near_lo + near);
       if (n_base != 0) iso_trace_span({iso_label[s], " away"}, base_lo, base_lo + base);
-      if (n_near == 0) continue;
-      if (n_base == 0)
-        $fatal(
-            1, "%s: stream %s has no gap away from events to compare with", test_name, iso_label[s]
-        );
+      if (n_near == 0 || n_base == 0) continue;
       judged++;
-      seen_events += n_near;
       if (near - base > worst_stall || judged == 1) begin
         worst_stall = near > base ? near - base : 0;
         worst_gap   = near;
@@ -378,18 +539,64 @@
         worst_label = iso_label[s];
       end
     end
-    $display("isolation max_stall=%0d event_gap=%0d base_gap=%0d streams=%0d events=%0d (%s, %s)",
-             worst_stall, worst_gap, worst_base, judged, iso_events.size(), what, worst_label);
-    if (judged == 0) $fatal(1, "%s: no stream was running near a commit or abort", test_name);
-    if (worst_stall > ISO_STALL_LIMIT)
+    $display("%s: per-stream gap less baseline %0d (gap %0d, baseline %0d, %0d streams, %s)",
+             what, worst_stall, worst_gap, worst_base, judged, worst_label);
+  endtask
+
+  task automatic iso_judge(string what);
+    longint near;
+    longint away;
+    longint stream_stall;
+    longint stream_gap;
+    longint stream_base;
+    int     judged;
+    iso_events.sort();
+    iso_judge_streams(what, stream_stall, stream_gap, stream_base);
+    iso_judge_idle(what, near, away, judged);
+    $display(
+        "isolation stall=%0d away=%0d events=%0d judged=%0d stream_stall=%0d stream_gap=%0d stream_base=%0d (%s)",
+        near, away, iso_events.size(), judged, stream_stall, stream_gap, stream_base, what);
+    if (judged == 0) $fatal(1, "%s: no event fell while another context was streaming", test_name);
+    if (near > ISO_STALL_LIMIT)
       $fatal(
           1,
-          "%s: %s stalled %0d cycles beyond its longest gap away from events, over %0d",
+          "%s: no other context moved a beat for %0d cycles near an event, over %0d",
           test_name,
-          worst_label,
-          worst_stall,
+          near,
           ISO_STALL_LIMIT
       );
+  endtask
+
+  // ===========================================================================
+  // Planted stall (+iso_plant_stall)
+  // ===========================================================================
+
+  // Holds every channel of the memory model for ISO_PLANT_CYCLES cycles from
+  // the third event anchor after the streams are steady. It shows that the
+  // measure catches a stall of the shared path.
+  task automatic iso_plant_stall();
+    int seen;
+    int ar_pct;
+    int aw_pct;
+    int w_pct;
+    int r_pct;
+    int b_pct;
+    seen = iso_events.size();
+    while (iso_events.size() < seen + ISO_PLANT_AFTER) @(posedge clk);
+    ar_pct = u_mem.arready_pct;
+    aw_pct = u_mem.awready_pct;
+    w_pct  = u_mem.wready_pct;
+    r_pct  = u_mem.rvalid_pct;
+    b_pct  = u_mem.bvalid_pct;
+    u_mem.set_ready(0);
+    iso_planted_at = cycle;
+    $display("[%0d] %s: memory model held for %0d cycles", cycle, test_name, ISO_PLANT_CYCLES);
+    repeat (ISO_PLANT_CYCLES) @(posedge clk);
+    u_mem.arready_pct = ar_pct;
+    u_mem.awready_pct = aw_pct;
+    u_mem.wready_pct  = w_pct;
+    u_mem.rvalid_pct  = r_pct;
+    u_mem.bvalid_pct  = b_pct;
   endtask
 
   // ===========================================================================
@@ -488,7 +695,7 @@
     iso_running++;
     while (!iso_stop) begin
       desc_t desc;
-      desc = iso_part_job(c, ISO_PART_ROWS / 2, ISO_PART_ROWS, ISO_FANOUT);
+      desc = iso_part_job(c, ISO_PART_STREAM_BUILD, ISO_PART_STREAM_PROBE, ISO_PART_STREAM_FANOUT);
       void'(iso_add_column($sformatf("ctx %0d part probe reads", c), desc, 1'b1, 1'b1));
       void'(iso_add(
           $sformatf(
@@ -530,12 +737,20 @@
   endtask
 
   // Waits until every background stream has reached its steady phase
+  // Streams added while this waits belong to later jobs and are not waited
+  // for, because with several streams a newer job can always be starting.
   task automatic iso_background_wait(int first_handle);
-    for (int s = first_handle; s < iso_count; s++) begin
+    int last_handle;
+    last_handle = iso_count;
+    for (int s = first_handle; s < last_handle; s++) begin
       if (!iso_gauge[s] || iso_write[s]) continue;
       while (iso_seen(s) == 0) wait_cycles(20);
     end
     wait_cycles(ISO_EDGE + 200);
+    if ($test$plusargs("iso_plant_stall"))
+      fork
+        iso_plant_stall();
+      join_none
   endtask
 
   function automatic int iso_background_kinds(int flavour, ref int kinds[$]);
@@ -556,7 +771,6 @@
   // output, and scratch when the job is its only user. A shadow job of the
   // same context has ranges of its own, so its late reads are not counted.
   int iso_job_watch[$];
-  bit iso_abort_scratch = 1'b0;
 
   function automatic void iso_job_ranges(int c, desc_t desc, bit [15:0] index, bit sort_job);
     plan_t plan;
@@ -860,8 +1074,8 @@
     iso_background_wait(first);
     iso_abort_events(0, 6);
     iso_background_stop();
-    iso_judge("aborts");
     iso_abort_report();
+    iso_judge("aborts");
     sort_finish_any();
   endtask
 
@@ -876,11 +1090,11 @@
     first = iso_count;
     iso_background(kinds);
     iso_background_wait(first);
-    iso_commit_events(0, 12);
-    iso_abort_events(0, 3);
+    iso_commit_events(0, ISO_PART_COMMITS);
+    iso_abort_events(0, ISO_PART_ABORTS);
     iso_background_stop();
-    iso_judge("commits and aborts beside partitioned joins");
     iso_abort_report();
+    iso_judge("commits and aborts beside partitioned joins");
     sort_finish_any();
   endtask
 
@@ -1014,8 +1228,8 @@
     sort_submit(S, iso_sort_job(S, 1500));
     iso_background_stop();
     sort_wait_all();
-    iso_judge("aborts in every phase");
     iso_abort_report();
+    iso_judge("aborts in every phase");
     sort_finish();
   endtask
 
@@ -1055,14 +1269,83 @@
     submit(P, iso_part_job(P, 2000, 2000, ISO_FANOUT));
     iso_background_stop();
     wait_all_done();
-    iso_judge("spill aborts");
     iso_abort_report();
+    iso_judge("spill aborts");
+    sort_finish_any();
+  endtask
+
+  // ===========================================================================
+  // Tests: commit racing a doorbell beside every job kind
+  // ===========================================================================
+
+  // Context 0 rings each doorbell either just after the previous one or near
+  // the commit of the job ahead, while contexts 1 to 3 stream an on-chip join,
+  // a partitioned join and a sort. Every output is checked against the models.
+  task automatic test_commit_race_mixed();
+    localparam int A = 0;
+    int kinds[$];
+    iso_scratch();
+    kinds = '{ISO_KIND_JOIN, ISO_KIND_PART, ISO_KIND_SORT};
+    iso_background(kinds);
+    ctx_open(A, 3, $urandom_range(4, 1));
+    for (int n = 0; n < 30; n++) begin
+      gen_t  g;
+      desc_t desc;
+      g = gen_default(random_join_plan(8'(n % 6)), $urandom_range(200, 10), $urandom_range(200, 10));
+      desc = jobs.make_join(A, g);
+      wait_cycles($urandom_range(n % 3 == 0 ? 40 : 700));
+      submit(A, desc);
+    end
+    while (exp_q[A].size() != 0) wait_cycles(50);
+    iso_background_stop();
     sort_finish_any();
   endtask
 
   // ===========================================================================
   // Tests: reset with every unit busy
   // ===========================================================================
+
+  localparam int RESET_SETTLE = 400;
+  localparam int RESET_PART_WAIT = 1_000_000;
+  localparam int RESET_ALIGN_WAIT = 50_000;
+
+  // A scratch read beat is partition read-back when its page starts with a
+  // partition record: a key followed by its own hash and zero padding. Run,
+  // run-list, chain and index pages fail that test.
+  int         reset_readback = -1;
+  u64_t       reset_ar_addr  [64];
+  int         reset_ar_beat  [64];
+
+  function automatic bit reset_part_page(u64_t addr);
+    u64_t page;
+    key_t key;
+    page = addr & ~u64_t'(4095);
+    for (int b = 0; b < 16; b++) key[127-8*b-:8] = image.rd8(page + u64_t'(b));
+    if (image.rd8(page + 24) > 8'd1 || image.rd(page + 25, 7) != 0) return 1'b0;
+    return u32_t'(image.rd(page + 20, 4)) == key_hash(key);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && reset_readback >= 0) begin
+      if (axi_arvalid && axi_arready) begin
+        reset_ar_addr[axi_arid] = axi_araddr;
+        reset_ar_beat[axi_arid] = 0;
+      end
+      if (axi_rvalid && axi_rready) begin
+        u64_t addr;
+        addr = reset_ar_addr[axi_rid] + u64_t'(reset_ar_beat[axi_rid] * ISO_BEAT);
+        reset_ar_beat[axi_rid]++;
+        if (addr >= iso_scratch_lo && addr <= iso_scratch_hi && reset_part_page(addr))
+          iso_beats[reset_readback].push_back(cycle);
+      end
+    end
+  end
+
+  function automatic bit reset_all_active(int active[$]);
+    foreach (active[i])
+    if (iso_seen_between(active[i], cycle - RESET_SETTLE, cycle + 1) == 0) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // Contexts: a chain walk and a sort on both builds, an on-chip join and a
   // partitioned join where slots allow. The small build's two slots hold the
@@ -1091,6 +1374,7 @@
     longint           reset_at;
     bit        [31:0] first_data;
     bit               with_walk;
+    longint           deadline;
     with_walk = !(with_part && SLOTS < 3);
     iso_scratch();
     sort_open(S);
@@ -1099,6 +1383,21 @@
     if (with_part) ctx_open(P);
     scratch_reads  = iso_add("scratch reads", iso_scratch_lo, iso_scratch_hi, 1'b0, 1'b0);
     scratch_writes = iso_add("scratch writes", iso_scratch_lo, iso_scratch_hi, 1'b1, 1'b0);
+
+    // The partitioned join starts first and the others join it once its
+    // read-back runs, because its spill of both sides outlasts an on-chip join.
+    if (with_part) begin
+      desc = iso_part_job(P, ISO_PART_ROWS, ISO_PART_ROWS, ISO_FANOUT);
+      reset_readback = iso_add("partition read-back", 1, 0, 1'b0, 1'b0);
+      active.push_back(reset_readback);
+      submit(P, desc);
+      deadline = cycle + RESET_PART_WAIT;
+      while (iso_seen(reset_readback) < 64 && exp_q[P].size() != 0 && cycle < deadline)
+        wait_cycles(10);
+      if (iso_seen(reset_readback) < 64)
+        $fatal(1, "%s: round %0d: no partition read-back within %0d cycles", test_name, round,
+               RESET_PART_WAIT);
+    end
 
     // a chain walk, then the other jobs beside it
     if (with_walk) begin
@@ -1115,11 +1414,6 @@
       active.push_back(
           iso_add("join output", desc.out_addr, desc.out_addr + desc.out_size - 1, 1'b1, 1'b0));
       submit(J, desc);
-    end
-    if (with_part) begin
-      desc = iso_part_job(P, ISO_PART_ROWS, ISO_PART_ROWS, ISO_FANOUT);
-      active.push_back(iso_add_column("partition probe reads", desc, 1'b1, 1'b0));
-      submit(P, desc);
     end
     desc = iso_sort_job(S, SORT_ROWS);
     sort_column = iso_add_column("sort column reads", desc, 1'b0, 1'b0);
@@ -1139,20 +1433,27 @@
         $fatal(1, "%s: the sort reached its output before the reset", test_name);
       active.push_back(scratch_writes);
     end
+
+    // hold the reset until every stream moves data
+    deadline = cycle + RESET_ALIGN_WAIT;
+    while (!reset_all_active(active) && cycle < deadline) wait_cycles(5);
+    if (round == 1 && iso_seen(sort_output) != 0)
+      $fatal(1, "%s: the sort reached its output before the reset", test_name);
     stop_collectors();
     u_host.flush();
     reset_at = cycle;
     foreach (active[i]) begin
       int beats;
-      beats = iso_seen_between(active[i], reset_at - 400, reset_at + 1);
-      $display("[%0d] %s: round %0d: %0d beats of %s in the 400 cycles before the reset", cycle,
-               test_name, round, beats, iso_label[active[i]]);
+      beats = iso_seen_between(active[i], reset_at - RESET_SETTLE, reset_at + 1);
+      $display("[%0d] %s: round %0d: %0d beats of %s in the %0d cycles before the reset", cycle,
+               test_name, round, beats, iso_label[active[i]], RESET_SETTLE);
       if (beats == 0) $fatal(1, "%s: %s idle at the reset", test_name, iso_label[active[i]]);
     end
     if (u_mem.idle()) $fatal(1, "%s: no memory transaction outstanding at the reset", test_name);
 
     // reset, then an access in the first cycle after it
     @(posedge clk);
+    reset_readback = -1;
     rst_n <= 1'b0;
     wait_cycles(8);
     rst_n <= 1'b1;
@@ -1239,5 +1540,6 @@
   `MHJ_ISO_TEST("abort_spill", test_abort_spill)
   `MHJ_ISO_TEST("reset_busy", test_reset_busy)
   `MHJ_ISO_TEST("reset_busy_part", test_reset_busy_part)
+  `MHJ_ISO_TEST("commit_race_mixed", test_commit_race_mixed)
 
 `undef MHJ_ISO_TEST

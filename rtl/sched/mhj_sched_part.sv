@@ -71,20 +71,24 @@ module mhj_sched_part #(
     $error("SLOT out of range for the build");
   end
 
+  // partitions looked up ahead of the decision
+  localparam int LOOK_DEPTH = 4;
+  localparam int LOOK_PTR_W = $clog2(LOOK_DEPTH);
+
+  typedef logic [LOOK_PTR_W-1:0] look_ptr_t;
+  typedef logic [LOOK_PTR_W:0] look_cnt_t;
+
   typedef enum logic [3:0] {
     PART_IDLE,
     PART_LOCK,
     PART_SIDE_CMD,
     PART_SIDE,
-    PART_INFO_REQ,
-    PART_INFO_WAIT,
     PART_DECIDE,
     PART_CLEAN,
     PART_CLEAN_FREE,
     PART_READ_CMD,
     PART_PROBE,
     PART_SCAN,
-    PART_NEXT,
     PART_END
   } part_state_e;
 
@@ -163,7 +167,7 @@ module mhj_sched_part #(
   assign o_bank_log2   = bank_log2_r;
 
   // ===========================================================================
-  // Phase sequence
+  // Phase state
   // ===========================================================================
 
   part_state_e       state_r;
@@ -172,9 +176,8 @@ module mhj_sched_part #(
   logic              col_sent_r;
   logic              cmd_sent_r;
   logic        [7:0] part_r;
+  logic              part_last_r;
   logic        [7:0] last_part;
-  logic              info_second_r;
-  logic        [1:0] info_count_r;
   part_info_t        build_info_r;
   part_info_t        probe_info_r;
   logic              build_sent_r;
@@ -189,35 +192,131 @@ module mhj_sched_part #(
   assign last_part  = 8'((9'd1 << fanout_log2_r) - 9'd1);
   assign outer_scan = (join_type_r == JT_RIGHT) || (join_type_r == JT_FULL);
 
+  // ===========================================================================
+  // Partition lookups
+  // ===========================================================================
+
+  // Lookups run ahead of the decision by up to LOOK_DEPTH partitions, so the
+  // lookup port stays busy and an empty partition costs its two lookups.
+  logic             look_start;
+  logic             look_active_r;
+  logic       [7:0] look_part_r;
+  side_e            look_side_r;
+  look_cnt_t        pending_r;
+  logic             look_issue;
+  logic             look_reserve;
+  logic             answer;
+  logic             answer_probe_r;
+  part_info_t       answer_build_r;
+  part_info_t       pair_build_r      [LOOK_DEPTH];
+  part_info_t       pair_probe_r      [LOOK_DEPTH];
+  logic             pair_build_empty_r[LOOK_DEPTH];
+  logic             pair_probe_empty_r[LOOK_DEPTH];
+  look_ptr_t        pair_write_r;
+  look_ptr_t        pair_read_r;
+  look_cnt_t        pair_count_r;
+  logic             pair_push;
+  logic             pair_pop;
+  logic             head_valid;
+
+  assign look_start = i_run && (state_r == PART_SIDE) && i_part_done && (side_r == SIDE_PROBE);
+  assign look_issue   = i_run && look_active_r &&
+      ((look_side_r == SIDE_PROBE) || (pending_r != look_cnt_t'(LOOK_DEPTH)));
+  assign look_reserve = look_issue && (look_side_r == SIDE_BUILD);
+  assign answer = i_run && i_info_valid;
+  assign pair_push = answer && answer_probe_r;
+  assign head_valid = (pair_count_r != '0);
+  assign pair_pop = i_run && (state_r == PART_DECIDE) && head_valid;
+
+  // issue side
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      look_active_r <= 1'b0;
+      look_part_r   <= '0;
+      look_side_r   <= SIDE_BUILD;
+      pending_r     <= '0;
+    end else begin
+      if (look_start) begin
+        look_active_r <= 1'b1;
+        look_part_r   <= '0;
+        look_side_r   <= SIDE_BUILD;
+      end else if (look_issue) begin
+        if (look_side_r == SIDE_BUILD) begin
+          look_side_r <= SIDE_PROBE;
+        end else begin
+          look_side_r <= SIDE_BUILD;
+          look_part_r <= look_part_r + 1'b1;
+          if (look_part_r == last_part) look_active_r <= 1'b0;
+        end
+      end
+      pending_r <= pending_r + look_cnt_t'(look_reserve) - look_cnt_t'(pair_pop);
+    end
+  end
+
+  // answers come back in issue order, build side first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      answer_probe_r <= 1'b0;
+      pair_write_r   <= '0;
+      pair_read_r    <= '0;
+      pair_count_r   <= '0;
+    end else begin
+      if (answer) answer_probe_r <= !answer_probe_r;
+      if (pair_push) pair_write_r <= pair_write_r + 1'b1;
+      if (pair_pop) pair_read_r <= pair_read_r + 1'b1;
+      pair_count_r <= pair_count_r + look_cnt_t'(pair_push) - look_cnt_t'(pair_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (answer && !answer_probe_r) answer_build_r <= i_info;
+    if (pair_push) begin
+      pair_build_r[pair_write_r]       <= answer_build_r;
+      pair_probe_r[pair_write_r]       <= i_info;
+      pair_build_empty_r[pair_write_r] <= (answer_build_r.records == '0);
+      pair_probe_empty_r[pair_write_r] <= (i_info.records == '0);
+    end
+  end
+
   // A partition is skipped when no pair can come from it: both sides empty,
   // an empty build side for a join that writes only matches or build rows, or
   // an empty probe side for a join that writes only probe rows.
   always_comb begin
     logic build_empty;
     logic probe_empty;
-    build_empty = (build_info_r.records == '0);
-    probe_empty = (probe_info_r.records == '0);
+    build_empty = pair_build_empty_r[pair_read_r];
+    probe_empty = pair_probe_empty_r[pair_read_r];
     skip = (build_empty && probe_empty) ||
         (build_empty && (join_type_r inside {JT_INNER, JT_SEMI, JT_RIGHT})) ||
         (probe_empty && (join_type_r inside {JT_INNER, JT_SEMI, JT_LEFT, JT_ANTI}));
   end
 
   always_ff @(posedge i_clk) begin
+    if (pair_pop) begin
+      build_info_r <= pair_build_r[pair_read_r];
+      probe_info_r <= pair_probe_r[pair_read_r];
+    end
+  end
+
+  // ===========================================================================
+  // Phase sequence
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= PART_IDLE;
-      lock_r        <= 1'b0;
-      side_r        <= SIDE_BUILD;
-      col_sent_r    <= 1'b0;
-      cmd_sent_r    <= 1'b0;
-      part_r        <= '0;
-      info_second_r <= 1'b0;
-      info_count_r  <= '0;
-      build_sent_r  <= 1'b0;
-      dirty_r       <= 1'b0;
-      scan_start_r  <= 1'b0;
-      list_free_r   <= 1'b0;
-      clean_r       <= 1'b0;
-      done_r        <= 1'b0;
+      state_r      <= PART_IDLE;
+      lock_r       <= 1'b0;
+      side_r       <= SIDE_BUILD;
+      col_sent_r   <= 1'b0;
+      cmd_sent_r   <= 1'b0;
+      part_r       <= '0;
+      part_last_r  <= 1'b0;
+      build_sent_r <= 1'b0;
+      dirty_r      <= 1'b0;
+      scan_start_r <= 1'b0;
+      list_free_r  <= 1'b0;
+      clean_r      <= 1'b0;
+      done_r       <= 1'b0;
     end else begin
       scan_start_r <= 1'b0;
       list_free_r  <= 1'b0;
@@ -227,10 +326,6 @@ module mhj_sched_part #(
       // The lock is held from the first phase to the slot release, so a
       // killed job has left both partition units before the next one starts.
       if (i_release) lock_r <= 1'b0;
-
-      if ((state_r == PART_INFO_REQ || state_r == PART_INFO_WAIT) && i_info_valid) begin
-        info_count_r <= info_count_r + 1'b1;
-      end
 
       if (!i_run) begin
         state_r <= PART_IDLE;
@@ -269,31 +364,29 @@ module mhj_sched_part #(
                 col_sent_r <= 1'b0;
                 cmd_sent_r <= 1'b0;
               end else begin
-                state_r       <= PART_INFO_REQ;
-                part_r        <= '0;
-                info_second_r <= 1'b0;
-                info_count_r  <= '0;
+                state_r <= PART_DECIDE;
+                part_r  <= '0;
               end
             end
           end
 
-          // build side lookup, then probe side; answers come back in order
-          PART_INFO_REQ: begin
-            info_second_r <= 1'b1;
-            if (info_second_r) state_r <= PART_INFO_WAIT;
-          end
-
-          PART_INFO_WAIT: begin
-            if (info_count_r == 2'd2 || (info_count_r == 2'd1 && i_info_valid)) begin
-              state_r <= PART_DECIDE;
-            end
-          end
-
+          // one partition a cycle from the lookup queue
           PART_DECIDE: begin
-            build_sent_r <= 1'b0;
-            if (skip) state_r <= PART_NEXT;
-            else if (dirty_r) state_r <= PART_CLEAN;
-            else state_r <= PART_READ_CMD;
+            if (head_valid) begin
+              part_r       <= part_r + 1'b1;
+              part_last_r  <= (part_r == last_part);
+              build_sent_r <= 1'b0;
+              if (skip) begin
+                if (part_r == last_part) begin
+                  state_r <= PART_END;
+                  done_r  <= 1'b1;
+                end
+              end else if (dirty_r) begin
+                state_r <= PART_CLEAN;
+              end else begin
+                state_r <= PART_READ_CMD;
+              end
+            end
           end
 
           // Empty buckets and an empty chain log for the next partition: the
@@ -329,24 +422,16 @@ module mhj_sched_part #(
                 state_r      <= PART_SCAN;
                 scan_start_r <= 1'b1;
               end else begin
-                state_r <= PART_NEXT;
+                state_r <= part_last_r ? PART_END : PART_DECIDE;
+                done_r  <= part_last_r;
               end
             end
           end
 
           PART_SCAN: begin
-            if (i_scan_done) state_r <= PART_NEXT;
-          end
-
-          PART_NEXT: begin
-            if (part_r == last_part) begin
-              state_r <= PART_END;
-              done_r  <= 1'b1;
-            end else begin
-              state_r       <= PART_INFO_REQ;
-              part_r        <= part_r + 1'b1;
-              info_second_r <= 1'b0;
-              info_count_r  <= '0;
+            if (i_scan_done) begin
+              state_r <= part_last_r ? PART_END : PART_DECIDE;
+              done_r  <= part_last_r;
             end
           end
 
@@ -358,28 +443,23 @@ module mhj_sched_part #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if ((state_r == PART_INFO_REQ || state_r == PART_INFO_WAIT) && i_info_valid) begin
-      if (info_count_r == '0) build_info_r <= i_info;
-      else probe_info_r <= i_info;
-    end
-  end
-
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
+  // Every request is gated with the run: the lock stays granted to the slot
+  // release, so a command shown in the cycle the run drops would be taken.
   assign o_done           = done_r;
   assign o_lock_req       = lock_r;
-  assign o_col_req        = (state_r == PART_SIDE_CMD) && !col_sent_r;
+  assign o_col_req        = i_run && (state_r == PART_SIDE_CMD) && !col_sent_r;
   assign o_col_probe      = (side_r == SIDE_PROBE);
   assign o_scan_start     = scan_start_r;
-  assign o_log_hold       = (state_r == PART_CLEAN) || (state_r == PART_CLEAN_FREE);
+  assign o_log_hold       = i_run && ((state_r == PART_CLEAN) || (state_r == PART_CLEAN_FREE));
   assign o_log_restart    = clean_r;
   assign o_bank_bump      = clean_r;
   assign o_list_free      = list_free_r;
 
-  assign o_part_cmd_valid = (state_r == PART_SIDE_CMD) && !cmd_sent_r;
+  assign o_part_cmd_valid = i_run && (state_r == PART_SIDE_CMD) && !cmd_sent_r;
   always_comb begin
     o_part_cmd.tag.slot    = slot_t'(SLOT);
     o_part_cmd.tag.epoch   = i_epoch;
@@ -388,11 +468,11 @@ module mhj_sched_part #(
     o_part_cmd.fanout_log2 = fanout_log2_r;
   end
 
-  assign o_info_req = (state_r == PART_INFO_REQ);
-  assign o_info_side = info_second_r ? SIDE_PROBE : SIDE_BUILD;
-  assign o_info_part = part_r;
+  assign o_info_req       = look_issue;
+  assign o_info_side      = look_side_r;
+  assign o_info_part      = look_part_r;
 
-  assign o_read_cmd_valid = (state_r == PART_READ_CMD);
+  assign o_read_cmd_valid = i_run && (state_r == PART_READ_CMD);
   always_comb begin
     o_read_cmd.tag.slot  = slot_t'(SLOT);
     o_read_cmd.tag.epoch = i_epoch;
@@ -410,6 +490,10 @@ module mhj_sched_part #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_part_cmd_valid || o_read_cmd_valid || o_info_req) |-> i_lock_grant);
 
+  a_quiet_without_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_run |-> !(o_col_req || o_part_cmd_valid || o_read_cmd_valid || o_info_req || o_log_hold));
+
   a_part_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_part_cmd_take |-> o_part_cmd_valid);
 
@@ -422,14 +506,27 @@ module mhj_sched_part #(
 
   a_info_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_info_valid && i_run |-> state_r inside {PART_INFO_REQ, PART_INFO_WAIT});
+      i_info_valid && i_run |-> pending_r != '0 || look_reserve);
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r <= look_cnt_t'(LOOK_DEPTH) && pair_count_r <= pending_r);
+
+  a_pair_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_push |-> pair_count_r != look_cnt_t'(LOOK_DEPTH) || pair_pop);
+
+  a_lookups_before_decide :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_issue |-> state_r inside {PART_DECIDE, PART_CLEAN, PART_CLEAN_FREE, PART_READ_CMD,
+                                     PART_PROBE, PART_SCAN});
 
   a_bound_before_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run |-> o_bound_valid);
 
   a_part_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_run && fanout_log2_r != '0 |-> part_r <= last_part);
+      i_run && look_active_r |-> look_part_r <= last_part);
 `endif
 
 endmodule

@@ -206,6 +206,8 @@ module tb_mhj_sched_part
   int     parts_done;
   bit     done_seen;
   int     restarts;
+  int     loop_start;
+  int     loop_cycles;
 
   task automatic models_reset();
     phase         = PH_IDLE;
@@ -231,6 +233,8 @@ module tb_mhj_sched_part
     parts_done      = 0;
     done_seen       = 1'b0;
     restarts        = 0;
+    loop_start      = -1;
+    loop_cycles     = -1;
   endtask
 
   task automatic quiet_inputs();
@@ -294,7 +298,8 @@ module tb_mhj_sched_part
       if (side_expect == SIDE_BUILD) begin
         side_expect = SIDE_PROBE;
       end else begin
-        phase = PH_PARTS;
+        phase      = PH_PARTS;
+        loop_start = cycle;
       end
     end
 
@@ -397,7 +402,8 @@ module tb_mhj_sched_part
     if (done) begin
       if (done_seen || parts_done != expect_parts.size() || scan_expected || scan_due >= 0)
         $fatal(1, "done after %0d of %0d partitions", parts_done, expect_parts.size());
-      done_seen = 1'b1;
+      done_seen   = 1'b1;
+      loop_cycles = cycle - loop_start;
     end
   endtask
 
@@ -450,6 +456,20 @@ module tb_mhj_sched_part
     end
   endtask
 
+  // every partition empty on both sides except busy_parts random ones
+  task automatic fill_sparse(int busy_parts);
+    bit busy[PARTS];
+    for (int count = 0; count < busy_parts; count++) busy[$urandom_range(fanout-1)] = 1'b1;
+    expect_parts.delete();
+    for (int part = 0; part < PARTS; part++) begin
+      for (int side = 0; side < 2; side++) begin
+        records[side][part] = busy[part] ? 1 + $urandom_range(500) : 0;
+      end
+      if (part < fanout && pairs_possible(records[0][part], records[1][part], join_type))
+        expect_parts.push_back(part);
+    end
+  endtask
+
   task automatic run_job(int limit);
     int start = cycle;
     models_reset();
@@ -495,7 +515,7 @@ module tb_mhj_sched_part
     fill_records(100);
     begin
       int start = cycle;
-      run_job(PARTS * 12 + 400);
+      run_job(PARTS * 4 + 400);
       $display("empty: %0d partitions in %0d cycles", PARTS, cycle - start);
     end
   endtask
@@ -526,20 +546,50 @@ module tb_mhj_sched_part
         tick();
         step();
       end
+      // The lock unit keeps the grant until the slot release, and it takes
+      // any command still offered, so none may be offered once the run drops.
       run = 1'b0;
-      quiet_inputs();
+      begin
+        logic grant = lock_grant;
+        quiet_inputs();
+        lock_grant = grant;
+      end
+      #1;
+      if (col_req || part_cmd_valid || read_cmd_valid || info_req || log_hold)
+        $fatal(1, "request offered in the cycle the run dropped");
       tick();
       if (col_req || part_cmd_valid || read_cmd_valid || info_req || log_hold)
         $fatal(1, "requests after the run dropped");
       release_slot = 1'b1;
       tick();
       release_slot = 1'b0;
+      lock_grant   = 1'b0;
       tick();
       if (lock_req) $fatal(1, "lock held after the slot release");
     end
     commit_job(3000, 3000, 2, JT_LEFT);
     fill_records(20);
     run_job(100000);
+  endtask
+
+  // Cost of the partition loop at the widest fan-out, from the probe side's
+  // done to the job's done, with the top level's lookup latency.
+  task automatic test_loop_cost();
+    int limit;
+    info_latency = 3;
+    ready_pct    = 100;
+    commit_job(0, 0, $clog2(PARTS), JT_FULL);
+    fill_records(100);
+    run_job(PARTS * 12 + 400);
+    $display("loop: %0d partitions, all empty, %0d cycles", PARTS, loop_cycles);
+    limit = 2 * PARTS + 16;
+    if (loop_cycles > limit)
+      $fatal(1, "partition loop took %0d cycles, more than %0d", loop_cycles, limit);
+    commit_job(4000, 4000, $clog2(PARTS), JT_INNER);
+    fill_sparse(4);
+    run_job(PARTS * 12 + 2000);
+    $display("loop: %0d partitions, %0d of them read, %0d cycles", PARTS, expect_parts.size(),
+             loop_cycles);
   endtask
 
   initial begin
@@ -563,10 +613,11 @@ module tb_mhj_sched_part
     tick(2);
     case (test_name)
       "phases": test_phases();
-      "empty":  test_empty();
-      "bound":  test_bound();
-      "kill":   test_kill();
-      default:  $fatal(1, "unknown test %s", test_name);
+      "empty": test_empty();
+      "bound": test_bound();
+      "kill": test_kill();
+      "loop_cost": test_loop_cost();
+      default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("TEST PASSED");
     $finish;

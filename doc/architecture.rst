@@ -207,7 +207,9 @@ side is read by the column reader with kind KIND_PART_BUILD or
 KIND_PART_PROBE, and the normalizer sends those beats to the partitioner.
 The sequencer then walks the partitions in order. For each it looks up the
 record count of both sides in the partitioner and skips a partition from
-which no pair can come. Otherwise it clears the table for it, unless it is
+which no pair can come. The lookups are issued one a cycle and run up to four
+partitions ahead of this decision, so an empty partition costs two cycles.
+Otherwise it clears the table for it, unless it is
 the first partition read, and sends the reader one command for the build side
 and one for the probe side. To clear, the sequencer waits until every chain
 log write of the previous partition has its response and no log page is
@@ -385,7 +387,10 @@ therefore always full, an insert never reads memory, and the log leaves the
 table as write-combined bursts of up to 1 KiB into the job's chain pages.
 The log writer (``mhj_ht_log``) draws a job's first chain page at its first
 build beat and keeps one page drawn ahead, within the job's bound of B / 128
-+ 1 pages. A spill waits only while no page is in hand. The log's last
++ 1 pages. A spill waits only while no page is in hand. The node pointer is
+assigned in the bank's decision cycle from population counts of that cycle's
+spills, and the node enters the log buffer one register stage later, where
+its log index is added. The log's last
 partial burst is flushed when the build ends, and the log starts again for
 each partition.
 

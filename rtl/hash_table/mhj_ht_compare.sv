@@ -52,6 +52,8 @@ module mhj_ht_compare
   // ===========================================================================
 
   logic      s2_valid_r;
+  logic      s2_insert_r;
+  logic      s2_spill_r;
   lookup_t   s2_req_r;
   port_t     s2_port_r;
   gen_t      s2_gen_r;
@@ -59,9 +61,18 @@ module mhj_ht_compare
   way_mask_t s2_equal_r;
   slot_t     s2_slot_r     [WAYS];
 
+  // Inserts and spills get flops of their own, because the chain log counts
+  // them across every bank in the decision cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s2_valid_r <= 1'b0;
-    else s2_valid_r <= i_valid;
+    if (!i_rst_n) begin
+      s2_valid_r  <= 1'b0;
+      s2_insert_r <= 1'b0;
+      s2_spill_r  <= 1'b0;
+    end else begin
+      s2_valid_r  <= i_valid;
+      s2_insert_r <= i_valid && i_req.op == OP_INSERT;
+      s2_spill_r  <= i_valid && i_req.op == OP_INSERT && &occupied;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -135,7 +146,7 @@ module mhj_ht_compare
   header_t                                       new_header;
   logic                                          spill;
 
-  assign spill = s2_valid_r && is_insert && bucket_full;
+  assign spill = s2_spill_r;
 
   always_comb begin
     spill_filter = filter;
@@ -196,7 +207,7 @@ module mhj_ht_compare
   end
 
   assign o_spill_valid  = spill;
-  assign o_insert_valid = s2_valid_r && is_insert;
+  assign o_insert_valid = s2_insert_r;
 
   assign o_write_addr   = s2_req_r.bucket;
 
@@ -313,6 +324,11 @@ module mhj_ht_compare
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_spill_flop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_spill_r == (s2_valid_r && is_insert && bucket_full) &&
+      s2_insert_r == (s2_valid_r && is_insert));
+
   a_unmatched_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && unmatched_unit |-> hits == '0);

@@ -71,6 +71,7 @@ module mhj_ht_log
   localparam int RUN_W = $clog2(RUN_MAX + 1);
   localparam int NODE_LOW_W = $clog2(mhj_pkg::NODES_PER_PAGE);
   localparam int SEG_LOW_W = $clog2(RUN_MAX);
+  localparam int NODE_COUNT_W = $bits(node_count_t);
   localparam int OUT_W = 6;
   localparam int COUNT_W = $clog2(BANKS + 1);
 
@@ -86,6 +87,7 @@ module mhj_ht_log
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [OUT_W-1:0] out_count_t;
+  typedef logic [NODE_COUNT_W-NODE_LOW_W-1:0] node_high_t;
 
   typedef struct packed {
     mhj_pkg::node_ptr_t                        ptr;
@@ -157,50 +159,154 @@ module mhj_ht_log
 
   // Nodes of one slot are numbered in bank order within a cycle, and buffer
   // places in bank order over every slot, so the k-th spill of a cycle lands
-  // in buffer bank (tail + k) mod LANES and no two share a bank.
-  node_count_t spill_index  [BANKS];
-  seq_t        spill_seq    [BANKS];
-  logic        spill_cont   [BANKS];
-  count_t      slot_spills  [SLOTS];
-  count_t      all_spills;
-  seq_t        tail_r;
-  seq_t        head_r;
-  slot_idx_t   last_slot_r;
-  logic        last_valid_r;
+  // in buffer bank (claim + k) mod LANES and no two share a bank. Every count
+  // is a masked population count, not a running sum over the banks, because
+  // the pointer goes back to the bank's slot write in the same cycle.
+  typedef logic [NODE_LOW_W:0] low_sum_t;
+
+  logic      [BANKS-1:0] same_slot    [BANKS];
+  logic      [BANKS-1:0] lower_banks  [BANKS];
+  logic      [BANKS-1:0] slot_banks   [SLOTS];
+  count_t                spill_ahead  [BANKS];
+  count_t                spill_before [BANKS];
+  low_sum_t              spill_low    [BANKS];
+  seq_t                  spill_seq    [BANKS];
+  count_t                slot_spills  [SLOTS];
+  count_t                all_spills;
+  seq_t                  claim_r;
+  seq_t                  tail_r;
+  seq_t                  head_r;
+  slot_idx_t             last_slot_r;
+  logic                  last_valid_r;
+
+  function automatic count_t count_ones(logic [BANKS-1:0] bits);
+    count_t total;
+    total = '0;
+    for (int bank = 0; bank < BANKS; bank++) total = total + count_t'(bits[bank]);
+    return total;
+  endfunction
 
   always_comb begin
-    count_t    before_all;
-    slot_idx_t prev_slot;
-    logic      prev_valid;
-    before_all = '0;
-    prev_slot  = last_slot_r;
-    prev_valid = last_valid_r;
-    for (int slot = 0; slot < SLOTS; slot++) slot_spills[slot] = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      slot_idx_t slot;
-      slot              = slot_idx_t'(i_spill[bank].tag.slot);
-      spill_index[bank] = nodes_r[slot] + node_count_t'(slot_spills[slot]);
-      spill_seq[bank]   = tail_r + seq_t'(before_all);
-      spill_cont[bank]  = prev_valid && prev_slot == slot && spill_index[bank][SEG_LOW_W-1:0] != '0;
-      if (i_spill_valid[bank]) begin
-        slot_spills[slot] = slot_spills[slot] + 1'b1;
-        before_all        = before_all + 1'b1;
-        prev_slot         = slot;
-        prev_valid        = 1'b1;
+      for (int other = 0; other < BANKS; other++) begin
+        same_slot[bank][other]   = i_spill[other].tag.slot == i_spill[bank].tag.slot;
+        lower_banks[bank][other] = other < bank;
       end
     end
-    all_spills = before_all;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        slot_banks[slot][bank] = i_spill[bank].tag.slot == mhj_pkg::slot_t'(slot);
+      end
+    end
   end
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      slot_idx_t   slot;
-      node_count_t page_base;
-      logic        upper;
-      slot               = slot_idx_t'(i_spill[bank].tag.slot);
-      page_base          = nodes_r[slot] >> NODE_LOW_W;
-      upper              = (spill_index[bank] >> NODE_LOW_W) != page_base;
-      o_spill_node[bank] = {page_r[slot][upper], spill_index[bank][NODE_LOW_W-1:0]};
+      slot_idx_t slot;
+      slot = slot_idx_t'(i_spill[bank].tag.slot);
+      spill_ahead[bank] = count_ones(i_spill_valid & lower_banks[bank] & same_slot[bank]);
+      spill_before[bank] = count_ones(i_spill_valid & lower_banks[bank]);
+      spill_low[bank] = low_sum_t'(nodes_r[slot][NODE_LOW_W-1:0]) + low_sum_t'(spill_ahead[bank]);
+      spill_seq[bank] = claim_r + seq_t'(spill_before[bank]);
+      o_spill_node[bank] = {
+        page_r[slot][spill_low[bank][NODE_LOW_W]], spill_low[bank][NODE_LOW_W-1:0]
+      };
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_spills[slot] = count_ones(i_spill_valid & slot_banks[slot]);
+    end
+    all_spills = count_ones(i_spill_valid);
+  end
+
+  // ===========================================================================
+  // Buffer write stage
+  // ===========================================================================
+
+  // The spills are packed by buffer bank and registered before the write.
+  // The node index is added here, a cycle after the pointer, from the slot's
+  // count as it stood at the spill.
+  logic        [    LANES-1:0] stage_valid_r;
+  logic        [ROW_IDX_W-1:0] stage_row_r        [LANES];
+  slot_idx_t                   stage_slot_r       [LANES];
+  entry_t                      stage_entry_r      [LANES];
+  node_count_t                 stage_base_r       [LANES];
+  count_t                      stage_ahead_r      [LANES];
+  lane_idx_t                   stage_first_r;
+  slot_idx_t                   stage_prev_slot_r;
+  logic                        stage_prev_valid_r;
+
+  logic        [    LANES-1:0] stage_valid_nxt;
+  logic        [ROW_IDX_W-1:0] stage_row_nxt      [LANES];
+  slot_idx_t                   stage_slot_nxt     [LANES];
+  entry_t                      stage_entry_nxt    [LANES];
+  node_count_t                 stage_base_nxt     [LANES];
+  count_t                      stage_ahead_nxt    [LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_valid_nxt[lane] = 1'b0;
+      stage_row_nxt[lane]   = '0;
+      stage_slot_nxt[lane]  = '0;
+      stage_entry_nxt[lane] = '0;
+      stage_base_nxt[lane]  = '0;
+      stage_ahead_nxt[lane] = '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (i_spill_valid[bank] && (LANES == 1 || lane_idx_t'(spill_seq[bank]) == lane_idx_t'(lane))) begin
+          stage_valid_nxt[lane] = 1'b1;
+          stage_row_nxt[lane] = ROW_IDX_W'(spill_seq[bank] >> $clog2(LANES));
+          stage_slot_nxt[lane] = slot_idx_t'(i_spill[bank].tag.slot);
+          stage_entry_nxt[lane] = '{
+              ptr: o_spill_node[bank],
+              index: '0,
+              key: i_spill[bank].key,
+              row: i_spill[bank].row,
+              match: i_spill[bank].match,
+              next: i_spill[bank].next
+          };
+          stage_base_nxt[lane] = nodes_r[slot_idx_t'(i_spill[bank].tag.slot)];
+          stage_ahead_nxt[lane] = spill_ahead[bank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stage_valid_r <= '0;
+    else stage_valid_r <= stage_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_first_r      <= lane_idx_t'(claim_r);
+    stage_prev_slot_r  <= last_slot_r;
+    stage_prev_valid_r <= last_valid_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_row_r[lane]   <= stage_row_nxt[lane];
+      stage_slot_r[lane]  <= stage_slot_nxt[lane];
+      stage_entry_r[lane] <= stage_entry_nxt[lane];
+      stage_base_r[lane]  <= stage_base_nxt[lane];
+      stage_ahead_r[lane] <= stage_ahead_nxt[lane];
+    end
+  end
+
+  // A node continues the run of the node before it in buffer order when both
+  // are of one slot and it does not start a new eight-node segment.
+  node_count_t             stage_index[LANES];
+  logic        [LANES-1:0] stage_cont;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      slot_idx_t prev_slot;
+      logic      prev_valid;
+      stage_index[lane] = stage_base_r[lane] + node_count_t'(stage_ahead_r[lane]);
+      if (LANES == 1 || stage_first_r == lane_idx_t'(lane)) begin
+        prev_slot  = stage_prev_slot_r;
+        prev_valid = stage_prev_valid_r;
+      end else begin
+        prev_slot  = stage_slot_r[(lane+LANES-1)%LANES];
+        prev_valid = 1'b1;
+      end
+      stage_cont[lane] = prev_valid && prev_slot == stage_slot_r[lane] &&
+          stage_index[lane][SEG_LOW_W-1:0] != '0;
     end
   end
 
@@ -210,7 +316,6 @@ module mhj_ht_log
 
   logic      [    LANES-1:0] buf_we;
   logic      [    LANES-1:0] buf_re;
-  logic      [ROW_IDX_W-1:0] buf_wr_row  [    LANES];
   entry_t                    buf_wdata   [    LANES];
   entry_t                    buf_rdata   [    LANES];
   logic      [ROW_IDX_W-1:0] read_row;
@@ -225,23 +330,9 @@ module mhj_ht_log
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      buf_we[lane]     = 1'b0;
-      buf_wr_row[lane] = '0;
-      buf_wdata[lane]  = '0;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (i_spill_valid[bank] && (LANES == 1 || lane_idx_t'(spill_seq[bank]) == lane_idx_t'(lane))) begin
-          buf_we[lane] = 1'b1;
-          buf_wr_row[lane] = ROW_IDX_W'(spill_seq[bank] >> $clog2(LANES));
-          buf_wdata[lane] = '{
-              ptr: o_spill_node[bank],
-              index: spill_index[bank],
-              key: i_spill[bank].key,
-              row: i_spill[bank].row,
-              match: i_spill[bank].match,
-              next: i_spill[bank].next
-          };
-        end
-      end
+      buf_we[lane] = stage_valid_r[lane];
+      buf_wdata[lane] = stage_entry_r[lane];
+      buf_wdata[lane].index = stage_index[lane];
       buf_re[lane] = read_en && (LANES == 1 || read_bank == lane_idx_t'(lane)) && !buf_we[lane];
     end
   end
@@ -254,17 +345,25 @@ module mhj_ht_log
         .i_clk  (i_clk),
         .i_en   (buf_we[lane] || buf_re[lane]),
         .i_we   (buf_we[lane]),
-        .i_addr (buf_we[lane] ? buf_wr_row[lane] : read_row),
+        .i_addr (buf_we[lane] ? stage_row_r[lane] : read_row),
         .i_wdata(buf_wdata[lane]),
         .o_rdata(buf_rdata[lane])
     );
   end
 
+  logic [SEQ_W-2:0] stage_place[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_place[lane] = (SEQ_W - 1)'(unsigned'(int'(stage_row_r[lane]) * LANES + lane));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (i_spill_valid[bank]) begin
-        meta_slot_r[spill_seq[bank][SEQ_W-2:0]] <= slot_idx_t'(i_spill[bank].tag.slot);
-        meta_cont_r[spill_seq[bank][SEQ_W-2:0]] <= spill_cont[bank];
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (stage_valid_r[lane]) begin
+        meta_slot_r[stage_place[lane]] <= stage_slot_r[lane];
+        meta_cont_r[stage_place[lane]] <= stage_cont[lane];
       end
     end
   end
@@ -282,20 +381,21 @@ module mhj_ht_log
     DRAIN_DATA
   } drain_e;
 
-  drain_e                 drain_r;
-  slot_idx_t              drain_slot_r;
-  logic      [LANE_W-1:0] drain_bank_r;
-  logic                   in_burst_r;
-  entry_t                 node_r;
-  logic      [ RUN_W-1:0] run_left_r;
-  logic      [ RUN_W-1:0] run_len_r;
-  logic      [BEAT_W-1:0] beat_r;
-  seq_t                   used;
-  slot_idx_t              head_slot;
-  logic      [ RUN_W-1:0] run_len;
-  logic                   run_closed;
-  logic                   issue_ok;
-  logic                   node_done;
+  drain_e                      drain_r;
+  slot_idx_t                   drain_slot_r;
+  logic           [LANE_W-1:0] drain_bank_r;
+  logic                        in_burst_r;
+  entry_t                      node_r;
+  mhj_pkg::addr_t              req_addr_r;
+  logic           [ RUN_W-1:0] run_left_r;
+  logic           [ RUN_W-1:0] run_len_r;
+  logic           [BEAT_W-1:0] beat_r;
+  seq_t                        used;
+  slot_idx_t                   head_slot;
+  logic           [ RUN_W-1:0] run_len;
+  logic                        run_closed;
+  logic                        issue_ok;
+  logic                        node_done;
 
   assign used      = tail_r - head_r;
   assign head_slot = meta_slot_r[head_r[SEQ_W-2:0]];
@@ -381,6 +481,7 @@ module mhj_ht_log
     if (drain_r == DRAIN_NEXT && read_taken) drain_bank_r <= read_bank;
     if (drain_r == DRAIN_READ) node_r <= buf_rdata[drain_bank_r];
     if (drain_r == DRAIN_HOLD) run_len_r <= run_len;
+    if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
   end
 
   // A run is fixed at the request, so its length is taken from the cycle the
@@ -403,7 +504,7 @@ module mhj_ht_log
 
     o_wr_req_valid = drain_r == DRAIN_REQ;
     o_wr_req = '0;
-    o_wr_req.addr = mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
+    o_wr_req.addr = req_addr_r;
     o_wr_req.len = len_t'(int'(req_len) * NODE_BEATS - 1);
     o_wr_req.tag = '{slot: mhj_pkg::slot_t'(drain_slot_r), epoch: epoch_r[drain_slot_r]};
     o_wr_req.ctx = i_slot_job[drain_slot_r].ctx;
@@ -422,7 +523,7 @@ module mhj_ht_log
 
   logic      head_step;
   seq_t      head_nxt;
-  seq_t      tail_nxt;
+  seq_t      claim_nxt;
   slot_idx_t step_slot;
   logic      req_take;
   logic      resp_take;
@@ -431,7 +532,7 @@ module mhj_ht_log
   assign head_step = discard || node_done;
   assign step_slot = discard ? head_slot : drain_slot_r;
   assign head_nxt  = head_r + seq_t'(head_step);
-  assign tail_nxt  = tail_r + seq_t'(all_spills);
+  assign claim_nxt = claim_r + seq_t'(all_spills);
   assign req_take  = o_wr_req_valid && i_wr_req_ready;
   assign resp_take = i_wr_resp_valid;
   assign resp_slot = slot_idx_t'(i_wr_resp_user);
@@ -439,12 +540,14 @@ module mhj_ht_log
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r       <= '0;
+      claim_r      <= '0;
       tail_r       <= '0;
       last_valid_r <= 1'b0;
       last_slot_r  <= '0;
     end else begin
-      head_r <= head_nxt;
-      tail_r <= tail_nxt;
+      head_r  <= head_nxt;
+      claim_r <= claim_nxt;
+      tail_r  <= claim_r;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (i_spill_valid[bank]) begin
           last_valid_r <= 1'b1;
@@ -523,12 +626,12 @@ module mhj_ht_log
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      done_step[slot] = '0;
+      logic [BANKS-1:0] slot_inserts;
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (i_insert_valid[bank] && i_insert_tag[bank].slot == mhj_pkg::slot_t'(slot)) begin
-          done_step[slot] = done_step[slot] + 1'b1;
-        end
+        slot_inserts[bank] = i_insert_valid[bank] &&
+            i_insert_tag[bank].slot == mhj_pkg::slot_t'(slot);
       end
+      done_step[slot] = node_count_t'(count_ones(slot_inserts));
     end
   end
 
@@ -543,16 +646,21 @@ module mhj_ht_log
   seq_t                    free_nxt;
 
   always_comb begin
-    free_nxt = seq_t'(BUF_DEPTH) - (tail_nxt - head_nxt);
+    free_nxt = seq_t'(BUF_DEPTH) - (claim_nxt - head_nxt);
     for (int slot = 0; slot < SLOTS; slot++) begin
       node_count_t in_hand;
-      slot_beat[slot]  = i_build_valid && i_build_tag.slot == mhj_pkg::slot_t'(slot);
-      rows_nxt[slot]   = rows_r[slot] + (slot_beat[slot] ? node_count_t'(i_build_rows) : '0);
-      nodes_nxt[slot]  = nodes_r[slot] + node_count_t'(slot_spills[slot]);
-      page_shift[slot] = (nodes_nxt[slot] >> NODE_LOW_W) != (nodes_r[slot] >> NODE_LOW_W);
-      page_fill[slot]  = draw_take && draw_slot_r == slot_idx_t'(slot);
-      pages_nxt[slot]  = pages_r[slot] + node_count_t'(page_fill[slot]);
-      valid_nxt[slot]  = page_valid_r[slot];
+      low_sum_t    low_nxt;
+      slot_beat[slot] = i_build_valid && i_build_tag.slot == mhj_pkg::slot_t'(slot);
+      rows_nxt[slot] = rows_r[slot] + (slot_beat[slot] ? node_count_t'(i_build_rows) : '0);
+      low_nxt = low_sum_t'(nodes_r[slot][NODE_LOW_W-1:0]) + low_sum_t'(slot_spills[slot]);
+      page_shift[slot] = low_nxt[NODE_LOW_W];
+      nodes_nxt[slot] = {
+        nodes_r[slot][NODE_COUNT_W-1:NODE_LOW_W] + node_high_t'(page_shift[slot]),
+        low_nxt[NODE_LOW_W-1:0]
+      };
+      page_fill[slot] = draw_take && draw_slot_r == slot_idx_t'(slot);
+      pages_nxt[slot] = pages_r[slot] + node_count_t'(page_fill[slot]);
+      valid_nxt[slot] = page_valid_r[slot];
       if (page_shift[slot]) valid_nxt[slot] = {1'b0, valid_nxt[slot][1]};
       if (page_fill[slot]) begin
         if (!valid_nxt[slot][0]) valid_nxt[slot][0] = 1'b1;
@@ -681,7 +789,8 @@ module mhj_ht_log
       o_log_first_page[slot] = first_page_r[slot];
       o_log_nodes[slot] = nodes_r[slot];
       o_slot_busy[slot] = nodes_r[slot] != drained_r[slot] || drain_holds[slot] ||
-          (draw_active_r && draw_slot_r == slot_idx_t'(slot));
+          (draw_active_r && draw_slot_r == slot_idx_t'(slot)) ||
+          (live[slot] && outstanding_r[slot] != '0);
       o_quiet[slot] = (o_log_acked[slot] || !started_r[slot]) &&
           !(draw_active_r && draw_slot_r == slot_idx_t'(slot));
     end
@@ -699,8 +808,16 @@ module mhj_ht_log
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  seq_t stage_count;
+
+  assign stage_count = seq_t'($countones(stage_valid_r));
+
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r - head_r) <= seq_t'(BUF_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r - head_r) <= seq_t'(BUF_DEPTH));
+
+  a_tail_behind_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (claim_r - tail_r) == stage_count && (tail_r - head_r) <= seq_t'(BUF_DEPTH));
 
   a_draw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -722,8 +839,8 @@ module mhj_ht_log
     // a spill never waits for a page
     a_spill_has_page :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_spill_valid[bank] |-> page_valid_r[slot_idx_t'(i_spill[bank].tag.slot)][
-        (spill_index[bank] >> NODE_LOW_W) != (nodes_r[slot_idx_t'(i_spill[bank].tag.slot)] >> NODE_LOW_W)]);
+        i_spill_valid[bank] |->
+        page_valid_r[slot_idx_t'(i_spill[bank].tag.slot)][spill_low[bank][NODE_LOW_W]]);
   end
 
   // a new job's first log write follows every write of the previous one

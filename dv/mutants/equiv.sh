@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # =============================================================================
-# equiv.sh : prove a planted fault equivalent with eqy
+# equiv.sh : prove a planted fault equivalent with eqy or ABC
 # =============================================================================
 # usage: equiv.sh <row id>
-# The fault of the row is applied to a copy of the tree, and eqy compares the
-# mutated file's module against the original on both builds, with the RAM
-# macros as black boxes. Both sides start from the same all-zero state and read
-# undefined bits as zero. Prints "<id> EQUIVALENT" only when every proof passes.
+# The fault of the row is applied to a copy of the tree, and the mutated file's
+# module is compared against the original on both builds, with the RAM macros
+# as black boxes. Both sides start from the same all-zero state and read
+# undefined bits as zero. A row listed in proofs.tsv is instead checked as one
+# sequential miter by ABC's dprove, on the top and harness given there, with
+# the macros (and with box=1 every submodule) cut into free inputs and
+# compared outputs. Prints "<id> EQUIVALENT" only when every proof passes.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -59,6 +62,63 @@ sources() {
     esac
   done | sed "s#^#$base/#" | tr '\n' ' '
 }
+
+status=0
+proof=$(awk -F'\t' -v id="$id" '$1 == id' "${EQUIV_PROOFS:-dv/mutants/proofs.tsv}" 2>/dev/null)
+if [ -n "$proof" ]; then
+  IFS=$'\t' read -r _ top box harness _ <<<"$proof"
+  [ "$harness" = - ] && harness="" || harness=$root/$harness
+  # submodules and macros become cut points shared by both sides
+  if [ "$box" = 1 ]; then cut='c:* t:$* %d'; boxes='blackbox A:top %n'
+  else cut='t:fakeram7_*'; boxes=''; fi
+  for build in BUILD_LARGE BUILD_SMALL; do
+    {
+      for side in gold gate; do
+        cat <<YS
+read_slang $(sources "$work/$side") $work/rams_bb.sv $harness --top $top -G BUILD=mhj_pkg::$build -D SYNTHESIS
+hierarchy -top $top
+$boxes
+proc
+flatten
+memory_map
+setundef -undriven -zero
+opt -fast
+expose -evert $cut
+opt_clean
+setundef -undriven -zero
+setundef -init -zero
+rename $top $side
+design -stash $side
+YS
+      done
+      cat <<YS
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+async2sync
+techmap
+setundef -zero
+opt -fast
+dffunmap
+aigmap
+opt_clean
+setundef -zero
+write_aiger -zinit $work/$build.aig
+YS
+    } >"$work/$build.ys"
+    start=$(date +%s)
+    if (cd "$work" && TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-1800}" yosys -q -l "$build.log" "$build.ys" &&
+        TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-1800}" yosys-abc -c "read_aiger $build.aig; print_stats; strash; dprove -v" \
+          >>"$build.log" 2>&1) && grep -q -E "Networks are equivalent|^UNSATISFIABLE" "$work/$build.log"; then
+      echo "$build: dprove proved the miter in $(($(date +%s) - start)) s" >>"$work/summary"
+    else
+      status=1
+    fi
+  done
+  if [ $status -eq 0 ]; then echo "$id EQUIVALENT"; else echo "$id NOT PROVED (see build/mutants/equiv/$id)"; fi
+  exit $status
+fi
 
 status=0
 for build in BUILD_LARGE BUILD_SMALL; do

@@ -6,7 +6,8 @@
 # With --ci only the rows whose suite passed in the last make test are run.
 # The faults are deliberate test bugs applied to copies; the product is untouched.
 # A build error or a wall-clock time-out is not a kill. A survivor that is not
-# waived in waivers.tsv or proved equivalent by eqy (equiv.sh) fails the run.
+# waived in waivers.tsv or proved equivalent (equiv.sh, with eqy or with ABC
+# for the rows of proofs.tsv) fails the run.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -79,8 +80,13 @@ while read -r id verdict; do
   case $verdict in
     KILLED) killed=$((killed + 1)); echo "$id killed" ;;
     WAIVED) echo "$id survived (waived)" ;;
-    EQUIVALENT) echo "$id survived, proved equivalent by eqy" ;;
-    SURVIVED) bad=$((bad + 1)); echo "$id SURVIVED (no eqy proof, see build/mutants/equiv/$id)" ;;
+    EQUIVALENT)
+      if grep -q "^$id"$'\t' dv/mutants/proofs.tsv; then
+        echo "$id survived, proved equivalent by ABC dprove"
+      else
+        echo "$id survived, proved equivalent by eqy"
+      fi ;;
+    SURVIVED) bad=$((bad + 1)); echo "$id SURVIVED (no proof, see build/mutants/equiv/$id)" ;;
     *) bad=$((bad + 1)); echo "$id $verdict" ;;
   esac
 done < <(sort <<<"$results")

@@ -1703,6 +1703,19 @@ module tb_mhj_sched
              col_cmds);
   endtask
 
+  // lone sequencer for the pass-order test
+  logic seq_start = 1'b0;
+  logic seq_done;
+
+  tb_mhj_sched_seq_pass #(
+      .BUILD(BUILD)
+  ) u_seq_pass (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_start(seq_start),
+      .o_done (seq_done)
+  );
+
   bit reset_done = 1'b0;
 
   // Everything in flight is lost with the reset, as the host interface's
@@ -1765,6 +1778,10 @@ module tb_mhj_sched
       "quota":         test_quota();
       "errors":        test_errors();
       "abort":         test_abort();
+      "seq_merge_first": begin
+        seq_start = 1'b1;
+        wait (seq_done);
+      end
       "random":        random_traffic(60000, 1'b0);
       "reset":         random_traffic(30000, 1'b1);
       default:         $fatal(1, "unknown test %s", test_name);

@@ -125,6 +125,22 @@ named in each unit's ``tests.txt``.
        The other contexts stream on-chip joins and a sort meanwhile
        (``iso_part``: partitioned joins and a sort) at a fixed 200-cycle
        latency. The measure is given in section 3
+   * - ``iso_diff``
+     - The isolation target as the difference of two runs in one simulation.
+       Contexts 1 to 3 run an on-chip join, a sort and a partitioned join
+       (the small build runs the join alone) with the memory model at a fixed
+       200-cycle latency and every ready high. Run A commits six jobs of no rows
+       on context 0, one of each join type, and aborts one of its joins in build and one in probe, each
+       at a fixed cycle of the run. Run B submits the same joins at the same
+       cycles, lets them finish and leaves the commits out. The engine is
+       reset and set up again between the runs, and the outputs of both are
+       checked against the models. The memory model's random picks are
+       reseeded from the cycle of the run, and both runs must agree on every
+       AXI4 handshake before the first event. The stall is the largest delay
+       of any other context's k-th column or output beat after the first
+       event in run A against run B. It must not exceed 32 cycles. The
+       plusarg ``+isodiff_plant=N`` holds the memory model for N cycles at
+       the first event of run A
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an

@@ -1739,6 +1739,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_part.svh"
 `include "tb_mhj_top_probe_stats.svh"
 `include "tb_mhj_top_sort_stats.svh"
+`include "tb_mhj_top_isodiff.svh"
 
   // ===========================================================================
   // Test selection

@@ -1,0 +1,505 @@
+// =============================================================================
+// tb_mhj_top_isodiff.svh : isolation measured against an undisturbed run
+// =============================================================================
+
+  // ===========================================================================
+  // Timeline and sizes
+  // ===========================================================================
+
+  // Cycles are counted from the reset that starts each run
+  localparam int ISODIFF_SEED = 32'h1D1F_0001;
+  localparam int ISODIFF_WINDOW = 1000;
+  localparam int ISODIFF_OPEN_AT = 1500;
+  localparam int ISODIFF_COMMIT_AT = 6000;
+  localparam int ISODIFF_COMMIT_GAP = 1500;
+  localparam int ISODIFF_COMMITS = 6;
+  localparam int ISODIFF_ABORT_AT = 18500;
+  localparam int ISODIFF_ABORT_GAP = 500;
+  localparam int ISODIFF_RUN_LIMIT = 400_000;
+`ifdef MHJ_SMALL
+  localparam int ISODIFF_JOIN_BUILD = 1000;
+  localparam int ISODIFF_JOIN_PROBE = 30000;
+  localparam int ISODIFF_ABORT_BUILD = 500;
+  localparam int ISODIFF_ABORT_PROBE = 4000;
+  localparam bit ISODIFF_WITH_SORT = 1'b0;
+  localparam bit ISODIFF_WITH_PART = 1'b0;
+`else
+  localparam int ISODIFF_JOIN_BUILD = 2000;
+  localparam int ISODIFF_JOIN_PROBE = 60000;
+  localparam int ISODIFF_ABORT_BUILD = 1500;
+  localparam int ISODIFF_ABORT_PROBE = 12000;
+  localparam bit ISODIFF_WITH_SORT = 1'b1;
+  localparam bit ISODIFF_WITH_PART = 1'b1;
+`endif
+  localparam int ISODIFF_SORT_CTX = 2;
+  localparam int ISODIFF_PART_CTX = 3;
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  // Run 0 leaves the events out (run B), run 1 applies them (run A)
+  int             isodiff_run_index = -1;
+  longint         isodiff_start = 0;
+  bit     [ 31:0] isodiff_rng_fold = '0;
+  bit     [127:0] isodiff_log            [2] [   $];
+  int             isodiff_handles        [2] [CTXS] [$];
+  longint         isodiff_beats          [2] [CTXS] [$];
+  longint         isodiff_event_at       [$];
+  string          isodiff_event_name     [$];
+
+  // fixed in run B, replayed in run A
+  longint         isodiff_abort_after    [2];
+  longint         isodiff_second_at = 0;
+
+  function automatic longint isodiff_now();
+    return cycle - isodiff_start;
+  endfunction
+
+  // ===========================================================================
+  // Memory model random stream
+  // ===========================================================================
+
+  // The memory model draws from the simulator's shared random stream to pick
+  // among due reads and responses. Reseeding it from the run's cycle before
+  // every edge makes both runs draw the same numbers at the same cycle, so a
+  // pick differs only where the model's state differs. The value is folded
+  // and printed only to keep the call from being removed as unused.
+  always @(negedge clk) begin
+    if (isodiff_run_index >= 0) isodiff_rng_fold ^= $urandom(ISODIFF_SEED + 32'(isodiff_now()));
+  end
+
+  // ===========================================================================
+  // Handshake log up to the first event
+  // ===========================================================================
+
+  function automatic bit [31:0] isodiff_fold(bit [DW-1:0] data);
+    bit [31:0] fold = '0;
+    for (int w = 0; w < DW / 32; w++) fold ^= data[32*w+:32];
+    return fold;
+  endfunction
+
+  function automatic void isodiff_note(bit [7:0] channel, bit [79:0] fields);
+    isodiff_log[isodiff_run_index].push_back({32'(isodiff_now()), channel, 8'b0, fields});
+  endfunction
+
+  always @(posedge clk) begin
+    if (isodiff_run_index >= 0 && rst_n && isodiff_now() < ISODIFF_COMMIT_AT) begin
+      if (axi_arvalid && axi_arready) isodiff_note(8'd0, {2'b0, axi_arid, axi_arlen, axi_araddr});
+      if (axi_awvalid && axi_awready) isodiff_note(8'd1, {2'b0, axi_awid, axi_awlen, axi_awaddr});
+      if (axi_wvalid && axi_wready) isodiff_note(8'd2, {47'b0, axi_wlast, isodiff_fold(axi_wdata)});
+      if (axi_rvalid && axi_rready)
+        isodiff_note(8'd3, {
+                     2'b0, axi_rid, 5'b0, axi_rlast, axi_rresp, 32'b0, isodiff_fold(axi_rdata)});
+      if (axi_bvalid && axi_bready) isodiff_note(8'd4, {2'b0, axi_bid, 6'b0, axi_bresp, 64'b0});
+    end
+  end
+
+  task automatic isodiff_check_prefix();
+    int count;
+    count = isodiff_log[0].size() < isodiff_log[1].size() ? isodiff_log[0].size() :
+        isodiff_log[1].size();
+    for (int i = 0; i < count; i++) begin
+      if (isodiff_log[0][i] != isodiff_log[1][i])
+        $fatal(
+            1,
+            "%s: runs A and B differ before the first event: handshake %0d is %032h in run A and %032h in run B (cycle, channel, id, address or data)",
+            test_name,
+            i,
+            isodiff_log[1][i],
+            isodiff_log[0][i]
+        );
+    end
+    if (isodiff_log[0].size() != isodiff_log[1].size())
+      $fatal(
+          1,
+          "%s: runs A and B differ before the first event: %0d handshakes in A, %0d in B",
+          test_name,
+          isodiff_log[1].size(),
+          isodiff_log[0].size()
+      );
+    $display(
+        "%s: runs A and B match cycle for cycle before the first event (%0d handshakes in %0d cycles)",
+        test_name, count, ISODIFF_COMMIT_AT);
+  endtask
+
+  // ===========================================================================
+  // Streams of the other contexts
+  // ===========================================================================
+
+  function automatic void isodiff_stream(int run, int c, string label, u64_t lo, u64_t hi,
+                                         bit is_write);
+    isodiff_handles[run][c].push_back(iso_add(label, lo, hi, is_write, 1'b0));
+  endfunction
+
+  // Column and output ranges of a job, kept as streams of the bus monitor
+  function automatic void isodiff_watch(int run, int c, desc_t desc, bit sort_job);
+    plan_t plan;
+    plan = image.read_plan(desc.plan_addr);
+    for (int side = 0; side < (sort_job ? 1 : 2); side++) begin
+      u64_t  table_addr;
+      u64_t  rows;
+      string label;
+      table_addr = side == 0 ? desc.build_table : desc.probe_table;
+      rows = u64_t'(side == 0 ? desc.build_rows : desc.probe_rows);
+      for (int i = 0; i < int'(plan.keys) && i < 4 && rows != 0; i++) begin
+        column_ref_t entry;
+        entry = image.read_column_ref(table_addr, i);
+        label = $sformatf("ctx %0d side %0d column %0d", c, side, i);
+        isodiff_stream(run, c, label, entry.data, entry.data + rows * u64_t'(plan.col_width[i]) - 1,
+                       1'b0);
+        if (entry.valid != 0)
+          isodiff_stream(run, c, {label, " bitmap"}, entry.valid, entry.valid + (rows + 7) / 8 - 1,
+                         1'b0);
+      end
+    end
+    if (desc.out_size != 0)
+      isodiff_stream(run, c, $sformatf("ctx %0d output", c), desc.out_addr,
+                     desc.out_addr + desc.out_size - 1, 1'b1);
+  endfunction
+
+  // Beats of each context in time order, in cycles of the run
+  function automatic void isodiff_collect(int run);
+    for (int c = 0; c < CTXS; c++) begin
+      isodiff_beats[run][c].delete();
+      for (int h = 0; h < isodiff_handles[run][c].size(); h++) begin
+        int s;
+        s = isodiff_handles[run][c][h];
+        for (int i = 0; i < iso_beats[s].size(); i++)
+        isodiff_beats[run][c].push_back(iso_beats[s][i] - isodiff_start);
+      end
+      isodiff_beats[run][c].sort();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  desc_t isodiff_commit_job[ISODIFF_COMMITS];
+  desc_t isodiff_abort_job [              2];
+  desc_t isodiff_join_job;
+  desc_t isodiff_sort_job;
+  desc_t isodiff_part_job;
+
+  function automatic void isodiff_make_jobs();
+    for (int n = 0; n < ISODIFF_COMMITS; n++) begin
+      gen_t g;
+      g = gen_default(random_join_plan(8'(n % 6)), 0, 0);
+      isodiff_commit_job[n] = jobs.make_join(0, g);
+    end
+    for (int k = 0; k < 2; k++)
+    isodiff_abort_job[k] = iso_join_job(0, ISODIFF_ABORT_BUILD, ISODIFF_ABORT_PROBE);
+    isodiff_join_job = iso_join_job(1, ISODIFF_JOIN_BUILD, ISODIFF_JOIN_PROBE);
+    if (ISODIFF_WITH_SORT) isodiff_sort_job = iso_sort_job(ISODIFF_SORT_CTX, ISO_SORT_ROWS);
+    if (ISODIFF_WITH_PART)
+      isodiff_part_job = iso_part_job(
+          ISODIFF_PART_CTX, ISO_PART_STREAM_BUILD, ISO_PART_STREAM_PROBE, ISO_PART_STREAM_FANOUT
+      );
+  endfunction
+
+  function automatic void isodiff_poison(desc_t desc);
+    image.fill(desc.out_addr, desc.out_size + 64, POISON);
+  endfunction
+
+  // ===========================================================================
+  // One run
+  // ===========================================================================
+
+  task automatic isodiff_wait(longint at, string what);
+    if (isodiff_now() > at)
+      $fatal(
+          1,
+          "%s: %s due at cycle %0d of the run, reached at %0d",
+          test_name,
+          what,
+          at,
+          isodiff_now()
+      );
+    while (isodiff_now() < at) @(posedge clk);
+  endtask
+
+  task automatic isodiff_event(string what);
+    isodiff_event_at.push_back(isodiff_now());
+    isodiff_event_name.push_back(what);
+  endtask
+
+  // Holds every channel of the memory model at the first event of run A
+  task automatic isodiff_plant(int cycles);
+    u_mem.set_ready(0);
+    $display("[%0d] %s: memory model held for %0d cycles", cycle, test_name, cycles);
+    repeat (cycles) @(posedge clk);
+    u_mem.set_ready(100);
+  endtask
+
+  // Aborts the running job of context 0 inside the phase of the given column
+  task automatic isodiff_abort(string what, int column);
+    longint at;
+    int     seen;
+    if (exp_q[0].size() != 1)
+      $fatal(
+          1, "%s: abort %s: %0d jobs queued on ctx 0, expected 1", test_name, what, exp_q[0].size()
+      );
+    exp_q[0][0].result.status = ST_ABORTED;
+    exp_q[0][0].result.rows_exact = 1'b0;
+    exp_q[0][0].result.pairs_exact = 1'b0;
+    exp_q[0][0].allow_ok = 1'b1;
+    at = cycle;
+    isodiff_event({"abort ", what});
+    reg_write(creg(0, CTX_CTRL), CTRL_ABORT);
+    seen = iso_seen_before(column, at);
+    if (seen == 0 || seen >= iso_total(column))
+      $fatal(
+          1,
+          "%s: abort %s fell outside the phase: %0d of %0d column beats read",
+          test_name,
+          what,
+          seen,
+          iso_total(
+              column
+          )
+      );
+    while (exp_q[0].size() != 0) wait_cycles(10);
+    reg_write(creg(0, CTX_CTRL), CTRL_ENABLE);
+  endtask
+
+  // Middle of a column's reads, in cycles after the job's doorbell
+  function automatic longint isodiff_middle(int column, longint doorbell);
+    if (iso_beats[column].size() == 0)
+      $fatal(1, "%s: column %s was never read in run B", test_name, iso_label[column]);
+    return (iso_beats[column][0] + iso_beats[column][$]) / 2 - isodiff_start - doorbell;
+  endfunction
+
+  task automatic isodiff_run(int run, int plant);
+    bit     events;
+    longint doorbell;
+    int     column;
+    events = run == 1;
+
+    // reset, then every register as in the other run
+    stop_collectors();
+    u_host.flush();
+    while (!u_mem.idle()) @(posedge clk);
+    @(posedge clk);
+    isodiff_run_index = run;
+    isodiff_start = cycle;
+    rst_n <= 1'b0;
+    wait_cycles(8);
+    rst_n <= 1'b1;
+    u_mem.set_latency(200, 200);
+    u_mem.set_ready(100);
+    u_mem.interleave_pct = 0;
+    for (int c = 0; c < CTXS; c++) begin
+      exp_q[c].delete();
+      sort_q[c].delete();
+    end
+    isodiff_poison(isodiff_join_job);
+    if (ISODIFF_WITH_SORT) isodiff_poison(isodiff_sort_job);
+    if (ISODIFF_WITH_PART) isodiff_poison(isodiff_part_job);
+    foreach (isodiff_commit_job[n]) isodiff_poison(isodiff_commit_job[n]);
+    foreach (isodiff_abort_job[k]) isodiff_poison(isodiff_abort_job[k]);
+    iso_scratch();
+    ctx_open(0);
+    ctx_open(1);
+    if (ISODIFF_WITH_SORT) sort_open(ISODIFF_SORT_CTX);
+    if (ISODIFF_WITH_PART) ctx_open(ISODIFF_PART_CTX);
+
+    // the other contexts
+    isodiff_wait(ISODIFF_OPEN_AT, "first doorbell");
+    isodiff_watch(run, 1, isodiff_join_job, 1'b0);
+    submit(1, isodiff_join_job);
+    if (ISODIFF_WITH_SORT) begin
+      isodiff_watch(run, ISODIFF_SORT_CTX, isodiff_sort_job, 1'b1);
+      sort_submit(ISODIFF_SORT_CTX, isodiff_sort_job);
+    end
+    if (ISODIFF_WITH_PART) begin
+      isodiff_watch(run, ISODIFF_PART_CTX, isodiff_part_job, 1'b0);
+      submit(ISODIFF_PART_CTX, isodiff_part_job);
+    end
+
+    // commits of short jobs on context 0
+    for (int n = 0; n < ISODIFF_COMMITS; n++) begin
+      isodiff_wait(ISODIFF_COMMIT_AT + n * ISODIFF_COMMIT_GAP, "commit");
+      if (!events) continue;
+      if (n == 0 && plant > 0)
+        fork
+          isodiff_plant(plant);
+        join_none
+      isodiff_event($sformatf("commit %0d", n));
+      submit(0, isodiff_commit_job[n]);
+    end
+
+    // a job aborted in build, then one aborted in probe
+    for (int k = 0; k < 2; k++) begin
+      doorbell = k == 0 ? longint'(ISODIFF_ABORT_AT) : isodiff_second_at;
+      isodiff_wait(doorbell, "abort job");
+      column = iso_add_column(
+          $sformatf(
+              "ctx 0 abort job %0d %s", k, k == 0 ? "build" : "probe"
+          ),
+          isodiff_abort_job[k],
+          k == 1,
+          1'b0
+      );
+      submit(0, isodiff_abort_job[k]);
+      if (events) begin
+        isodiff_wait(doorbell + isodiff_abort_after[k], "abort");
+        isodiff_abort(k == 0 ? "in build" : "in probe", column);
+      end else begin
+        while (exp_q[0].size() != 0) @(posedge clk);
+        isodiff_abort_after[k] = isodiff_middle(column, doorbell);
+        if (k == 0) isodiff_second_at = (isodiff_now() + ISODIFF_ABORT_GAP + 99) / 100 * 100;
+      end
+    end
+
+    // every job of the run completes and is checked
+    while (isodiff_now() < ISODIFF_RUN_LIMIT) begin
+      bit busy = 1'b0;
+      for (int c = 0; c < CTXS; c++) busy |= sort_q[c].size() != 0 || exp_q[c].size() != 0;
+      if (!busy) break;
+      wait_cycles(50);
+    end
+    isodiff_collect(run);
+    $display("[%0d] %s: run %s ends at cycle %0d of the run (random fold %08h)", cycle, test_name,
+             events ? "A" : "B", isodiff_now(), isodiff_rng_fold);
+  endtask
+
+  // ===========================================================================
+  // Differential stall
+  // ===========================================================================
+
+  task automatic isodiff_judge(int plant);
+    longint stall = 0;
+    int     stall_ctx = -1;
+    longint stall_at = -1;
+    longint event_worst    [$];
+    int     event_beats    [$];
+    longint last_event;
+    int     measured = 0;
+    foreach (isodiff_event_at[e]) begin
+      event_worst.push_back(longint'(-1) <<< 62);
+      event_beats.push_back(0);
+    end
+    last_event = isodiff_event_at[$];
+
+    for (int c = 1; c < CTXS; c++) begin
+      int     count;
+      int     after = 0;
+      longint worst = 0;
+      longint worst_at = -1;
+      longint ahead = 0;
+      if (isodiff_beats[0][c].size() == 0 && isodiff_beats[1][c].size() == 0) continue;
+      count = isodiff_beats[0][c].size() < isodiff_beats[1][c].size() ?
+          isodiff_beats[0][c].size() : isodiff_beats[1][c].size();
+      for (int k = 0; k < count; k++) begin
+        longint a;
+        longint b;
+        longint delay;
+        a = isodiff_beats[1][c][k];
+        b = isodiff_beats[0][c][k];
+        delay = a - b;
+        if (a < ISODIFF_COMMIT_AT && b < ISODIFF_COMMIT_AT) begin
+          if (delay != 0)
+            $fatal(
+                1,
+                "%s: runs A and B differ before the first event: ctx %0d beat %0d at %0d and %0d",
+                test_name,
+                c,
+                k,
+                a,
+                b
+            );
+          continue;
+        end
+        after++;
+        if (delay > worst) begin
+          worst = delay;
+          worst_at = b;
+        end
+        if (delay < ahead) ahead = delay;
+        foreach (isodiff_event_at[e]) begin
+          if (b >= isodiff_event_at[e] && b < isodiff_event_at[e] + ISODIFF_WINDOW) begin
+            event_beats[e]++;
+            if (delay > event_worst[e]) event_worst[e] = delay;
+          end
+        end
+      end
+      $display(
+          "%s: ctx %0d: %0d beats in run A, %0d in run B, %0d after the first event, last at %0d; largest delay %0d (run B cycle %0d), furthest ahead %0d",
+          test_name, c, isodiff_beats[1][c].size(), isodiff_beats[0][c].size(), after,
+          isodiff_beats[0][c].size() != 0 ? isodiff_beats[0][c][$] : -1, worst, worst_at, -ahead);
+      if (isodiff_beats[0][c].size() != isodiff_beats[1][c].size())
+        $display("%s: ctx %0d moved a different number of beats in the two runs", test_name, c);
+      if (isodiff_beats[0][c].size() != 0 && isodiff_beats[0][c][$] < last_event + ISODIFF_WINDOW)
+        $display(
+            "%s: ctx %0d stopped streaming before the window of the last event closed", test_name, c
+        );
+      measured += after;
+      if (worst > stall) begin
+        stall = worst;
+        stall_ctx = c;
+        stall_at = worst_at;
+      end
+    end
+
+    foreach (isodiff_event_at[e]) begin
+      if (event_beats[e] == 0)
+        $display(
+            "%s: %s at cycle %0d: no other context's beat within %0d cycles",
+            test_name,
+            isodiff_event_name[e],
+            isodiff_event_at[e],
+            ISODIFF_WINDOW
+        );
+      else
+        $display(
+            "%s: %s at cycle %0d: largest delay %0d over %0d beats within %0d cycles",
+            test_name,
+            isodiff_event_name[e],
+            isodiff_event_at[e],
+            event_worst[e],
+            event_beats[e],
+            ISODIFF_WINDOW
+        );
+    end
+    if (stall_ctx >= 0)
+      $display(
+          "%s: largest delay on ctx %0d at cycle %0d of run B", test_name, stall_ctx, stall_at
+      );
+    $display("isolation diff stall=%0d events=%0d%s", stall, isodiff_event_at.size(),
+             plant > 0 ? $sformatf(" planted=%0d", plant) : "");
+    if (measured == 0)
+      $fatal(1, "%s: no other context moved a beat after the first event", test_name);
+    if (stall > ISO_STALL_LIMIT)
+      $fatal(
+          1,
+          "%s: another context's beats were delayed by up to %0d cycles against run B, over %0d",
+          test_name,
+          stall,
+          ISO_STALL_LIMIT
+      );
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  task automatic test_iso_diff();
+    int plant = 0;
+    void'($value$plusargs("isodiff_plant=%d", plant));
+    isodiff_make_jobs();
+    isodiff_run(0, 0);
+    isodiff_run(1, plant);
+    isodiff_run_index = -1;
+    isodiff_check_prefix();
+    isodiff_judge(plant);
+    sort_finish_any();
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "iso_diff") begin
+      tests_started++;
+      test_iso_diff();
+    end
+  end

@@ -148,11 +148,15 @@ module mhj_col_reader
   // Slot liveness
   // ===========================================================================
 
-  // A slot whose job died releases its streams at once. The memory port drops
-  // responses to a dead tag, so no ring space waits for them.
+  // A slot whose job died releases its streams, one cycle after the kill is
+  // seen. The memory port drops responses to a dead tag, so no ring space
+  // waits for them.
   logic     [SLOTS-1:0] busy_r;
   job_tag_t [SLOTS-1:0] slot_tag_r;
-  logic     [SLOTS-1:0] slot_live;
+  logic     [SLOTS-1:0] slot_load;
+  logic     [SLOTS-1:0] live_now;
+  logic     [SLOTS-1:0] live_r;
+  logic     [SLOTS-1:0] reset_r;
   logic     [SLOTS-1:0] slot_reset;
   logic     [SLOTS-1:0] finish;
   logic     [SLOTS-1:0] fetch_idle;
@@ -161,12 +165,20 @@ module mhj_col_reader
   logic     [SLOTS-1:0] assembler_idle;
   job_tag_t             slot_tag       [SLOTS];
 
+  // Liveness and the slot reset are registered, so the slot state inputs
+  // reach no pick or bank path. The fetch still sees the kill at once
+  // through live_now, because a killed job must not issue another read. A
+  // load masks a registered clear, because that clear belongs to the job
+  // before it.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_live[slot] = beat_live(i_slot_state[slot], slot_tag_r[slot].epoch);
-      slot_reset[slot] = i_slot_clear[slot] || (busy_r[slot] && !slot_live[slot]);
+      epoch_t epoch;
+      slot_load[slot] = cmd_valid_r && int'(cmd_slot) == slot;
+      epoch = slot_load[slot] ? cmd_r.tag.epoch : slot_tag_r[slot].epoch;
+      live_now[slot] = beat_live(i_slot_state[slot], epoch);
+      slot_reset[slot] = reset_r[slot] && !slot_load[slot];
       slot_tag[slot] = slot_tag_r[slot];
-      unit_idle[slot]  = !busy_r[slot] && !(cmd_valid_r && int'(cmd_slot) == slot)
+      unit_idle[slot]  = !busy_r[slot] && !slot_load[slot]
                          && fetch_idle[slot] && buffer_idle[slot] && bitmap_idle[slot]
                          && assembler_idle[slot];
     end
@@ -176,18 +188,28 @@ module mhj_col_reader
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      live_r  <= '0;
+      reset_r <= '0;
+    end else begin
+      live_r  <= live_now;
+      reset_r <= i_slot_clear | (busy_r & ~slot_reset & ~live_now);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       busy_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_reset[slot] || finish[slot]) busy_r[slot] <= 1'b0;
-        else if (cmd_valid_r && int'(cmd_slot) == slot) busy_r[slot] <= 1'b1;
+        else if (slot_load[slot]) busy_r[slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (cmd_valid_r && int'(cmd_slot) == slot) slot_tag_r[slot] <= cmd_r.tag;
+      if (slot_load[slot]) slot_tag_r[slot] <= cmd_r.tag;
     end
   end
 
@@ -212,6 +234,9 @@ module mhj_col_reader
   logic [   SLOT_IDX_W-1:0]                          pick_slot;
   logic [     KEY_COLS-1:0]                          pick_used;
   logic [     KEY_COLS-1:0]                          pick_pop;
+  logic                                              issue_valid;
+  logic                                              issue;
+  logic                                              issue_stall;
   logic [     KEY_COLS-1:0][        1:0][AXI_DW-1:0] pair_data;
 
   // ===========================================================================
@@ -264,7 +289,7 @@ module mhj_col_reader
       .i_load_addr   (load_addr),
       .i_load_beats  (load_beats),
       .i_slot_tag    (slot_tag),
-      .i_slot_live   (slot_live),
+      .i_slot_live   (live_now),
       .i_slot_reset  (slot_reset),
       .i_pop         (pop),
       .o_need        (need),
@@ -306,6 +331,9 @@ module mhj_col_reader
       .i_pick_slot    (pick_slot),
       .i_pick_used    (pick_used),
       .i_pick_pop     (pick_pop),
+      .i_issue_valid  (issue_valid),
+      .i_issue        (issue),
+      .o_issue_stall  (issue_stall),
       .o_pair_data    (pair_data),
       .o_slot_idle    (buffer_idle)
   );
@@ -353,8 +381,7 @@ module mhj_col_reader
       .i_load_bitmap    (load_bitmap),
       .i_load_offset    (load_offset),
       .i_load_bit_offset(chunk_bit_offset),
-      .i_slot_state     (i_slot_state),
-      .i_slot_live      (slot_live),
+      .i_slot_live      (live_r),
       .i_slot_reset     (slot_reset),
       .o_finish         (finish),
       .o_slot_idle      (assembler_idle),
@@ -364,6 +391,9 @@ module mhj_col_reader
       .o_pick_slot      (pick_slot),
       .o_pick_used      (pick_used),
       .o_pick_pop       (pick_pop),
+      .o_issue_valid    (issue_valid),
+      .o_issue          (issue),
+      .i_issue_stall    (issue_stall),
       .i_pair_data      (pair_data),
       .o_want           (want),
       .i_read_valid     (bitmap_valid),

@@ -31,7 +31,6 @@ module mhj_col_reader_assembler
     input  logic         [  KEY_COLS-1:0][ BEAT_LOG2-1:0]             i_load_offset,
     input  logic         [  KEY_COLS-1:0][CHUNK_LOG2-1:0]             i_load_bit_offset,
     // slot control
-    input  slot_state_t                                               i_slot_state     [SLOTS],
     input  logic         [     SLOTS-1:0]                             i_slot_live,
     input  logic         [     SLOTS-1:0]                             i_slot_reset,
     output logic         [     SLOTS-1:0]                             o_finish,
@@ -43,6 +42,9 @@ module mhj_col_reader_assembler
     output logic         [SLOT_IDX_W-1:0]                             o_pick_slot,
     output logic         [  KEY_COLS-1:0]                             o_pick_used,
     output logic         [  KEY_COLS-1:0]                             o_pick_pop,
+    output logic                                                      o_issue_valid,
+    output logic                                                      o_issue,
+    input  logic                                                      i_issue_stall,
     input  logic         [  KEY_COLS-1:0][           1:0][AXI_DW-1:0] i_pair_data,
     // bitmap ring reads
     output logic         [  DSTREAMS-1:0]                             o_want,
@@ -145,9 +147,10 @@ module mhj_col_reader_assembler
   // Group pick
   // ===========================================================================
 
-  // A pick reads the banks, and its slice is cut from the pair a cycle
-  // later. The pair stays put while the read stage waits, because only picks
-  // change it.
+  // A pick registers the group, its issue reads the banks, and its slice is
+  // cut from the pair a cycle later. The pair stays put while the read stage
+  // waits, because only issues change it. The buffer can stall an issue for
+  // a cycle to let a forced write in.
   typedef struct packed {
     beat_hdr_t                          hdr;
     logic [LANE_CNT_W-1:0]              rows;
@@ -175,6 +178,10 @@ module mhj_col_reader_assembler
   logic                    pick_any;
   logic                    pick;
   pick_t                   pick_next;
+  pick_t                   issue_r;
+  logic                    issue_valid_r;
+  logic                    issue_move;
+  logic   [SLOT_IDX_W-1:0] issue_slot;
   pick_t                   read_r;
   logic                    read_valid_r;
   logic                    read_move;
@@ -186,14 +193,16 @@ module mhj_col_reader_assembler
   logic                    group_free;
   logic                    out_free;
 
-  assign group_alive = beat_live(
-      i_slot_state[SLOT_IDX_W'(group_r.hdr.tag.slot)], group_r.hdr.tag.epoch
-  );
+  // A group in flight belongs to its slot's current job, so the slot's
+  // registered liveness stands for its epoch check.
+  assign group_alive = i_slot_live[SLOT_IDX_W'(group_r.hdr.tag.slot)];
   assign out_free = !o_beat_valid || i_beat_ready;
   assign group_move = group_valid_r && group_alive && out_free;
   assign group_free = !group_valid_r || !group_alive || out_free;
   assign read_move = read_valid_r && group_free;
-  assign pick = pick_any && (!read_valid_r || read_move);
+  assign issue_slot = SLOT_IDX_W'(issue_r.hdr.tag.slot);
+  assign issue_move = issue_valid_r && !i_issue_stall && (!read_valid_r || read_move);
+  assign pick = pick_any && (!issue_valid_r || issue_move);
 
   mhj_rr_arb #(
       .N(SLOTS)
@@ -225,20 +234,34 @@ module mhj_col_reader_assembler
     end
   end
 
-  assign o_pick      = pick;
-  assign o_pick_slot = pick_slot;
-  assign o_pick_used = (group_rows[pick_slot] != '0) ? used_r[pick_slot] : '0;
+  assign o_pick        = pick;
+  assign o_pick_slot   = pick_slot;
+  assign o_pick_used   = (group_rows[pick_slot] != '0) ? used_r[pick_slot] : '0;
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue       = issue_move;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
-    end else if (pick || read_move) begin
-      read_valid_r <= pick;
+      issue_valid_r <= 1'b0;
+    end else if (pick || issue_move) begin
+      issue_valid_r <= pick;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pick) read_r <= pick_next;
+    if (pick) issue_r <= pick_next;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else if (issue_move || read_move) begin
+      read_valid_r <= issue_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_move) read_r <= issue_r;
   end
 
   // Each column slice starts at the column's byte offset in its pair.
@@ -275,11 +298,13 @@ module mhj_col_reader_assembler
   logic [SLOTS-1:0] slot_pick;
   logic [SLOTS-1:0] slot_load;
 
+  // A slot finishes when its last group issues, not at the pick, because the
+  // buffer must keep the group's blocks until their banks are read.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_pick[slot] = pick && pick_grant[slot];
       slot_load[slot] = i_load && int'(i_load_slot) == slot;
-      o_finish[slot]  = slot_pick[slot] && pick_next.hdr.last;
+      o_finish[slot]  = issue_move && issue_r.hdr.last && int'(issue_slot) == slot;
     end
   end
 
@@ -431,6 +456,7 @@ module mhj_col_reader_assembler
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_slot_idle[slot] = !run_r[slot]
+          && !(issue_valid_r && int'(issue_slot) == slot)
           && !(read_valid_r && int'(SLOT_IDX_W'(read_r.hdr.tag.slot)) == slot)
           && !(group_valid_r && int'(SLOT_IDX_W'(group_r.hdr.tag.slot)) == slot)
           && !(out_valid_r && int'(SLOT_IDX_W'(out_hdr_r.tag.slot)) == slot);
@@ -446,6 +472,12 @@ module mhj_col_reader_assembler
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
       o_beat_hdr
+  ));
+
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid_r && !issue_move |=> issue_valid_r && $stable(
+      issue_r
   ));
 
   a_read_held :

@@ -43,6 +43,9 @@ module mhj_col_reader_buffer
     input  logic [SLOT_IDX_W-1:0]                             i_pick_slot,
     input  logic [  KEY_COLS-1:0]                             i_pick_used,
     input  logic [  KEY_COLS-1:0]                             i_pick_pop,
+    input  logic                                              i_issue_valid,
+    input  logic                                              i_issue,
+    output logic                                              o_issue_stall,
     output logic [  KEY_COLS-1:0][           1:0][AXI_DW-1:0] o_pair_data,
     output logic [     SLOTS-1:0]                             o_slot_idle
 );
@@ -188,10 +191,10 @@ module mhj_col_reader_buffer
   // Pick and bank schedule
   // ===========================================================================
 
-  // Arriving beats wait in a short queue for a cycle in which no group reads
+  // Arriving beats wait in a short queue for a cycle in which no issue reads
   // their bank. A stream's beats land in order, so a count of landed beats is
-  // enough. A full queue forces its oldest entry in, and groups that need
-  // that bank wait a cycle.
+  // enough. A full queue forces its oldest entry in, and an issue that needs
+  // that bank stalls a cycle.
   localparam int QUEUE = 4;
   localparam int CAND = QUEUE + 1;
   localparam int CAND_W = $clog2(CAND);
@@ -206,9 +209,9 @@ module mhj_col_reader_buffer
   logic        [KEY_COLS-1:0][1:0]                 bank_write;
   logic        [KEY_COLS-1:0][1:0][    CAND_W-1:0] bank_pick;
   logic        [DSTREAMS-1:0][1:0]                 landing;
-  logic        [KEY_COLS-1:0][1:0]                 pick_read;
-  bank_addr_t  [KEY_COLS-1:0][1:0]                 pick_addr;
-  logic        [KEY_COLS-1:0]                      pick_first;
+  logic        [KEY_COLS-1:0][1:0]                 issue_want;
+  logic        [KEY_COLS-1:0][1:0]                 bank_read;
+  logic                                            issue_stall;
   logic        [KEY_COLS-1:0][1:0]                 beat_valid_r;
   logic        [KEY_COLS-1:0][1:0][SLOT_IDX_W-1:0] beat_slot_r;
   bank_addr_t  [KEY_COLS-1:0][1:0]                 beat_addr_r;
@@ -231,11 +234,7 @@ module mhj_col_reader_buffer
 
   always_comb begin
     for (int stream = 0; stream < DSTREAMS; stream++) begin
-      int   col;
-      logic forced_hit;
-      col = stream % KEY_COLS;
-      forced_hit = queue_full && int'(queue_r[0].col) == col && bank_use[stream][queue_r[0].bank];
-      o_ready[stream] = active_r[stream] && !stream_reset[stream] && !forced_hit
+      o_ready[stream] = active_r[stream] && !stream_reset[stream]
           && (landed_r[stream] > COUNT_W'(i_two[stream]));
     end
   end
@@ -246,13 +245,6 @@ module mhj_col_reader_buffer
     for (int col = 0; col < KEY_COLS; col++) begin
       int stream;
       stream = int'(i_pick_slot) * KEY_COLS + col;
-      pick_first[col] = first_bank[stream];
-      for (int bank = 0; bank < 2; bank++) begin
-        pick_addr[col][bank] = bank_address[stream][bank];
-        pick_read[col][bank] = i_pick && i_pick_used[col] && bank_use[stream][bank]
-            && !(beat_valid_r[col][bank] && beat_slot_r[col][bank] == i_pick_slot
-                 && beat_addr_r[col][bank] == pick_addr[col][bank]);
-      end
       if (i_pick && i_pick_used[col] && i_pick_pop[col]) begin
         pick_pop[stream]      = 1'b1;
         release_block[stream] = (read_r[stream] == LAST_BEAT);
@@ -260,7 +252,82 @@ module mhj_col_reader_buffer
     end
   end
 
-  // Each bank takes its oldest writable beat. A beat behind an older beat of
+  // ===========================================================================
+  // Issue stage
+  // ===========================================================================
+
+  // The picked group's bank addresses are registered, and its reads go out
+  // in the next cycle or later. A block the group passed goes back to the
+  // pool only when the group issues, because a stalled issue still has to
+  // read it. A reset of the slot in between has already returned it.
+  logic       [SLOT_IDX_W-1:0]      issue_slot_r;
+  logic       [  KEY_COLS-1:0]      issue_used_r;
+  logic       [  KEY_COLS-1:0][1:0] issue_use_r;
+  bank_addr_t [  KEY_COLS-1:0][1:0] issue_addr_r;
+  logic       [  KEY_COLS-1:0]      issue_first_r;
+  logic       [  KEY_COLS-1:0]      issue_release_r;
+  block_t     [  KEY_COLS-1:0]      issue_block_r;
+  logic                             issue_dead_r;
+  logic       [  KEY_COLS-1:0]      issue_free;
+
+  always_ff @(posedge i_clk) begin
+    if (i_pick) begin
+      issue_slot_r <= i_pick_slot;
+      for (int col = 0; col < KEY_COLS; col++) begin
+        int stream;
+        stream = int'(i_pick_slot) * KEY_COLS + col;
+        issue_used_r[col]  <= i_pick_used[col];
+        issue_use_r[col]   <= bank_use[stream];
+        issue_addr_r[col]  <= bank_address[stream];
+        issue_first_r[col] <= first_bank[stream];
+        issue_block_r[col] <= head_r[stream];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_release_r <= '0;
+      issue_dead_r    <= 1'b0;
+    end else if (i_pick) begin
+      for (int col = 0; col < KEY_COLS; col++) begin
+        issue_release_r[col] <= release_block[int'(i_pick_slot)*KEY_COLS+col];
+      end
+      issue_dead_r <= 1'b0;
+    end else if (i_issue) begin
+      issue_release_r <= '0;
+    end else if (i_slot_reset[issue_slot_r]) begin
+      issue_dead_r <= 1'b1;
+    end
+  end
+
+  // Reads wait for a forced write to their column and bank. Kept beats need
+  // no read.
+  assign issue_stall = queue_full
+      && issue_used_r[queue_r[0].col] && issue_use_r[queue_r[0].col][queue_r[0].bank];
+  assign o_issue_stall = issue_stall;
+
+  always_comb begin
+    for (int col = 0; col < KEY_COLS; col++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        issue_want[col][bank] = i_issue_valid && !issue_stall && issue_used_r[col]
+            && issue_use_r[col][bank]
+            && !(beat_valid_r[col][bank] && beat_slot_r[col][bank] == issue_slot_r
+                 && beat_addr_r[col][bank] == issue_addr_r[col][bank]);
+        bank_read[col][bank] = i_issue && issue_want[col][bank];
+      end
+      issue_free[col] = i_issue && issue_release_r[col] && !issue_dead_r
+          && !i_slot_reset[issue_slot_r];
+    end
+  end
+
+  // ===========================================================================
+  // Write schedule
+  // ===========================================================================
+
+  // Each bank takes its oldest writable beat. Banks the issue stage wants
+  // stay closed to writes even when the issue waits, so the schedule does
+  // not depend on the output handshake. A beat behind an older beat of
   // its stream that cannot go waits too.
   always_comb begin
     logic [DSTREAMS-1:0] blocked;
@@ -271,7 +338,7 @@ module mhj_col_reader_buffer
     landing      = '0;
     for (int index = 0; index < CAND; index++) begin
       if (cand_valid[index]) begin
-        if (!blocked[cand[index].stream] && !pick_read[cand[index].col][cand[index].bank]
+        if (!blocked[cand[index].stream] && !issue_want[cand[index].col][cand[index].bank]
             && !bank_write[cand[index].col][cand[index].bank]) begin
           cand_written[index]                           = 1'b1;
           bank_write[cand[index].col][cand[index].bank] = 1'b1;
@@ -331,13 +398,13 @@ module mhj_col_reader_buffer
       for (int bank = 0; bank < 2; bank++) begin
         bank_en[col][bank]    = 1'b0;
         bank_we[col][bank]    = 1'b0;
-        bank_addr[col][bank]  = pick_addr[col][bank];
+        bank_addr[col][bank]  = issue_addr_r[col][bank];
         bank_wdata[col][bank] = cand[bank_pick[col][bank]].data;
         if (bank_write[col][bank]) begin
           bank_en[col][bank]   = 1'b1;
           bank_we[col][bank]   = 1'b1;
           bank_addr[col][bank] = cand[bank_pick[col][bank]].addr;
-        end else if (pick_read[col][bank]) begin
+        end else if (bank_read[col][bank]) begin
           bank_en[col][bank] = 1'b1;
         end
       end
@@ -378,10 +445,10 @@ module mhj_col_reader_buffer
       beat_valid_r <= '0;
       fresh_r      <= '0;
     end else begin
-      fresh_r <= pick_read;
+      fresh_r <= bank_read;
       for (int col = 0; col < KEY_COLS; col++) begin
         for (int bank = 0; bank < 2; bank++) begin
-          if (pick_read[col][bank]) begin
+          if (bank_read[col][bank]) begin
             beat_valid_r[col][bank] <= 1'b1;
           end else if ((bank_we[col][bank] && bank_addr[col][bank] == beat_addr_r[col][bank])
                        || (i_load && beat_slot_r[col][bank] == i_load_slot)) begin
@@ -393,12 +460,12 @@ module mhj_col_reader_buffer
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_pick) first_r <= pick_first;
+    if (i_issue) first_r <= issue_first_r;
     for (int col = 0; col < KEY_COLS; col++) begin
       for (int bank = 0; bank < 2; bank++) begin
-        if (pick_read[col][bank]) begin
-          beat_slot_r[col][bank] <= i_pick_slot;
-          beat_addr_r[col][bank] <= pick_addr[col][bank];
+        if (bank_read[col][bank]) begin
+          beat_slot_r[col][bank] <= issue_slot_r;
+          beat_addr_r[col][bank] <= issue_addr_r[col][bank];
         end
         if (fresh_r[col][bank]) beat_r[col][bank] <= bank_rdata[col][bank];
       end
@@ -488,11 +555,9 @@ module mhj_col_reader_buffer
           if (!free_r[col][block] && slot_free[owner_r[col][block]]) free_r[col][block] <= 1'b1;
         end
         for (int slot = 0; slot < SLOTS; slot++) begin
-          int stream;
-          stream = slot * KEY_COLS + col;
-          if (release_block[stream]) free_r[col][head_r[stream]] <= 1'b1;
-          if (take[stream]) free_r[col][o_free_block[col]] <= 1'b0;
+          if (take[slot*KEY_COLS+col]) free_r[col][o_free_block[col]] <= 1'b0;
         end
+        if (issue_free[col]) free_r[col][issue_block_r[col]] <= 1'b1;
       end
     end
   end
@@ -516,7 +581,7 @@ module mhj_col_reader_buffer
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_slot_idle[slot] = 1'b1;
+      o_slot_idle[slot] = !(issue_release_r != '0 && !issue_dead_r && int'(issue_slot_r) == slot);
       for (int index = 0; index < CAND; index++) begin
         if (cand_valid[index] && int'(stream_slot(cand[index].stream)) == slot) begin
           o_slot_idle[slot] = 1'b0;
@@ -534,7 +599,17 @@ module mhj_col_reader_buffer
 
 `ifndef SYNTHESIS
   a_write_not_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_write & pick_read) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_write & bank_read) == '0);
+
+  a_issue_free_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_free != '0 |-> i_issue_valid);
+
+  for (genvar col = 0; col < KEY_COLS; col++) begin : g_issue_check
+    a_issue_block_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue_free[col] |-> !free_r[col][issue_block_r[col]]
+        && owner_r[col][issue_block_r[col]] == issue_slot_r);
+  end
 
   a_queue_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

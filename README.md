@@ -98,30 +98,32 @@ The figures below were measured by the testbenches named in the last column.
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.67 random, 3.72 equal, 3.66 presorted | `make test` (merge tree `rate_random`, `rate_equal`, `rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge credit limit (60), seeds 43 to 45 | none | 3.63 random, 3.80 equal, 3.79 presorted | `make test` (merge tree `rate_port_random`, `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
-| Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.87 to 3.94 unaligned | `make test` (column reader `rate`, `rate_mix`) |
+| Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 | `make test` (run generator `throughput`) |
 | Result writer W beats a cycle | none | 0.95 to 0.97 | `make test` (result writer `throughput`) |
 | Partition spill records a cycle, 200-cycle latency | none | 0.97 large build, 0.53 small build | `make test` (top `part_rate`) |
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
-| Stall of another context's column reads and output writes, beyond the same stream's longest gap away from events | at most 32 cycles | 20 around aborts (large build); 340 around commits on the large build and 669 on the small build, against baselines of 146 and 39 cycles (failed, see known issues) | `make test` (top `iso_abort`, `iso_commit`) |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | 33 worst of six join aborts in build and probe (large build); 79 and 94 for a build and a probe abort beside two join streams | `make test` (top `iso_abort`, `abort_reclaim`) |
+| Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
+| Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 76 (52) `iso_commit`, 39 (85) `iso_abort`, 121 (298) `iso_part`, 69 (175) `abort_reclaim`, 58 (161) `abort_spill`; small build: 200 (192), 58 (89), 234 (316), 206 (462), 161 (275) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `iso_abort`, `iso_part`, `abort_reclaim`, `abort_spill`) |
+| Largest delay of another context's beats against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | 930 large build, 893 small build; per commit of an inner, left, right and full outer join 1, 51, 330 and 537 cycles cumulative on the large build (missed, see known issues) | `make test` (top `iso_diff`) |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 216, probe 96, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, six join aborts beside streams 31 to 149; small build: 27 to 33 in each phase, 223 worst beside streams | `make test` (top `abort_reclaim`, `abort_spill`, `iso_abort`, `iso_part`, `chain_abort`) |
 
 ## Synthesis
 
-The figures of this section predate overflow chains, scratch pages, sort and the
-column reader's block pools; the whole design was not synthesized again (see the
-known issues).
+Every run below used the ASAP7 flow (Yosys with the slang front end,
+hierarchical) and OpenSTA at the slow corner against a 2.5 ns clock, with
+500 ps maximum and 50 ps minimum delay on every data port. The figures come
+from before placement, with an ideal clock and no wire load, and hold is not
+yet meaningful. Flip-flops are the DFF cells of the netlist, and area includes
+the RAM macros.
 
-The large build was synthesized with the ASAP7 flow (Yosys with the slang front
-end, hierarchical) and timed with OpenSTA at the slow corner against a 2.5 ns clock,
-with 500 ps maximum and 50 ps minimum delay on every data port. The run was made by
-`SYNTH_MEMORY_MAX_BITS=6736 make synth`, before the host interface's context
-register file was declared packed. Without the override that revision stopped,
-because Yosys read the register file as a 6,736-bit memory. The design has not been
-synthesized again as a whole since that change and the later hash table and
-job-end fixes. The host interface alone was, without the override, by
-`syn/run_synth.sh mhj_host_if` (worst slack +587.1 ps, no memory refused).
+The whole large build has not been synthesized since overflow chains, scratch
+pages, partitioning and sort were added (see the known issues). The last
+whole-design run, `SYNTH_MEMORY_MAX_BITS=6736 make synth` on the design before
+those units, gave the figures below. The override was needed then because Yosys
+read the host interface's context register file as a 6,736-bit memory, which
+the packed declaration since removed.
 
 | Quantity | Value |
 |---|---|
@@ -134,11 +136,36 @@ job-end fixes. The host interface alone was, without the override, by
 | Hash table dispatch window issue loop | 929 ps, slack +1,513 ps |
 | Yosys run time | 40 min |
 
-The figures come from before placement, with an ideal clock and no wire load, and
-hold is not yet meaningful. The second worst group of paths runs from the
-scheduler's slot epochs into the memory port's tracker (+521 ps). The column
-reader is the largest unit (about 272,000 cells), most of it in the assembler's
-per-column byte windows.
+Units of the present design were synthesized alone with the same configuration
+and constraints by `syn/run_synth.sh <module>`, which is the script behind
+`make synth`. The results are listed in the following table.
+
+| Unit | Revision | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Failing endpoints |
+|---|---|---|---|---|---|---|---|
+| Column reader | bitmap windows in flops | 222,207 | 24,067 | 20 fakeram7_64x256 | 57,334 | -792.9 ps | 6,464 |
+| Column reader | bitmaps read in 32-bit chunks | 175,086 | 17,033 | 20 fakeram7_64x256 | 51,021 | -526.1 ps | 6,464 |
+| Column reader | registered slot liveness and an issue stage (this revision) | 174,289 | 17,234 | 20 fakeram7_64x256 | 51,026 | +362.2 ps | 0 |
+| Hash table | chain log counted in the decision cycle | 491,623 | 62,419 | 83 | 272,185 | -198.1 ps | 687 |
+| Hash table | registered spill flags and log stage (this revision, before its one-term busy change) | 465,583 | 65,438 | 83 | 270,476 | +212.1 ps | 0 |
+| Memory port | this revision | 184,530 | 29,133 | 4 fakeram7_256x256 | 35,714 | +369.0 ps | 0 |
+| Partitioner | this revision | 121,862 | 11,836 | 10 fakeram7_256x256 | 42,150 | +492.7 ps | 0 |
+
+The column reader before its first rework, whose assembler kept three beats a
+column a slot in flops (about 33,000), was not synthesized alone. The
+assembler went from 11,234 to 4,034 flip-flops with the bitmap change, the
+buffer holds 7,704, the fetch 3,075 and the bitmap reader 1,570. The 6,464
+failing endpoints all started at the `i_slot_state` input and ran through the
+liveness check, the pick, the bank address and the write schedule into the
+buffer RAM, and register-to-register paths from the rows left through the pick
+failed by about 500 ps as well. Slot liveness and reset are now registered a
+bit a slot, and an issue stage sits between the pick and the bank reads; the
+worst path now runs from the rows left through the pick into the buffer's
+landing flags. The hash table's ten worst paths also start at `i_slot_state` and end in the output
+queues. Its dispatch window loop (`valid_r` to `wait_r`) has +1,312.4 ps. The
+memory port's worst path runs from the slot epochs into the tracker's pending
+errors, and the arrival-order pick in its reorder buffer has +990.1 ps. The
+partitioner's worst path runs from the slot state through the kill and the
+placed rows' ready into the closed-buffer queue.
 
 ## Known issues
 
@@ -171,40 +198,40 @@ test runner reports without failing the run.
   top-level figure. The tests report about 9 output writes outstanding (peak
   10) over the final pass, so the output path is the next suspect; the stall
   counters of `+sort_stats` have not been run.
-- `chain_abort` fails on the small build because the walking job ends before
-  the abort is written, so its set-up check fails; the large build runs it.
-- `iso_part` on the large build runs past its 30-minute wall-clock limit, so
-  the isolation figure beside a partitioned join is not obtained there.
-- The partition sequencer's unit test `kill` fails on the large build: its
-  assertion `a_cmd_locked` sees a partition command offered while the partition
-  lock is not granted during the test's kill sequence. It has not been traced,
-  so a kill of a partitioned job at that moment may offer a command without the
-  lock.
-- Partitioned joins run end to end, but their partition loop looks up each
-  partition's record counts one after another, about eight cycles a partition,
-  so fan-out 256 costs about 2,000 cycles even when every partition is empty.
-  The partitioner's page sequencer takes one full buffer at a time (three
-  cycles without a draw), and its read-out to placement path is untimed. The
+- Partitioned joins run end to end. The partitioner's page sequencer takes one
+  full buffer at a time (three
+  cycles without a draw). The
   partition reader's ceiling is one read beat a cycle, two records on the large
   build and one on the small. A partitioner stall holds the shared key
   normalizer, and so the column streams of every slot, as a run generator stall
   does.
-- The isolation target is not shown to hold. `iso_commit` fails on both builds
-  (340 and 669 cycles of stall by its measure), and `abort_reclaim` fails the
-  same measure on the small build (165). The measure takes the longest gap in
-  another context's AXI beats near an event, less the longest gap away from
-  events. A trace of the small build's worst window (`+iso_trace`) shows the
-  shared tuple path moving a tuple every cycle with no stall at the column
-  reader output, normalizer, hash table input, column requests or result path,
-  so these gaps are the column reader's normal pacing of 512-byte reads, and
-  the windows cover about 90% of each stream. A measure of cycles in which
-  another context's beat is ready but held back is not written yet, so the
-  target is neither met nor shown missed.
+- The isolation target is missed after two attempts at measuring it. The
+  bus-only tests (`iso_commit`, `iso_abort`, `iso_part`, and the isolation
+  check of `abort_reclaim` and `abort_spill`) take the longest run of cycles in
+  which no other context moves an AXI beat near an event (test plan, section
+  3). They read 39 to 234 cycles, but runs as long or longer occur away from
+  events, because one to three streams at 200-cycle latency go quiet together
+  while the shared path works through buffered data. A planted 64-cycle hold of
+  the memory model (`+iso_plant_stall`) shows as a 64-cycle run on the large
+  build, so that measure catches a stall of the shared path but cannot tell a
+  shorter one from pacing. The differential test `iso_diff` reruns the same
+  streams without context 0's events and compares beat by beat. Zero-row
+  commits of inner and left joins delay another context by 1 and 51 cycles on
+  the large build (2 and 4 on the small), while zero-row right and full outer
+  joins add about 280 and 200 cycles each, because their outer scan covers the
+  whole bank group even with no build rows and takes every other cycle of the
+  window's write port. Its delays carry forward from one event to the next,
+  and after the first event the memory model picks among different due IDs in
+  the two runs, so later figures also hold differences of sharing. Its planted
+  hold (`+isodiff_plant`) was run only on an earlier version whose commits
+  carried rows, where the first window already read 128 cycles, so the test is
+  not shown to catch it.
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Aborts in run generation
   and merge reclaim within 27 to 31 cycles of their last response on the small
-  build. The chain-walk abort case used to stop on the chain engine's
+  build, and within 31 to 216 cycles in every phase on the large build. The
+  chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
 - The job-end controller waits for four cycles of continuous quiet as a guard
@@ -212,32 +239,36 @@ test runner reports without failing the run.
   queue has room, so a host that stalls completions can hold a job's resources
   past 512 cycles. The pool assertions do not cover the partition buffers or
   the chain log buffer.
-- The large build was not synthesized as a whole since overflow chains, scratch
-  pages and sort were added, so the synthesis table above is out of date. A run
-  of `make synth` on the whole design was stopped by the machine's memory limit
-  after 83 minutes in Yosys (9.2 GB); a second run was started and had not
-  finished when this revision was made. The hash table alone was synthesized
-  again (`syn/run_synth.sh mhj_hash_table`): worst slack -198.1 ps at the slow
-  corner with 687 failing endpoints, all on paths from the bank compare stage
-  into the chain log's node counter and buffer write data, which need a
-  pipeline stage. The dispatch window's issue loop is not among the ten worst
-  endpoints, so its slack is above -176.7 ps (DR-11); its own figure was not
-  reported.
+- The whole large build was not synthesized since overflow chains, scratch
+  pages, partitioning and sort were added, so its table under Synthesis is out
+  of date and no per-unit flip-flop count of the whole design exists. A
+  `make synth` run started on the tree before this revision's column reader,
+  hash table and partition sequencer changes was stopped after 2 hours 38
+  minutes in Yosys (peak 9.4 GB), with ABC having mapped 121 kept modules one
+  after another, 4 of the merge network's 63 cells among them. At that pace it
+  would have needed several more hours. A run before it was stopped by the
+  machine's memory limit. Units were
+  synthesized alone instead (memory port, partitioner, hash table, column
+  reader), and the other units were not synthesized since their last changes.
 - The read credits of the chain engine (52) and the merge tree (60) together
   can hold nearly all 64 read IDs. No test runs joins on other slots during a
   final merge pass.
 - Paths not timed that are likely above 2.5 ns: the merge tree's leaf claim behind
-  each cell's 129-bit compare, the chain engine's 64-way issue pick and free-entry
-  search, the memory port's arrival-order pick, and the column reader's readiness
-  to pick to write-select path.
+  each cell's 129-bit compare, and the chain engine's 64-way issue pick and
+  free-entry search.
 - The merge network holds about 261,000 flops on the large build (32 records of
   129 bits a cell, 63 cells), more than the rest of the design together.
 - The merge cell proof passes for two lanes (k-induction, unbounded). The
   four-lane proof did not finish in 40 minutes, so it is undecided, not passed.
   `formal/merge_cell.sby` holds both; no make target runs them yet.
-- The column reader lost about 17,600 of its 41,500 flops; the validity bitmap
-  windows (8,192 flops) and 4,096 flops of kept beats remain.
-- In the hash table alone a 12,288-row build takes 4,015 cycles against the
+- The column reader keeps 17,033 flip-flops, of which the assembler holds
+  4,034 (synthesis of the unit). The validity bitmaps are read from their RAM
+  in 32-bit chunks, but 4,096 flip-flops of kept beats and about 2,600 of
+  arrival queue in the buffer remain. A version that read the even/odd pair
+  straight from the macro outputs, without kept beats, reached only 3.41 to
+  3.78 rows a cycle (0.85 to 0.96 on the small build), because a write to a
+  bank changes its macro's output, so writes to a bank still being cut wait.
+- In the hash table alone a 12,288-row build takes 3,992 cycles against the
   architecture's estimate of about 3,100 (memory model latency 20 to 200 cycles),
   and builds in several slots at once share one log buffer and make short
   bursts.
@@ -264,18 +295,22 @@ test runner reports without failing the run.
 - Coverage and the layout (`make pnr`) are not run. The grant bound and bank
   ownership are checked by simulation assertions only.
 - Mutant row M28 was drawn onto a line of a property, not of logic. A survivor
-  goes to an eqy proof (`dv/mutants/equiv.sh`, both builds, RAM macros as black
-  boxes, both sides from the same zero state); M32 is proved equivalent that
-  way. M10, M14, M36, M39, M44 and M46 survive and are waived in
-  `dv/mutants/waivers.tsv` as equivalent by reading the RTL: M10, M39, M44 and
-  M46 are equivalent only in context (M39 only for tags of built slots, M44
-  only because the sort lock loads a pass's merge and run commands in the same
-  cycle, M46 only because a finished sweep leaves every fill zero), eqy did
-  not finish on the column reader within 30 minutes (M14), and its partition
-  step did not finish on the merge tree's leaf feed (M36). That is six waivers
-  where the requirements allow two. The sequencer's unit testbench never
-  accepts a merge command, and the top-level `sort_two_pass` test does not
-  kill M44 either. The liveness function of M39 is repeated in ten units and could move to
+  goes to `dv/mutants/equiv.sh`. By default it runs an eqy proof of the mutated
+  module (both builds, RAM macros as black boxes, both sides from the same zero
+  state). A row listed in `dv/mutants/proofs.tsv` is checked instead as one
+  sequential miter by ABC's `dprove`, on the top named there, with the macros
+  (and optionally every submodule) cut into shared inputs and compared outputs.
+  M32 is proved with eqy, and M10, M14 and M36 with ABC (on both builds, M10 in
+  about 14 minutes, M14 in about 9 and M36 in about 6 under load; CI proves
+  them again on each run). M44 is killed by the scheduler test
+  `seq_merge_first`, which drives a lone sequencer whose pass takes its merge
+  command before its run command. M39 and M46 survive and are the two rows
+  waived in `dv/mutants/waivers.tsv`. M39's proof through a harness that maps
+  tags of slots the build does not have to slot 0 passed on the small build
+  and did not finish within 20 minutes on the large one. No legal input shows
+  M46, because the next command clears the sweep in the same cycle and every
+  fill is zero after the pass. A killed-mutant control (M09, M45) run through
+  the same ABC flow is reported not equivalent. The liveness function of M39 is repeated in ten units and could move to
   the package. Row M35 was removed because its line is
   gone from the merge tree's leaf feed. The sort rows were drawn with the unit
   name `sort` and their suite set by hand to the merge tree's suite.

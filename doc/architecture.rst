@@ -158,7 +158,7 @@ which writes the output buffer.
 Column blocks land in banked pools and a group of rows that straddles two
 beats is read as an even/odd beat pair, so only the output slice is held in
 flops. Validity bitmaps are read from their own RAM in 32-bit chunks, and a
-group of four rows never spans two chunks. Slot liveness is registered a bit a
+group of LANES rows never spans two chunks. Slot liveness is registered a bit a
 slot, and an issue stage separates the pick from the bank reads, so a killed
 job's group can still leave one cycle after the kill. The key normalizer drops
 it by its epoch.

@@ -307,7 +307,7 @@ test runner reports without failing the run.
   command before its run command. M39 and M46 survive and are the two rows
   waived in `dv/mutants/waivers.tsv`. M39's proof through a harness that maps
   tags of slots the build does not have to slot 0 passed on the small build
-  and did not finish within 20 minutes on the large one. No legal input shows
+  and did not finish within an hour on the large one. No legal input shows
   M46, because the next command clears the sweep in the same cycle and every
   fill is zero after the pass. A killed-mutant control (M09, M45) run through
   the same ABC flow is reported not equivalent. The liveness function of M39 is repeated in ten units and could move to

@@ -426,6 +426,17 @@ written whole, so the scan never meets stale bytes. The scan starts after
 every match-bit write of the probe phase has retired. The log scan holds up to
 40 engine entries (16 on the small build), one node read each.
 
+The bucket scan enters the dispatch window LANES buckets at a time and takes
+every other cycle of the window's write port while input beats wait, so a
+busy stream cannot starve it. A group of 16 banks needs 1,024 of these
+cycles. Each slot keeps a flag that the first build beat inserting a row
+sets and that the slot clear and each partition restart clear, together with
+the table. A scan of a slot whose flag is clear finishes its bucket part as
+it starts and never uses the write port, because none of the slot's buckets
+can hold a row of the job. Its log scan still runs and finds no node. An
+outer join with an empty build side, or with only never-match build rows,
+therefore leaves the other slots' lookups undisturbed.
+
 9 Partitioning
 ==============
 

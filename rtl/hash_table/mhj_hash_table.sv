@@ -389,6 +389,29 @@ module mhj_hash_table
   );
 
   // ===========================================================================
+  // Rows held per slot
+  // ===========================================================================
+
+  // Set by every build beat that inserts a row and cleared with the table, at
+  // the slot clear and at each partition restart. An outer scan of a slot
+  // without it would find no row, so the scan skips its buckets.
+  logic [SLOTS-1:0] filled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (beat_take && build_rows != '0 && i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot)) begin
+          filled_r[slot] <= 1'b1;
+        end else if (i_slot_clear[slot] || i_log_restart[slot]) begin
+          filled_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Chain engine
   // ===========================================================================
 
@@ -472,6 +495,7 @@ module mhj_hash_table
       .i_bank_base      (i_bank_base),
       .i_bank_group_log2(i_bank_group_log2),
       .i_slot_quiet     (~held),
+      .i_slot_filled    (filled_r),
       .o_alloc_valid    (scan_valid),
       .o_alloc          (scan_lookup),
       .i_take           (scan_take),
@@ -645,6 +669,14 @@ module mhj_hash_table
     a_bucket_end_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         bucket_end[slot] |-> bucket_scan_r[slot] || scan_start_here[slot] || !scan_live[slot]);
+
+    // every insert belongs to a table marked as holding rows
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_insert_check
+      a_insert_marked :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          insert_valid[bank] && insert_tag[bank].slot == mhj_pkg::slot_t'(slot) |->
+          filled_r[slot]);
+    end
 
     a_bucket_end_epoch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module mhj_ht_scan
     input  logic                 [      3:0] i_bank_base      [SLOTS],
     input  logic                 [      2:0] i_bank_group_log2[SLOTS],
     input  logic                 [SLOTS-1:0] i_slot_quiet,
+    input  logic                 [SLOTS-1:0] i_slot_filled,
     output logic                 [LANES-1:0] o_alloc_valid,
     output lookup_t                          o_alloc          [LANES],
     input  logic                             i_take,
@@ -119,15 +120,18 @@ module mhj_ht_scan
   // ===========================================================================
 
   logic last_take;
+  logic start_scans;
   logic finish_nxt;
 
-  assign last_take = i_take && (cursor_r + index_t'(LANES) >= total_r);
+  assign last_take   = i_take && (cursor_r + index_t'(LANES) >= total_r);
+  assign start_scans = writes_match(i_slot_job[arb_idx].plan.join_type) && i_slot_filled[arb_idx];
 
-  // Joins without a build-side outer part have nothing to scan and finish at once.
+  // Joins without a build-side outer part, and outer joins whose build put no
+  // row in the table, have nothing to scan and finish at once.
   always_comb begin
     finish_nxt = 1'b0;
     if (active_r && scan_live && last_take) finish_nxt = 1'b1;
-    if (start && !writes_match(i_slot_job[arb_idx].plan.join_type)) finish_nxt = 1'b1;
+    if (start && !start_scans) finish_nxt = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -147,7 +151,7 @@ module mhj_ht_scan
       end
 
       if (start) begin
-        active_r <= writes_match(i_slot_job[arb_idx].plan.join_type);
+        active_r <= start_scans;
         cursor_r <= '0;
       end else if (active_r && (!scan_live || last_take)) begin
         active_r <= 1'b0;
@@ -195,6 +199,11 @@ module mhj_ht_scan
 
   a_group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> log2_r <= 3'd4);
+
+  // the table keeps its rows until the scan ends
+  a_scan_has_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r && scan_live |-> i_slot_filled[SLOT_IDX_W'(tag_r.slot)]);
 
   // dead requests dropped
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pending_check

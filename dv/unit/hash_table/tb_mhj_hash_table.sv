@@ -89,6 +89,9 @@ module tb_mhj_hash_table #(
   logic         [MAX_BANKS-1:0] gen_bump_mask;
   logic         [MAX_BANKS-1:0] bank_ready;
   logic         [    SLOTS-1:0] scan_start;
+  logic         [    SLOTS-1:0] log_hold;
+  logic         [    SLOTS-1:0] log_restart;
+  logic         [    SLOTS-1:0] log_quiet;
   logic                         done_valid;
   job_tag_t                     done_tag;
   stream_kind_e                 done_kind;
@@ -148,9 +151,9 @@ module tb_mhj_hash_table #(
       .i_gen_bump_mask      (gen_bump_mask),
       .o_bank_ready         (bank_ready),
       .i_scan_start         (scan_start),
-      .i_log_hold           ('0),
-      .i_log_restart        ('0),
-      .o_log_quiet          (),
+      .i_log_hold           (log_hold),
+      .i_log_restart        (log_restart),
+      .o_log_quiet          (log_quiet),
       .o_done_valid         (done_valid),
       .o_done_tag           (done_tag),
       .o_done_kind          (done_kind),
@@ -303,6 +306,8 @@ module tb_mhj_hash_table #(
     gen_bump_valid = 1'b0;
     gen_bump_mask  = '0;
     scan_start     = '0;
+    log_hold       = '0;
+    log_restart    = '0;
     slot_clear     = '0;
     res_ready      = 1'b0;
     for (int lane = 0; lane < LANES; lane++) beat_lane[lane] = '0;
@@ -1736,6 +1741,169 @@ module tb_mhj_hash_table #(
   endtask
 
   // ===========================================================================
+  // Outer scans of tables without rows
+  // ===========================================================================
+
+  localparam int SCAN_EMPTY_LIMIT = 32;
+
+  int scan_offers = 0;
+  int scan_takes = 0;
+  int empty_scans = 0;
+  int full_scans = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.scan_valid[0]) scan_offers++;
+    if (rst_n && u_dut.scan_take) scan_takes++;
+  end
+
+  // Clears the table between partitions as the partitioned flow does: hold
+  // the chain log, wait until it is quiet, restart it, then bump the banks.
+  task automatic restart_table(job_cfg_t cfg);
+    logic [MAX_BANKS-1:0] mask;
+    int                   waited;
+    mask = group_mask(cfg.base, cfg.log2);
+    wait_idle(cfg.slot);
+    @(negedge clk);
+    log_hold[cfg.slot] = 1'b1;
+    waited = 0;
+    while (!log_quiet[cfg.slot]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "chain log of slot %0d never quiet", cfg.slot);
+    end
+    log_restart[cfg.slot] = 1'b1;
+    @(negedge clk);
+    log_restart[cfg.slot] = 1'b0;
+    bump_banks(mask);
+    log_hold[cfg.slot] = 1'b0;
+    wait_banks_ready(mask);
+  endtask
+
+  // One partition: build, probe, then a timed scan. A table that holds a row
+  // is scanned whole, one take of LANES buckets at a time. A table that holds
+  // none ends its scan within SCAN_EMPTY_LIMIT cycles and never offers a
+  // lookup to the write port.
+  task automatic run_scan_part(job_cfg_t cfg);
+    tb_row_t     build    [$];
+    tb_row_t     probe    [$];
+    int          slot;
+    int          offers;
+    int          takes;
+    int unsigned started;
+    bit          has_rows;
+    slot = cfg.slot;
+    for (int kind = 0; kind < NUM_KINDS; kind++) done_seen[slot][kind] = 1'b0;
+    make_rows(cfg, build, probe);
+    u_mem.page_bound[slot] += build.size() / 128 + 1;
+    model_join(cfg, build, probe);
+    has_rows = 1'b0;
+    foreach (build[index]) if (!build[index].never_match) has_rows = 1'b1;
+    queue_stream(cfg, build, KIND_BUILD);
+    queue_stream(cfg, probe, KIND_PROBE);
+    wait_done(slot, KIND_PROBE);
+    check_kind(slot, KIND_PROBE);
+    check_kind(slot, KIND_BUILD);
+
+    @(negedge clk);
+    offers  = scan_offers;
+    takes   = scan_takes;
+    started = cycle;
+    pulse_scan_start(slot);
+    wait_done(slot, KIND_SCAN);
+    check_kind(slot, KIND_SCAN);
+    if (has_rows) begin
+      if (scan_takes - takes != (256 << cfg.log2) / LANES) begin
+        $fatal(1, "slot %0d: scan of %0d banks took %0d lookups, expected %0d", slot,
+               1 << cfg.log2, scan_takes - takes, (256 << cfg.log2) / LANES);
+      end
+      full_scans++;
+    end else begin
+      if (scan_offers != offers) begin
+        $fatal(1, "slot %0d: scan of a table without rows offered lookups in %0d cycles", slot,
+               scan_offers - offers);
+      end
+      if (cycle - started > SCAN_EMPTY_LIMIT) begin
+        $fatal(1, "slot %0d: scan of a table without rows took %0d cycles", slot, cycle - started);
+      end
+      empty_scans++;
+    end
+  endtask
+
+  // Part shapes: no build rows, no rows at all, only never-match build rows,
+  // no probe rows, rows on both sides.
+  function automatic job_cfg_t scan_part_cfg(job_cfg_t cfg, int shape);
+    job_cfg_t part;
+    part = cfg;
+    case (shape)
+      0: part.build_rows = 0;
+      1: begin
+        part.build_rows = 0;
+        part.probe_rows = 0;
+      end
+      2: part.never_pct = 100;
+      3: part.probe_rows = 0;
+      default: ;
+    endcase
+    return part;
+  endfunction
+
+  task automatic run_scan_job(job_cfg_t cfg, int shapes[$]);
+    start_job(cfg);
+    u_mem.page_bound[cfg.slot] = 0;
+    foreach (shapes[part]) begin
+      if (part != 0) restart_table(cfg);
+      run_scan_part(scan_part_cfg(cfg, shapes[part]));
+    end
+    end_job(cfg.slot);
+    jobs_run++;
+  endtask
+
+  // Right and full outer joins whose table holds no row, alone on the whole
+  // bank set or beside inner and semi joins of the other slots, and jobs in
+  // partitions where an empty table follows or precedes a full one.
+  task automatic test_scan_empty();
+    int jobs[6][3] = '{
+        '{0, -1, -1},
+        '{1, -1, -1},
+        '{2, -1, -1},
+        '{3, -1, -1},
+        '{4, 0, 4},
+        '{1, 2, 3}
+    };
+    for (int round = 0; round < 4; round++) begin
+      stall_pct        = (round % 2 == 0) ? 0 : 10;
+      backpressure_pct = (round < 2) ? 0 : 30;
+      for (int index = 0; index < 2; index++) begin
+        join_type_e join_type;
+        join_type = (index == 0) ? JT_RIGHT : JT_FULL;
+        foreach (jobs[shape]) begin
+          job_cfg_t cfg;
+          int       shapes[$];
+          cfg      = default_cfg(0, join_type);
+          cfg.base = 0;
+          if (round % 2 == 0) begin
+            wait_workers();
+            cfg.log2 = $clog2(BANKS);
+          end else begin
+            cfg.log2 = $clog2(BANKS / SLOTS);
+            for (int slot = 1; slot < SLOTS; slot++) begin
+              if (job_q[slot].size() < 2) submit(default_cfg(slot, join_type_at(4 * (shape % 2))));
+            end
+          end
+          shapes.delete();
+          foreach (jobs[shape][part]) begin
+            if (jobs[shape][part] >= 0) shapes.push_back(jobs[shape][part]);
+          end
+          run_scan_job(cfg, shapes);
+        end
+      end
+    end
+    if (empty_scans == 0 || full_scans == 0) $fatal(1, "scan cases not all reached");
+    $display("outer scans: %0d of tables without rows, %0d of full tables", empty_scans,
+             full_scans);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1782,6 +1950,7 @@ module tb_mhj_hash_table #(
       "ht_bank_write_cycle":  test_bank_write_cycle();
       "ht_same_cycle_hazard": test_same_cycle_hazard();
       "scan_kill_waiting":    test_scan_kill_waiting();
+      "scan_empty":           test_scan_empty();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();

@@ -136,11 +136,20 @@ named in each unit's ``tests.txt``.
        reset and set up again between the runs, and the outputs of both are
        checked against the models. The memory model's random picks are
        reseeded from the cycle of the run, and both runs must agree on every
-       AXI4 handshake before the first event. The stall is the largest delay
-       of any other context's k-th column or output beat after the first
-       event in run A against run B. It must not exceed 32 cycles. The
-       plusarg ``+isodiff_plant=N`` holds the memory model for N cycles at
-       the first event of run A
+       AXI4 handshake before the first event. The delay of another context's
+       k-th column or output beat is its cycle in run A less its cycle in
+       run B. Each event is charged with the rise of that delay from the
+       context's last beat before the event to its peak before the next
+       event, and the stall is the largest charge of any event and context.
+       It must not exceed 32 cycles. The delay carried from all earlier
+       events is printed beside it
+   * - ``iso_diff_plant``
+     - The same runs, then run A again with the memory model held for 64
+       cycles at one event (commit 1 on the large build, commit 4 on the
+       small). The test passes only if the third run matches run A on every
+       beat before that event, run A charges the event at most 32 cycles and
+       the third run charges it more than 32. ``+isodiff_plant=N`` and
+       ``+isodiff_plant_event=E`` change the hold and the event
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an

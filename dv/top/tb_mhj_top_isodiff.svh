@@ -1,6 +1,3 @@
-// =============================================================================
-// tb_mhj_top_isodiff.svh : isolation measured against an undisturbed run
-// =============================================================================
 
   // ===========================================================================
   // Timeline and sizes
@@ -16,6 +13,10 @@
   localparam int ISODIFF_ABORT_AT = 18500;
   localparam int ISODIFF_ABORT_GAP = 500;
   localparam int ISODIFF_RUN_LIMIT = 400_000;
+  localparam int ISODIFF_RUN_B = 0;
+  localparam int ISODIFF_RUN_A = 1;
+  localparam int ISODIFF_RUN_PLANT = 2;
+  localparam int ISODIFF_RUNS = 3;
 `ifdef MHJ_SMALL
   localparam int ISODIFF_JOIN_BUILD = 1000;
   localparam int ISODIFF_JOIN_PROBE = 30000;
@@ -23,6 +24,7 @@
   localparam int ISODIFF_ABORT_PROBE = 4000;
   localparam bit ISODIFF_WITH_SORT = 1'b0;
   localparam bit ISODIFF_WITH_PART = 1'b0;
+  localparam int ISODIFF_PLANT_EVENT = 4;
 `else
   localparam int ISODIFF_JOIN_BUILD = 2000;
   localparam int ISODIFF_JOIN_PROBE = 60000;
@@ -30,6 +32,7 @@
   localparam int ISODIFF_ABORT_PROBE = 12000;
   localparam bit ISODIFF_WITH_SORT = 1'b1;
   localparam bit ISODIFF_WITH_PART = 1'b1;
+  localparam int ISODIFF_PLANT_EVENT = 1;
 `endif
   localparam int ISODIFF_SORT_CTX = 2;
   localparam int ISODIFF_PART_CTX = 3;
@@ -38,22 +41,34 @@
   // Run state
   // ===========================================================================
 
-  // Run 0 leaves the events out (run B), run 1 applies them (run A)
+  // Run B leaves the events out, run A applies them, and the plant run
+  // repeats run A with the memory model held at one of its events.
   int             isodiff_run_index = -1;
   longint         isodiff_start = 0;
   bit     [ 31:0] isodiff_rng_fold = '0;
-  bit     [127:0] isodiff_log            [2] [   $];
-  int             isodiff_handles        [2] [CTXS] [$];
-  longint         isodiff_beats          [2] [CTXS] [$];
-  longint         isodiff_event_at       [$];
-  string          isodiff_event_name     [$];
+  bit     [127:0] isodiff_log              [ISODIFF_RUNS] [   $];
+  int             isodiff_handles          [ISODIFF_RUNS] [CTXS] [$];
+  longint         isodiff_beats            [ISODIFF_RUNS] [CTXS] [$];
+  longint         isodiff_event_at         [ISODIFF_RUNS] [   $];
+  string          isodiff_event_name       [           $];
 
-  // fixed in run B, replayed in run A
-  longint         isodiff_abort_after    [2];
+  // fixed in run B, replayed in the others
+  longint         isodiff_abort_after      [           2];
   longint         isodiff_second_at = 0;
+
+  // The hold is planted at a commit that is charged within the limit
+  // without it. On the small build that is the semi join, which comes after
+  // the outer joins' larger delays. On the large build every later commit is
+  // charged over the limit, so the left join is used.
+  int             isodiff_plant_cycles = 0;
+  int             isodiff_plant_event = 0;
 
   function automatic longint isodiff_now();
     return cycle - isodiff_start;
+  endfunction
+
+  function automatic string isodiff_run_name(int run);
+    return run == ISODIFF_RUN_B ? "B" : run == ISODIFF_RUN_A ? "A" : "A with the plant";
   endfunction
 
   // ===========================================================================
@@ -95,32 +110,44 @@
     end
   end
 
-  task automatic isodiff_check_prefix();
+  task automatic isodiff_check_prefix(int run);
     int count;
-    count = isodiff_log[0].size() < isodiff_log[1].size() ? isodiff_log[0].size() :
-        isodiff_log[1].size();
+    count = isodiff_log[ISODIFF_RUN_B].size() < isodiff_log[run].size() ?
+        isodiff_log[ISODIFF_RUN_B].size() : isodiff_log[run].size();
     for (int i = 0; i < count; i++) begin
-      if (isodiff_log[0][i] != isodiff_log[1][i])
+      if (isodiff_log[ISODIFF_RUN_B][i] != isodiff_log[run][i])
         $fatal(
             1,
-            "%s: runs A and B differ before the first event: handshake %0d is %032h in run A and %032h in run B (cycle, channel, id, address or data)",
+            "%s: runs %s and B differ before the first event: handshake %0d is %032h in run %s and %032h in run B (cycle, channel, id, address or data)",
             test_name,
+            isodiff_run_name(
+                run
+            ),
             i,
-            isodiff_log[1][i],
-            isodiff_log[0][i]
+            isodiff_run_name(
+                run
+            ),
+            isodiff_log[run][i],
+            isodiff_log[ISODIFF_RUN_B][i]
         );
     end
-    if (isodiff_log[0].size() != isodiff_log[1].size())
+    if (isodiff_log[ISODIFF_RUN_B].size() != isodiff_log[run].size())
       $fatal(
           1,
-          "%s: runs A and B differ before the first event: %0d handshakes in A, %0d in B",
+          "%s: runs %s and B differ before the first event: %0d handshakes in %s, %0d in B",
           test_name,
-          isodiff_log[1].size(),
-          isodiff_log[0].size()
+          isodiff_run_name(
+              run
+          ),
+          isodiff_log[run].size(),
+          isodiff_run_name(
+              run
+          ),
+          isodiff_log[ISODIFF_RUN_B].size()
       );
     $display(
-        "%s: runs A and B match cycle for cycle before the first event (%0d handshakes in %0d cycles)",
-        test_name, count, ISODIFF_COMMIT_AT);
+        "%s: runs %s and B match cycle for cycle before the first event (%0d handshakes in %0d cycles)",
+        test_name, isodiff_run_name(run), count, ISODIFF_COMMIT_AT);
   endtask
 
   // ===========================================================================
@@ -219,17 +246,22 @@
     while (isodiff_now() < at) @(posedge clk);
   endtask
 
-  task automatic isodiff_event(string what);
-    isodiff_event_at.push_back(isodiff_now());
-    isodiff_event_name.push_back(what);
-  endtask
-
-  // Holds every channel of the memory model at the first event of run A
+  // Holds every channel of the memory model
   task automatic isodiff_plant(int cycles);
     u_mem.set_ready(0);
     $display("[%0d] %s: memory model held for %0d cycles", cycle, test_name, cycles);
     repeat (cycles) @(posedge clk);
     u_mem.set_ready(100);
+  endtask
+
+  task automatic isodiff_event(string what);
+    if (isodiff_run_index == ISODIFF_RUN_PLANT &&
+        isodiff_event_at[ISODIFF_RUN_PLANT].size() == isodiff_plant_event)
+      fork
+        isodiff_plant(isodiff_plant_cycles);
+      join_none
+    isodiff_event_at[isodiff_run_index].push_back(isodiff_now());
+    if (isodiff_run_index == ISODIFF_RUN_A) isodiff_event_name.push_back(what);
   endtask
 
   // Aborts the running job of context 0 inside the phase of the given column
@@ -270,13 +302,13 @@
     return (iso_beats[column][0] + iso_beats[column][$]) / 2 - isodiff_start - doorbell;
   endfunction
 
-  task automatic isodiff_run(int run, int plant);
+  task automatic isodiff_run(int run);
     bit     events;
     longint doorbell;
     int     column;
-    events = run == 1;
+    events = run != ISODIFF_RUN_B;
 
-    // reset, then every register as in the other run
+    // reset, then every register as in the other runs
     stop_collectors();
     u_host.flush();
     while (!u_mem.idle()) @(posedge clk);
@@ -321,10 +353,6 @@
     for (int n = 0; n < ISODIFF_COMMITS; n++) begin
       isodiff_wait(ISODIFF_COMMIT_AT + n * ISODIFF_COMMIT_GAP, "commit");
       if (!events) continue;
-      if (n == 0 && plant > 0)
-        fork
-          isodiff_plant(plant);
-        join_none
       isodiff_event($sformatf("commit %0d", n));
       submit(0, isodiff_commit_job[n]);
     end
@@ -361,49 +389,140 @@
     end
     isodiff_collect(run);
     $display("[%0d] %s: run %s ends at cycle %0d of the run (random fold %08h)", cycle, test_name,
-             events ? "A" : "B", isodiff_now(), isodiff_rng_fold);
+             isodiff_run_name(run), isodiff_now(), isodiff_rng_fold);
   endtask
 
   // ===========================================================================
   // Differential stall
   // ===========================================================================
 
-  task automatic isodiff_judge(int plant);
-    longint stall = 0;
-    int     stall_ctx = -1;
-    longint stall_at = -1;
-    longint event_worst    [$];
-    int     event_beats    [$];
+  // The k-th beat of a context in a run with events is compared with its
+  // k-th beat in run B. An event is charged with the rise of that delay from
+  // the context's last beat before the event to its largest delay up to the
+  // next event, both in cycles of the run with events, because an event can
+  // move only later beats of that run. A delay left by an earlier event is
+  // then not charged again, and every rise after the first event is charged
+  // to the event before it.
+  typedef struct {
+    longint rise;
+    int     ctx;
+    longint entry;
+    longint peak;
+    longint peak_after;
+    int     beats;
+  } isodiff_charge_t;
+
+  function automatic isodiff_charge_t isodiff_charge(int run, int e);
+    isodiff_charge_t charge;
+    longint          from;
+    longint          to;
+    charge.rise = 0;
+    charge.ctx = -1;
+    charge.entry = 0;
+    charge.peak = 0;
+    charge.peak_after = -1;
+    charge.beats = 0;
+    from = isodiff_event_at[run][e];
+    to = e + 1 < isodiff_event_at[run].size() ? isodiff_event_at[run][e+1] : longint'(1) <<< 62;
+    for (int c = 1; c < CTXS; c++) begin
+      int     count;
+      int     beats = 0;
+      longint entry = 0;
+      longint peak = 0;
+      longint peak_after = -1;
+      count = isodiff_beats[ISODIFF_RUN_B][c].size() < isodiff_beats[run][c].size() ?
+          isodiff_beats[ISODIFF_RUN_B][c].size() : isodiff_beats[run][c].size();
+      for (int k = 0; k < count; k++) begin
+        longint at;
+        longint delay;
+        at = isodiff_beats[run][c][k];
+        delay = at - isodiff_beats[ISODIFF_RUN_B][c][k];
+        if (at >= to) break;
+        if (at < from) begin
+          entry = delay;
+          continue;
+        end
+        beats++;
+        if (beats == 1 || delay > peak) begin
+          peak = delay;
+          peak_after = at - from;
+        end
+      end
+      if (beats == 0) continue;
+      if (charge.ctx < 0 || peak - entry > charge.rise) begin
+        charge.rise = peak - entry;
+        charge.ctx = c;
+        charge.entry = entry;
+        charge.peak = peak;
+        charge.peak_after = peak_after;
+      end
+      charge.beats += beats;
+    end
+    return charge;
+  endfunction
+
+  function automatic void isodiff_show_charge(int run, int e, isodiff_charge_t charge);
+    if (charge.ctx < 0)
+      $display(
+          "%s: run %s: %s at cycle %0d: no other context's beat before the next event",
+          test_name,
+          isodiff_run_name(
+              run
+          ),
+          isodiff_event_name[e],
+          isodiff_event_at[run][e]
+      );
+    else
+      $display(
+          "%s: run %s: %s at cycle %0d: charged %0d on ctx %0d, delay from %0d to %0d at %0d cycles after the event, %0d beats before the next event",
+          test_name,
+          isodiff_run_name(
+              run
+          ),
+          isodiff_event_name[e],
+          isodiff_event_at[run][e],
+          charge.rise,
+          charge.ctx,
+          charge.entry,
+          charge.peak,
+          charge.peak_after,
+          charge.beats
+      );
+  endfunction
+
+  // Beats of each context, the largest delay carried over every earlier
+  // event, and equal beats before the first event
+  function automatic int isodiff_summary(int run, output longint carried);
     longint last_event;
     int     measured = 0;
-    foreach (isodiff_event_at[e]) begin
-      event_worst.push_back(longint'(-1) <<< 62);
-      event_beats.push_back(0);
-    end
-    last_event = isodiff_event_at[$];
-
+    carried = 0;
+    last_event = isodiff_event_at[run][$];
     for (int c = 1; c < CTXS; c++) begin
       int     count;
       int     after = 0;
       longint worst = 0;
       longint worst_at = -1;
       longint ahead = 0;
-      if (isodiff_beats[0][c].size() == 0 && isodiff_beats[1][c].size() == 0) continue;
-      count = isodiff_beats[0][c].size() < isodiff_beats[1][c].size() ?
-          isodiff_beats[0][c].size() : isodiff_beats[1][c].size();
+      if (isodiff_beats[ISODIFF_RUN_B][c].size() == 0 && isodiff_beats[run][c].size() == 0)
+        continue;
+      count = isodiff_beats[ISODIFF_RUN_B][c].size() < isodiff_beats[run][c].size() ?
+          isodiff_beats[ISODIFF_RUN_B][c].size() : isodiff_beats[run][c].size();
       for (int k = 0; k < count; k++) begin
         longint a;
         longint b;
         longint delay;
-        a = isodiff_beats[1][c][k];
-        b = isodiff_beats[0][c][k];
+        a = isodiff_beats[run][c][k];
+        b = isodiff_beats[ISODIFF_RUN_B][c][k];
         delay = a - b;
         if (a < ISODIFF_COMMIT_AT && b < ISODIFF_COMMIT_AT) begin
           if (delay != 0)
             $fatal(
                 1,
-                "%s: runs A and B differ before the first event: ctx %0d beat %0d at %0d and %0d",
+                "%s: runs %s and B differ before the first event: ctx %0d beat %0d at %0d and %0d",
                 test_name,
+                isodiff_run_name(
+                    run
+                ),
                 c,
                 k,
                 a,
@@ -417,89 +536,172 @@
           worst_at = b;
         end
         if (delay < ahead) ahead = delay;
-        foreach (isodiff_event_at[e]) begin
-          if (b >= isodiff_event_at[e] && b < isodiff_event_at[e] + ISODIFF_WINDOW) begin
-            event_beats[e]++;
-            if (delay > event_worst[e]) event_worst[e] = delay;
-          end
-        end
       end
       $display(
-          "%s: ctx %0d: %0d beats in run A, %0d in run B, %0d after the first event, last at %0d; largest delay %0d (run B cycle %0d), furthest ahead %0d",
-          test_name, c, isodiff_beats[1][c].size(), isodiff_beats[0][c].size(), after,
-          isodiff_beats[0][c].size() != 0 ? isodiff_beats[0][c][$] : -1, worst, worst_at, -ahead);
-      if (isodiff_beats[0][c].size() != isodiff_beats[1][c].size())
-        $display("%s: ctx %0d moved a different number of beats in the two runs", test_name, c);
-      if (isodiff_beats[0][c].size() != 0 && isodiff_beats[0][c][$] < last_event + ISODIFF_WINDOW)
+          "%s: run %s: ctx %0d: %0d beats, %0d in run B, %0d after the first event, last at %0d; largest delay carried %0d (run B cycle %0d), furthest ahead %0d",
+          test_name, isodiff_run_name(run), c, isodiff_beats[run][c].size(),
+          isodiff_beats[ISODIFF_RUN_B][c].size(), after,
+          isodiff_beats[ISODIFF_RUN_B][c].size() != 0 ? isodiff_beats[ISODIFF_RUN_B][c][$] : -1,
+          worst, worst_at, -ahead);
+      if (isodiff_beats[ISODIFF_RUN_B][c].size() != isodiff_beats[run][c].size())
+        $display(
+            "%s: ctx %0d moved a different number of beats in runs %s and B",
+            test_name,
+            c,
+            isodiff_run_name(
+                run
+            )
+        );
+      if (isodiff_beats[ISODIFF_RUN_B][c].size() != 0 &&
+          isodiff_beats[ISODIFF_RUN_B][c][$] < last_event + ISODIFF_WINDOW)
         $display(
             "%s: ctx %0d stopped streaming before the window of the last event closed", test_name, c
         );
       measured += after;
-      if (worst > stall) begin
-        stall = worst;
-        stall_ctx = c;
-        stall_at = worst_at;
+      if (worst > carried) carried = worst;
+    end
+    return measured;
+  endfunction
+
+  task automatic isodiff_judge();
+    longint stall = 0;
+    string  stall_event = "";
+    longint carried;
+    if (isodiff_summary(ISODIFF_RUN_A, carried) == 0)
+      $fatal(1, "%s: no other context moved a beat after the first event", test_name);
+    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++) begin
+      isodiff_charge_t charge;
+      charge = isodiff_charge(ISODIFF_RUN_A, e);
+      isodiff_show_charge(ISODIFF_RUN_A, e, charge);
+      if (charge.ctx >= 0 && (stall_event == "" || charge.rise > stall)) begin
+        stall = charge.rise;
+        stall_event = isodiff_event_name[e];
       end
     end
-
-    foreach (isodiff_event_at[e]) begin
-      if (event_beats[e] == 0)
-        $display(
-            "%s: %s at cycle %0d: no other context's beat within %0d cycles",
-            test_name,
-            isodiff_event_name[e],
-            isodiff_event_at[e],
-            ISODIFF_WINDOW
-        );
-      else
-        $display(
-            "%s: %s at cycle %0d: largest delay %0d over %0d beats within %0d cycles",
-            test_name,
-            isodiff_event_name[e],
-            isodiff_event_at[e],
-            event_worst[e],
-            event_beats[e],
-            ISODIFF_WINDOW
-        );
-    end
-    if (stall_ctx >= 0)
-      $display(
-          "%s: largest delay on ctx %0d at cycle %0d of run B", test_name, stall_ctx, stall_at
-      );
-    $display("isolation diff stall=%0d events=%0d%s", stall, isodiff_event_at.size(),
-             plant > 0 ? $sformatf(" planted=%0d", plant) : "");
-    if (measured == 0)
-      $fatal(1, "%s: no other context moved a beat after the first event", test_name);
+    $display("isolation diff stall=%0d carried=%0d events=%0d", stall, carried,
+             isodiff_event_at[ISODIFF_RUN_A].size());
     if (stall > ISO_STALL_LIMIT)
       $fatal(
           1,
-          "%s: another context's beats were delayed by up to %0d cycles against run B, over %0d",
+          "%s: %s delayed another context's beats by %0d cycles against run B, over %0d",
           test_name,
+          stall_event,
           stall,
           ISO_STALL_LIMIT
       );
   endtask
 
   // ===========================================================================
-  // Test
+  // Planted hold
   // ===========================================================================
 
-  task automatic test_iso_diff();
-    int plant = 0;
-    void'($value$plusargs("isodiff_plant=%d", plant));
+  // The plant run must match run A on every beat before the planted event,
+  // charge that event with no more than the limit in run A, and charge it
+  // with more than the limit in the plant run.
+  task automatic isodiff_judge_plant();
+    isodiff_charge_t own;
+    isodiff_charge_t planted;
+    longint          at;
+    longint          carried;
+    if (isodiff_plant_cycles <= 0 || isodiff_plant_event >= isodiff_event_at[ISODIFF_RUN_A].size())
+      $fatal(
+          1,
+          "%s: no hold planted (%0d cycles at event %0d of %0d)",
+          test_name,
+          isodiff_plant_cycles,
+          isodiff_plant_event,
+          isodiff_event_at[ISODIFF_RUN_A].size()
+      );
+    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++)
+      if (e >= isodiff_event_at[ISODIFF_RUN_PLANT].size() ||
+          isodiff_event_at[ISODIFF_RUN_PLANT][e] != isodiff_event_at[ISODIFF_RUN_A][e])
+        $fatal(
+            1,
+            "%s: %s fell on different cycles in run A and the plant run",
+            test_name,
+            isodiff_event_name[e]
+        );
+    at = isodiff_event_at[ISODIFF_RUN_A][isodiff_plant_event];
+    for (int c = 1; c < CTXS; c++) begin
+      for (int k = 0; k < isodiff_beats[ISODIFF_RUN_A][c].size(); k++) begin
+        if (isodiff_beats[ISODIFF_RUN_A][c][k] >= at) break;
+        if (k >= isodiff_beats[ISODIFF_RUN_PLANT][c].size() ||
+            isodiff_beats[ISODIFF_RUN_PLANT][c][k] != isodiff_beats[ISODIFF_RUN_A][c][k])
+          $fatal(
+              1,
+              "%s: ctx %0d beat %0d differs between run A and the plant run before the hold",
+              test_name,
+              c,
+              k
+          );
+      end
+    end
+
+    void'(isodiff_summary(ISODIFF_RUN_A, carried));
+    void'(isodiff_summary(ISODIFF_RUN_PLANT, carried));
+    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++) begin
+      isodiff_show_charge(ISODIFF_RUN_A, e, isodiff_charge(ISODIFF_RUN_A, e));
+      isodiff_show_charge(ISODIFF_RUN_PLANT, e, isodiff_charge(ISODIFF_RUN_PLANT, e));
+    end
+    own = isodiff_charge(ISODIFF_RUN_A, isodiff_plant_event);
+    planted = isodiff_charge(ISODIFF_RUN_PLANT, isodiff_plant_event);
+    $display("isolation diff plant=%0d at %s: charged %0d without the hold, %0d with it",
+             isodiff_plant_cycles, isodiff_event_name[isodiff_plant_event], own.rise, planted.rise);
+    if (own.ctx < 0 || planted.ctx < 0)
+      $fatal(
+          1,
+          "%s: no other context moved a beat between %s and the next event",
+          test_name,
+          isodiff_event_name[isodiff_plant_event]
+      );
+    if (own.rise > ISO_STALL_LIMIT)
+      $fatal(
+          1,
+          "%s: %s is charged %0d cycles without the hold, over %0d, so the hold cannot be told apart",
+          test_name,
+          isodiff_event_name[isodiff_plant_event],
+          own.rise,
+          ISO_STALL_LIMIT
+      );
+    if (planted.rise <= ISO_STALL_LIMIT)
+      $fatal(
+          1,
+          "%s: a hold of %0d cycles at %s is charged %0d cycles, not over %0d",
+          test_name,
+          isodiff_plant_cycles,
+          isodiff_event_name[isodiff_plant_event],
+          planted.rise,
+          ISO_STALL_LIMIT
+      );
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_iso_diff(bit plant);
+    if (plant) begin
+      isodiff_plant_cycles = ISO_PLANT_CYCLES;
+      isodiff_plant_event  = ISODIFF_PLANT_EVENT;
+      void'($value$plusargs("isodiff_plant=%d", isodiff_plant_cycles));
+      void'($value$plusargs("isodiff_plant_event=%d", isodiff_plant_event));
+    end
     isodiff_make_jobs();
-    isodiff_run(0, 0);
-    isodiff_run(1, plant);
+    isodiff_run(ISODIFF_RUN_B);
+    isodiff_run(ISODIFF_RUN_A);
+    if (plant) isodiff_run(ISODIFF_RUN_PLANT);
     isodiff_run_index = -1;
-    isodiff_check_prefix();
-    isodiff_judge(plant);
+    isodiff_check_prefix(ISODIFF_RUN_A);
+    if (plant) isodiff_check_prefix(ISODIFF_RUN_PLANT);
+    if (plant) isodiff_judge_plant();
+    else isodiff_judge();
     sort_finish_any();
   endtask
 
   initial begin
     wait (tests_go);
-    if (test_name == "iso_diff") begin
+    if (test_name == "iso_diff" || test_name == "iso_diff_plant") begin
       tests_started++;
-      test_iso_diff();
+      test_iso_diff(test_name == "iso_diff_plant");
     end
   end

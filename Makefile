@@ -51,10 +51,10 @@ elab:
 	@echo "elab clean"
 
 # ----------------------------------------------------------------------------
-# synth: full large design through the ASAP7 flow's synthesis and timing
+# synth: large build, a synthesis run a unit, whole design timed (ASAP7)
 # ----------------------------------------------------------------------------
 synth:
-	@syn/run_synth.sh
+	@syn/synth_design.sh
 
 # ----------------------------------------------------------------------------
 # model: Murphi models, outside CI

@@ -13,6 +13,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 export SYNTH_HIERARCHICAL = 1
+# Units synthesized in their own runs (make synth) are black boxes here
+export SYNTH_BLACKBOXES   = $(MHJ_BLACKBOXES)
 
 # RAM wrappers map every array over 4,096 bits to these macros
 MHJ_MACROS                = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32

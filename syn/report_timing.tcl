@@ -3,13 +3,41 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+load_design $::env(MHJ_NETLIST) 1_2_yosys.sdc
 set report $::env(MHJ_REPORT)
 
-# Summary
+# Summary over the flattened netlist: leaf cells, flip-flops (ASAP7 DFF cells),
+# macros and area, then flip-flops by the instance at the top of each name
+set cells 0
+set flops 0
+set area 0.0
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+array set macro_count {}
+array set unit_flops {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set name [$master getName]
+  if {[$master isBlock]} {
+    incr macro_count($name)
+  } elseif {[regexp {^(ASYNC_)?DFF} $name]} {
+    incr flops
+    set unit [lindex [split [$inst getName] /] 0]
+    if {$unit eq [$inst getName]} { set unit "(top level)" }
+    incr unit_flops($unit)
+  }
+}
 set file [open $report w]
-puts $file "instances    [llength [get_cells -hierarchical *]]"
-puts $file "macros       [llength [get_cells -hierarchical -filter is_memory==1 *]]"
+puts $file "instances    $cells"
+puts $file "flip-flops   $flops"
+set macros 0
+foreach m [lsort [array names macro_count]] { incr macros $macro_count($m) }
+puts $file "macros       $macros"
+foreach m [lsort [array names macro_count]] { puts $file "  $m $macro_count($m)" }
+puts $file [format "area         %.0f um2" $area]
+puts $file "flip-flops by instance:"
+foreach u [lsort [array names unit_flops]] { puts $file "  $u $unit_flops($u)" }
 close $file
 report_worst_slack -max -digits 1 >> $report
 report_tns -digits 1 >> $report
@@ -30,7 +58,9 @@ report_checks -path_delay max -group_path_count 10 \
 report_checks -path_delay max -from [all_inputs] -to [all_outputs] \
   -group_path_count 5 -fields {fanout} -digits 1 >> $report
 
-# Hash table dispatch window, entry state back to entry state
+# Hash table dispatch window, entry state back to entry state. The search by
+# name takes over ten minutes on the whole design, so it runs on units only.
+if {$::env(DESIGN_NAME) eq "mhj_top"} { exit }
 set state {}
 foreach name {valid_r live_r blocked_r same_bank_r older_r dep_r wait_r} {
   set state [concat $state [get_cells -quiet -hierarchical *u_window/${name}*]]

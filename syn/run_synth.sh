@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_synth.sh : ASAP7 synthesis and slow-corner timing
+# run_synth.sh : ASAP7 synthesis of one module and its slow-corner timing
+#   run_synth.sh [module]   module defaults to mhj_top, with every unit inside
+#   MHJ_BLACKBOXES="a b"    modules left as black boxes (synthesized elsewhere)
+#   MHJ_TOP_PARAMS="P v"    parameters of the module as the top sets them
+#   SYN_NETLIST_ONLY=1      stop at the netlist, no timing report
 # =============================================================================
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -32,11 +36,19 @@ export TMPDIR=/tmp
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_NAME="$top" DESIGN_NICKNAME="$top"
   MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
+  MHJ_BLACKBOXES="${MHJ_BLACKBOXES:-}"
   NUM_CORES="${NUM_CORES:-$(nproc)}")
-"${flow[@]}" synth 2>&1 | tee "$work/$top.log" | tail -n 5
+# A black box has no area, so the flow's keep-by-size step is replaced by
+# keeping every module, which is what a size of 0 does anyway.
+[ -n "${MHJ_BLACKBOXES:-}" ] && flow+=(SYNTH_MINIMUM_KEEP_SIZE=)
+[ -n "${MHJ_TOP_PARAMS:-}" ] && flow+=(VERILOG_TOP_PARAMS="$MHJ_TOP_PARAMS")
+results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")
+"${flow[@]}" "$results/1_2_yosys.v" 2>&1 | tee "$work/$top.log" | tail -n 3
+[ -s "$results/1_2_yosys.v" ] || { echo "no netlist for $top"; exit 1; }
+[ "${SYN_NETLIST_ONLY:-0}" = 1 ] && exit 0
 
 # Worst paths at the slow corner
-"${flow[@]}" MHJ_REPORT="$work/${top}_timing.rpt" \
+"${flow[@]}" MHJ_REPORT="$work/${top}_timing.rpt" MHJ_NETLIST="${MHJ_NETLIST:-1_2_yosys.v}" \
   run RUN_SCRIPT="$root/syn/report_timing.tcl" >>"$work/$top.log" 2>&1
-grep -E "^(worst slack|tns|violations|instances|macros)" "$work/${top}_timing.rpt" \
+grep -E "^(worst slack|tns|violations|instances|flip-flops|macros|area)" "$work/${top}_timing.rpt" \
   || { echo "timing report missing"; exit 1; }

@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth_design.sh : whole large build, one synthesis run a unit, timed whole
+#   Each unit of mhj_top (and the merge cell, 63 alike in the merge network)
+#   is synthesized in its own run, SYN_JOBS at a time; the top is synthesized
+#   with the units as black boxes; the netlists are joined and the whole
+#   design is timed at the slow corner by syn/report_timing.tcl.
+# =============================================================================
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${SYN_WORK:-$root/build/syn}
+jobs=${SYN_JOBS:-4}
+mkdir -p "$work"
+export SYN_WORK=$work NUM_CORES=${NUM_CORES:-2}
+
+# Largest first, so that the long runs start early
+units="mhj_hash_table mhj_merge_cell mhj_col_reader mhj_mem_port mhj_partitioner
+  mhj_sched mhj_page_alloc mhj_run_writer mhj_host_if mhj_result_writer mhj_rac
+  mhj_key_norm mhj_run_gen mhj_part_reader mhj_merge_tree mhj_result_mux"
+# Parameters the top sets besides the build
+params() { case $1 in mhj_page_alloc) echo "NEXT_PORTS 2" ;; esac; }
+inner() { case $1 in mhj_merge_tree) echo mhj_merge_cell ;; mhj_top) echo "$units" | sed 's/mhj_merge_cell//' ;; esac; }
+run() {
+  MHJ_BLACKBOXES="$(inner "$1" | tr -s ' \n' '  ')" MHJ_TOP_PARAMS="$(params "$1")" SYN_NETLIST_ONLY=1 \
+    "$root/syn/run_synth.sh" "$1" >"$work/$1.out" 2>&1 \
+    && echo "synthesized $1" || { echo "synthesis of $1 failed, see $work/$1.out"; return 1; }
+}
+export -f run inner params; export root work units
+start=$(date +%s)
+printf '%s\n' $units mhj_top | xargs -P "$jobs" -I{} bash -c 'run {}'
+
+# Join the netlists. The black-box instances carry the RTL parameters, which
+# the synthesized units no longer have, so the parameter lists are dropped.
+results=$work/results/asap7
+full=$results/mhj_top/base/1_2_yosys_full.v
+for m in $units mhj_top; do
+  f=$results/$m/base/1_2_yosys.v
+  [ -s "$f" ] || { echo "netlist of $m missing"; exit 1; }
+  awk '/^ *mhj_[a-z_]+ #\($/ { sub(/ #\($/, ""); name = $0; skip = 1; next }
+       skip && /^ *\) / { sub(/^ *\) /, name " "); skip = 0 }
+       !skip' "$f"
+done >"$full"
+echo "Yosys runs took $(( ($(date +%s) - start) / 60 )) minutes"
+
+# Whole-design timing and counts
+MHJ_BLACKBOXES="$(inner mhj_top)" MHJ_NETLIST=1_2_yosys_full.v "$root/syn/run_synth.sh" mhj_top

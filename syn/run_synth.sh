@@ -1,13 +1,12 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_synth.sh : ASAP7 synthesis of one module and its slow-corner timing
-#   run_synth.sh [module]   module defaults to mhj_top, with every unit inside
-#   MHJ_BLACKBOXES="a b"    modules left as black boxes (synthesized elsewhere)
-#   MHJ_TOP_PARAMS="P v"    parameters of the module as the top sets them
-#   SYN_NETLIST_ONLY=1      stop at the netlist, no timing report
 # =============================================================================
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
+# MHJ_BLACKBOXES names modules synthesized in other runs, MHJ_TOP_PARAMS the
+# module's parameters as the top sets them, and SYN_NETLIST_ONLY=1 stops at the
+# netlist.
 top=${1:-mhj_top}
 work=${SYN_WORK:-$root/build/syn}
 mkdir -p "$work"

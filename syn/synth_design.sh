@@ -1,10 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# synth_design.sh : whole large build, one synthesis run a unit, timed whole
-#   Each unit of mhj_top (and the merge cell, 63 alike in the merge network)
-#   is synthesized in its own run, SYN_JOBS at a time; the top is synthesized
-#   with the units as black boxes; the netlists are joined and the whole
-#   design is timed at the slow corner by syn/report_timing.tcl.
+# synth_design.sh : large build synthesized a unit a run, timed whole
 # =============================================================================
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -13,6 +9,10 @@ jobs=${SYN_JOBS:-4}
 mkdir -p "$work"
 export SYN_WORK=$work NUM_CORES=${NUM_CORES:-2}
 
+# One Yosys run takes hours on the whole design, because ABC maps the kept
+# modules one after another and every merge cell separately. Each unit is
+# therefore a run of its own, SYN_JOBS at a time, the merge cell is one run for
+# all 63, and the top is a run with the units as black boxes.
 # Largest first, so that the long runs start early
 units="mhj_hash_table mhj_merge_cell mhj_col_reader mhj_mem_port mhj_partitioner
   mhj_sched mhj_page_alloc mhj_run_writer mhj_host_if mhj_result_writer mhj_rac

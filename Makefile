@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth model mutants pnr clean
+.PHONY: all lint test elab formal synth model mutants pnr clean
 
 all: lint test elab
 
@@ -49,6 +49,29 @@ elab:
 	    flatten; opt_clean; check -assert"; \
 	done
 	@echo "elab clean"
+
+# ----------------------------------------------------------------------------
+# formal: SymbiYosys proofs at small sizes
+# ----------------------------------------------------------------------------
+# Each entry is file:task in formal/. Tasks that do not finish are left
+# out: the four-lane merge cell (merge_cell prove_w4, prove_w4_narrow and
+# bmc_w4) and the large-build grant bound (grant_bound prove_large).
+FORMAL_DIR    ?= build/formal
+FORMAL_PROOFS := merge_cell:prove_w2 merge_cell:cover_w2 \
+                 bank_owner:prove_small bank_owner:prove_large bank_owner:cover_small \
+                 grant_bound:prove_small grant_bound:prove_small_free grant_bound:cover_small
+
+formal:
+	@mkdir -p $(FORMAL_DIR); failed=""; for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; work=$(abspath $(FORMAL_DIR))/$${file}_$$task; \
+	  if (cd formal && sby -f -d $$work $$file.sby $$task) > $$work.log 2>&1; then \
+	    echo "formal $$file $$task passed"; \
+	  else \
+	    echo "formal $$file $$task FAILED, see $$work.log"; failed="$$failed $$proof"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+	@echo "formal clean"
 
 # ----------------------------------------------------------------------------
 # synth: large build, a synthesis run a unit, whole design timed (ASAP7)

@@ -29,12 +29,17 @@ active-low reset serve the whole block.
           | stream commands, slot state broadcast
   +-------v--------+   +--------------+   +------------------+   +-------------------+
   | mhj_col_reader +-->| mhj_key_norm +-->| mhj_hash_table   +-->| mhj_result_writer |
-  +-------^--------+   +------+-------+   | chains, chain    |   +---------^---------+
-          |                   |           | engine, log      |             |
-          |                   v           +------------------+             |
-          |            +-------------+   +---------------+   +-------------+--+
-          |            | mhj_run_gen +-->| mhj_run_writer|<--+ mhj_merge_tree |
-          |            +-------------+   +---------------+   +----------------+
+  +-------^--------+   +--+--------+--+   | chains, chain    |   +---------^---------+
+          |               |        |      | engine, log      |             |
+          |               |        |      +--------^---------+             |
+          |               |        v               | partition records     |
+          |               |  +-----------------+   +-----------------+     |
+          |               |  | mhj_partitioner +-->| mhj_part_reader |     |
+          |               |  +-----------------+   +-----------------+     |
+          |               v                                                |
+          |        +-------------+   +---------------+   +-----------------+-+
+          |        | mhj_run_gen +-->| mhj_run_writer|<--+ mhj_merge_tree    |
+          |        +-------------+   +---------------+   +-------------------+
           | reads                                                        | writes
   +-------+--------------------------------------------------------------v---------+
   | mhj_mem_port   arbitration, credits, firewall, IDs, reorder blocks, tracking   |
@@ -43,9 +48,6 @@ active-low reset serve the whole block.
                                         |
                                 AXI4 manager (512-bit)
 ```
-
-The radix partitioner of the architecture is not built yet (see the known
-issues).
 
 ## Features
 
@@ -63,7 +65,7 @@ issues).
 | Result writer: per-slot packers, 1 KiB bursts in a banked buffer, bounds check | Built |
 | Job end: quiesce, bank owner table with oldest-first allocation, fence, completion queue | Built |
 | Abort of a context's active and shadow jobs | Built |
-| Radix partitioning and partitioned joins | Not built |
+| Radix partitioner: up to 256 partitions a side, write-combining buffers flushed as 256-byte bursts into 4 KiB scratch pages, partition sequencer and reader for partitioned joins | Built |
 
 The interface specification, the architecture, the design review, the model
 checks and the test plan are in `doc/`. Software sees the registers through
@@ -80,7 +82,8 @@ Yosys 0.69 with `read_slang` on the path.
 | `make test` | Builds every unit testbench and the top-level testbench of both builds and runs their tests on fixed seeds, ending with `N passed, N failed`; each test has a wall-clock limit of 600 s, or its own `+wall_seconds=` |
 | `make elab` | Yosys reads the whole design of both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit suite |
-| `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`) and reports timing at the slow corner |
+| `make formal` | Runs the SymbiYosys proofs of `formal/` and fails if any fails or runs past its time limit (about two minutes) |
+| `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
 `.ci/run` installs the packages it uses, runs the test command, then the mutants of
@@ -106,39 +109,87 @@ The figures below were measured by the testbenches named in the last column.
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
 | Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 76 (52) `iso_commit`, 39 (85) `iso_abort`, 121 (298) `iso_part`, 69 (175) `abort_reclaim`, 58 (161) `abort_spill`; small build: 200 (192), 58 (89), 234 (316), 206 (462), 161 (275) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `iso_abort`, `iso_part`, `abort_reclaim`, `abort_spill`) |
-| Largest delay of another context's beats against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | 930 large build, 893 small build; per commit of an inner, left, right and full outer join 1, 51, 330 and 537 cycles cumulative on the large build (missed, see known issues) | `make test` (top `iso_diff`) |
+| Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 216, probe 96, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, six join aborts beside streams 31 to 149; small build: 27 to 33 in each phase, 223 worst beside streams | `make test` (top `abort_reclaim`, `abort_spill`, `iso_abort`, `iso_part`, `chain_abort`) |
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs of `formal/`, each unbounded, in
+about two minutes. The merge cell loses, duplicates and reorders no record
+(two lanes, 3-bit keys, k-induction). Hash bank ownership is proved on the job
+end controller with its bank table at the sizes of both builds (PDR). No bank
+is owned by two slots, a group is granted only from banks that were free and
+swept, and a slot's banks are released only after its hash table has been
+idle for four cycles during its job end. On the small build, a context that
+stays eligible is granted before the other contexts receive more grants than
+the sum of their weights (weights fixed, k-induction), and within 45 grants
+when weights change at any time (PDR). Cover tasks show that each harness
+reaches grants, releases, a bank granted again to another slot and a wait of
+the full bound. The simulation assertions that state the same properties are
+`a_count_total` and `a_out_lanes_ordered` in the merge cell, `a_exclusive`
+and `a_grant_free_banks` in the bank table, and `a_grant_bound` in the round
+robin.
 
 ## Synthesis
 
-Every run below used the ASAP7 flow (Yosys with the slang front end,
-hierarchical) and OpenSTA at the slow corner against a 2.5 ns clock, with
-500 ps maximum and 50 ps minimum delay on every data port. The figures come
+`make synth` (`syn/synth_design.sh`) synthesizes the large build with the
+ASAP7 flow (Yosys with the slang front end, hierarchical) one unit a run, four
+runs at a time. Each unit of `mhj_top` is a run of its own with the parameters
+the top gives it, the merge cell is one run for the 63 alike in the merge
+network, and the top is a run with the units as black boxes. The netlists are
+then joined and the whole design is timed by OpenSTA at the slow corner
+against a 2.5 ns clock, with 500 ps maximum and 50 ps minimum delay on every
+data port. Logic is not optimized across unit boundaries. The figures come
 from before placement, with an ideal clock and no wire load, and hold is not
-yet meaningful. Flip-flops are the DFF cells of the netlist, and area includes
-the RAM macros.
+yet meaningful. Flip-flops are the DFF cells of the netlist, and area is the
+footprint of cells and macros.
 
-The whole large build has not been synthesized since overflow chains, scratch
-pages, partitioning and sort were added (see the known issues). The last
-whole-design run, `SYNTH_MEMORY_MAX_BITS=6736 make synth` on the design before
-those units, gave the figures below. The override was needed then because Yosys
-read the host interface's context register file as a 6,736-bit memory, which
-the packed declaration since removed.
+The whole large build was synthesized once, on the revision before the outer
+scan change of the hash table (which adds a flag a slot), with the figures
+below.
 
 | Quantity | Value |
 |---|---|
-| Cells, macros included | 873,155 |
-| Flip-flops | 133,542 |
-| Macros | 72 fakeram7_256x256, 4 fakeram7_64x256 |
-| Area | 321,881 um2 |
-| Worst setup slack, slow corner | +477.4 ps (descriptor return, host interface to scheduler) |
-| Total negative slack | 0 |
-| Hash table dispatch window issue loop | 929 ps, slack +1,513 ps |
-| Yosys run time | 40 min |
+| Cells, macros included | 3,377,296 |
+| Flip-flops | 515,521 |
+| Macros | 96 fakeram7_256x256, 53 fakeram7_64x256, 16 fakeram7_2048x39 |
+| Area | 868,123 um2 |
+| Worst setup slack, slow corner | -1,989.9 ps (merge tree, see below) |
+| Total negative slack | -32,973,406 ps |
+| Failing endpoints | 91,556 |
+| Yosys run time | 47.5 min for the merge tree, 31.3 min for the hash table, under 17 min for every other unit |
+| Timing run | about 15 min and 14 GB for the joined netlist |
 
-Units of the present design were synthesized alone with the same configuration
-and constraints by `syn/run_synth.sh <module>`, which is the script behind
-`make synth`. The results are listed in the following table.
+The flip-flops of each unit in that run are listed in the following table.
+
+| Unit | Flip-flops |
+|---|---|
+| Merge tree (`u_merge_tree`), of which 261,324 in the 63 merge cells | 309,954 |
+| Hash table (`u_hash_table`) | 65,438 |
+| Memory port (`u_mem_port`) | 29,133 |
+| Scheduler (`u_sched`) | 17,360 |
+| Column reader (`u_col_reader`) | 17,234 |
+| Host interface (`u_host_if`) | 14,861 |
+| Run generator (`u_run_gen`) | 12,782 |
+| Result writer (`u_result_writer`) | 12,734 |
+| Partitioner (`u_partitioner`) | 11,836 |
+| Key normalizer (`u_key_norm`) | 8,737 |
+| Run writer (`u_run_writer`) | 6,885 |
+| Partition reader (`u_part_reader`) | 4,488 |
+| Page allocator (`u_page_alloc`) | 1,667 |
+| Reconfiguration and abort controller (`u_rac`) | 1,617 |
+| Hash table beat arbiter (`u_ht_beat_arb`) | 792 |
+| Result multiplexer (`u_result_mux`) | 3 |
+
+The ten worst endpoints all lie in the merge tree. Its worst path starts at
+the tree's state register, whose decoded output drives 571 loads in the merge
+network, runs through a merge cell's ready logic to the feed's leaf claim and
+the feed arbiter, and ends in a pool RAM's output skid register, 4.43 ns after
+the clock. Paths from input to output ports meet timing with +1,380.8 ps.
+
+Units were also synthesized and timed alone with the same configuration and
+constraints by `syn/run_synth.sh <module>`, with the results in the following
+table.
 
 | Unit | Revision | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Failing endpoints |
 |---|---|---|---|---|---|---|---|
@@ -215,17 +266,21 @@ test runner reports without failing the run.
   the memory model (`+iso_plant_stall`) shows as a 64-cycle run on the large
   build, so that measure catches a stall of the shared path but cannot tell a
   shorter one from pacing. The differential test `iso_diff` reruns the same
-  streams without context 0's events and compares beat by beat. Zero-row
-  commits of inner and left joins delay another context by 1 and 51 cycles on
-  the large build (2 and 4 on the small), while zero-row right and full outer
-  joins add about 280 and 200 cycles each, because their outer scan covers the
-  whole bank group even with no build rows and takes every other cycle of the
-  window's write port. Its delays carry forward from one event to the next,
-  and after the first event the memory model picks among different due IDs in
-  the two runs, so later figures also hold differences of sharing. Its planted
-  hold (`+isodiff_plant`) was run only on an earlier version whose commits
-  carried rows, where the first window already read 128 cycles, so the test is
-  not shown to catch it.
+  streams without context 0's events, compares beat by beat, and charges each
+  event with the rise of another context's delay from its last beat before
+  the event to its peak before the next. On the small build the six zero-row
+  commits are charged 2 cycles each and the delay carried from all events
+  peaks at 12, but the abort in probe is charged 211, at a point where run A
+  already runs 6,797 cycles ahead of run B. On the large build the commits of
+  inner, left, right and full outer, semi and anti joins are charged 4, 6, 20,
+  84, 78 and 93 cycles and the aborts 389 and 364, most of them peaking
+  hundreds to thousands of cycles after the event, as the two runs' sharing
+  diverges. The measure therefore cannot yet tell a stall from divergence
+  after the first events. `iso_diff_plant` shows that a planted 64-cycle hold
+  of the memory model is caught at one event (148 cycles charged on the large
+  build, 64 on the small, against 6 and 2 without it). Before the outer scan
+  change, zero-row right and full outer joins were charged about 260 to 330
+  cycles each, because their scan covered the whole bank group with no rows.
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Aborts in run generation
@@ -239,28 +294,35 @@ test runner reports without failing the run.
   queue has room, so a host that stalls completions can hold a job's resources
   past 512 cycles. The pool assertions do not cover the partition buffers or
   the chain log buffer.
-- The whole large build was not synthesized since overflow chains, scratch
-  pages, partitioning and sort were added, so its table under Synthesis is out
-  of date and no per-unit flip-flop count of the whole design exists. A
-  `make synth` run started on the tree before this revision's column reader,
-  hash table and partition sequencer changes was stopped after 2 hours 38
-  minutes in Yosys (peak 9.4 GB), with ABC having mapped 121 kept modules one
-  after another, 4 of the merge network's 63 cells among them. At that pace it
-  would have needed several more hours. A run before it was stopped by the
-  machine's memory limit. Units were
-  synthesized alone instead (memory port, partitioner, hash table, column
-  reader), and the other units were not synthesized since their last changes.
+- The whole large build misses the 400 MHz clock at the slow corner before
+  placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
+  endpoints. The ten worst run from the merge tree's state through the merge
+  network's ready chain, the feed's leaf claim and arbiter into the leaf pool
+  RAMs, and no attempt has been made yet to fix them in the RTL. Earlier runs
+  that synthesized the whole design in one Yosys run did not finish (2 hours
+  38 minutes in ABC, and once the machine's memory limit), which is why the
+  units are now synthesized in runs of their own.
 - The read credits of the chain engine (52) and the merge tree (60) together
   can hold nearly all 64 read IDs. No test runs joins on other slots during a
   final merge pass.
-- Paths not timed that are likely above 2.5 ns: the merge tree's leaf claim behind
-  each cell's 129-bit compare, and the chain engine's 64-way issue pick and
-  free-entry search.
+- The chain engine's 64-way issue pick and free-entry search were not
+  looked at in the whole-design timing report, which lists the ten worst
+  endpoints only.
 - The merge network holds about 261,000 flops on the large build (32 records of
   129 bits a cell, 63 cells), more than the rest of the design together.
-- The merge cell proof passes for two lanes (k-induction, unbounded). The
-  four-lane proof did not finish in 40 minutes, so it is undecided, not passed.
-  `formal/merge_cell.sby` holds both; no make target runs them yet.
+- Two proofs are left out of `make formal` because they do not finish. The
+  four-lane merge cell was undecided after 40 minutes, and a bounded run of it
+  checked five steps but not the sixth in 15 minutes. The large build's grant
+  bound was undecided after 10 minutes. CI does not run `make formal` yet.
+- The simulation assertion `a_grant_bound` of the round robin cannot fail at
+  the top level, because its count restarts whenever a context is not
+  eligible, and the scheduler blanks eligibility in the cycle after every
+  grant. It does check the bound in the round robin's own test, where every
+  context stays eligible, and the proof covers it at the small build.
+- A weight written during a context's turn takes effect at its next turn,
+  because the turn's length is fixed at its first grant. The interface
+  specification says later grant decisions use the new weight, without
+  saying whether a turn under way is cut short.
 - The column reader keeps 17,033 flip-flops, of which the assembler holds
   4,034 (synthesis of the unit). The validity bitmaps are read from their RAM
   in 32-bit chunks, but 4,096 flip-flops of kept beats and about 2,600 of
@@ -285,15 +347,15 @@ test runner reports without failing the run.
   the error input it fed in the scheduler and job-end controller is tied quiet.
 - A scan for a right or full outer join takes every other cycle of the window's
   write port while it runs, so it halves the other slots' lookup rate for about
-  1,000 cycles on a 16-bank group.
+  1,000 cycles on a 16-bank group. A scan of a table its build left empty
+  finishes at once.
 - The scheduler grants at most once every two cycles, because eligibility is
   registered to keep the grant path short.
 - After a kill the result writer still writes the burst it is reading out, and
   counts its rows (interface specification, section 15.4).
 - The host interface gates its AXI4-Lite ready and valid outputs with `i_rst_n`
   directly, a combinational path from the reset pin that the constraints must allow.
-- Coverage and the layout (`make pnr`) are not run. The grant bound and bank
-  ownership are checked by simulation assertions only.
+- Coverage and the layout (`make pnr`) are not run.
 - Mutant row M28 was drawn onto a line of a property, not of logic. A survivor
   goes to `dv/mutants/equiv.sh`. By default it runs an eqy proof of the mutated
   module (both builds, RAM macros as black boxes, both sides from the same zero

@@ -108,9 +108,9 @@ The figures below were measured by the testbenches named in the last column.
 | Partition spill records a cycle, 200-cycle latency | none | 0.97 large build, 0.53 small build | `make test` (top `part_rate`) |
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
-| Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 76 (52) `iso_commit`, 39 (85) `iso_abort`, 121 (298) `iso_part`, 69 (175) `abort_reclaim`, 58 (161) `abort_spill`; small build: 200 (192), 58 (89), 234 (316), 206 (462), 161 (275) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `iso_abort`, `iso_part`, `abort_reclaim`, `abort_spill`) |
+| Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 68 (45) `iso_commit`, 66 (84) `iso_abort`, 103 (309) `iso_part`, 61 (159) `abort_reclaim`, 53 (199) `abort_spill`; small build: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `iso_abort`, `iso_part`, `abort_reclaim`, `abort_spill`) |
 | Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 216, probe 96, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, six join aborts beside streams 31 to 149; small build: 27 to 33 in each phase, 223 worst beside streams | `make test` (top `abort_reclaim`, `abort_spill`, `iso_abort`, `iso_part`, `chain_abort`) |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`, `abort_spill`, `iso_abort`, `iso_part`, `chain_abort`) |
 
 ## Formal proofs
 
@@ -260,7 +260,7 @@ test runner reports without failing the run.
   bus-only tests (`iso_commit`, `iso_abort`, `iso_part`, and the isolation
   check of `abort_reclaim` and `abort_spill`) take the longest run of cycles in
   which no other context moves an AXI beat near an event (test plan, section
-  3). They read 39 to 234 cycles, but runs as long or longer occur away from
+  3). They read 53 to 261 cycles, but runs as long or longer occur away from
   events, because one to three streams at 200-cycle latency go quiet together
   while the shared path works through buffered data. A planted 64-cycle hold of
   the memory model (`+iso_plant_stall`) shows as a 64-cycle run on the large
@@ -283,9 +283,9 @@ test runner reports without failing the run.
   cycles each, because their scan covered the whole bank group with no rows.
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
-  specification places after every resource is free. Aborts in run generation
-  and merge reclaim within 27 to 31 cycles of their last response on the small
-  build, and within 31 to 216 cycles in every phase on the large build. The
+  specification places after every resource is free. Every abort reclaims
+  within 27 to 191 cycles of its last response (`make test`), the longest
+  being aborts in build beside other streams. The
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.

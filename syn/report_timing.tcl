@@ -59,8 +59,8 @@ report_checks -path_delay max -from [all_inputs] -to [all_outputs] \
   -group_path_count 5 -fields {fanout} -digits 1 >> $report
 
 # Hash table dispatch window, entry state back to entry state. The search by
-# name takes over ten minutes on the whole design, so it runs on units only.
-if {$::env(DESIGN_NAME) eq "mhj_top"} { exit }
+# name takes over ten minutes on a large netlist, so it runs on that unit only.
+if {$::env(DESIGN_NAME) ne "mhj_hash_table"} { exit }
 set state {}
 foreach name {valid_r live_r blocked_r same_bank_r older_r dep_r wait_r} {
   set state [concat $state [get_cells -quiet -hierarchical *u_window/${name}*]]

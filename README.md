@@ -186,6 +186,13 @@ the tree's state register, whose decoded output drives 571 loads in the merge
 network, runs through a merge cell's ready logic to the feed's leaf claim and
 the feed arbiter, and ends in a pool RAM's output skid register, 4.43 ns after
 the clock. Paths from input to output ports meet timing with +1,380.8 ps.
+Timed alone from the netlists of the same run, with the same port delays,
+these units meet timing: key normalizer +1,335.3 ps, reconfiguration and
+abort controller +1,275.8 ps, result writer +1,026.7 ps, run generator
++903.0 ps, partition reader +887.4 ps, page allocator +836.6 ps, scheduler
++820.7 ps, run writer +618.0 ps, host interface +599.2 ps, partitioner
++492.7 ps and memory port +369.0 ps. The merge tree, the column reader and the
+hash table were not timed alone from this run.
 
 Units were also synthesized and timed alone with the same configuration and
 constraints by `syn/run_synth.sh <module>`, with the results in the following

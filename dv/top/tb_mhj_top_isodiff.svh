@@ -57,9 +57,8 @@
   longint         isodiff_second_at = 0;
 
   // The hold is planted at a commit that is charged within the limit
-  // without it. On the small build that is the semi join, which comes after
-  // the outer joins' larger delays. On the large build every later commit is
-  // charged over the limit, so the left join is used.
+  // without it: the semi join on the small build, the left join on the
+  // large build, whose full outer, semi and anti commits are charged more.
   int             isodiff_plant_cycles = 0;
   int             isodiff_plant_event = 0;
 

@@ -82,7 +82,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make test` | Builds every unit testbench and the top-level testbench of both builds and runs their tests on fixed seeds, ending with `N passed, N failed`; each test has a wall-clock limit of 600 s, or its own `+wall_seconds=` |
 | `make elab` | Yosys reads the whole design of both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit suite |
-| `make formal` | Runs the SymbiYosys proofs of `formal/` and fails if any fails or runs past its time limit (about two minutes) |
+| `make formal` | Runs the SymbiYosys proofs of `formal/` and fails if any fails or runs past its time limit (under four minutes on a clean clone) |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
@@ -115,7 +115,7 @@ The figures below were measured by the testbenches named in the last column.
 ## Formal proofs
 
 `make formal` runs the SymbiYosys proofs of `formal/`, each unbounded, in
-about two minutes. The merge cell loses, duplicates and reorders no record
+under four minutes. The merge cell loses, duplicates and reorders no record
 (two lanes, 3-bit keys, k-induction). Hash bank ownership is proved on the job
 end controller with its bank table at the sizes of both builds (PDR). No bank
 is owned by two slots, a group is granted only from banks that were free and

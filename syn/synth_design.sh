@@ -42,5 +42,9 @@ for m in $units mhj_top; do
 done >"$full"
 echo "Yosys runs took $(( ($(date +%s) - start) / 60 )) minutes"
 
-# Whole-design timing and counts
+# Whole-design timing and counts. A unit synthesized with other parameters
+# than the top gives it shows up as a port width mismatch when linking.
 MHJ_BLACKBOXES="$(inner mhj_top)" MHJ_NETLIST=1_2_yosys_full.v "$root/syn/run_synth.sh" mhj_top
+if grep -q "STA-0200" "$work/mhj_top.log"; then
+  echo "a unit netlist's ports differ from the top's, see $work/mhj_top.log"; exit 1
+fi

@@ -49,7 +49,7 @@ build_one() {
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
-  local opt=(-O2)
+  local opt=(-O2) start=$SECONDS
   [ "$fast" = 1 ] && opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
   if verilator --binary --timing --assert -j 2 "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -59,6 +59,7 @@ build_one() {
   else
     echo failed >"$dir/build.status"
   fi
+  echo $((SECONDS - start)) >"$dir/build.seconds"
 }
 export -f build_one
 export build fast
@@ -82,10 +83,11 @@ run_one() {
   case " $args " in
     *" +wall_seconds="*) limit=$(sed -n 's/.*+wall_seconds=\([0-9]*\).*/\1/p' <<<"$args") ;;
   esac
+  local start=$SECONDS
   # shellcheck disable=SC2086
   timeout "$limit" "$dir/obj/sim" $args +test="$name" \
     +verilator+rand+reset+2 >"$log" 2>&1
-  local rc=$?
+  local rc=$? took=$((SECONDS - start))
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
     echo "PASS $variant/$name" >"$dir/$name.result"
   elif [ $rc -eq 124 ]; then
@@ -93,6 +95,7 @@ run_one() {
   else
     echo "FAIL $variant/$name (rc $rc, see $log)" >"$dir/$name.result"
   fi
+  echo "$took" >"$dir/$name.seconds"
 }
 export -f run_one
 

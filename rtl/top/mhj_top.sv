@@ -1160,6 +1160,58 @@ module mhj_top
   a_idle_run_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       engine_idle |-> &u_run_writer.u_burst.free_r);
+
+  // partition buffers, closed buffers, queues and write segments
+  a_idle_part_buffers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_partitioner.fill_r == '0 && u_partitioner.closed_r == '0);
+
+  a_idle_part_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_partitioner.close_count_r == '0);
+
+  a_idle_part_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_partitioner.in_count == '0 && u_partitioner.queue_count == '0);
+
+  a_idle_part_segments :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_partitioner.u_buf.u_wr.seg_valid_r == '0 &&
+      u_partitioner.u_buf.u_wr.seg_loaded_r == '0 &&
+      u_partitioner.u_buf.u_wr.seg_issued_r == '0 &&
+      u_partitioner.u_buf.u_wr.alloc_ptr_r == u_partitioner.u_buf.u_wr.load_ptr_r &&
+      u_partitioner.u_buf.u_wr.load_ptr_r == u_partitioner.u_buf.u_wr.send_ptr_r);
+
+  // partition reader index ring and record buffer
+  a_idle_reader_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_part_reader.idx_used_r == '0 && u_part_reader.idx_filled_r == '0);
+
+  a_idle_reader_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_part_reader.buf_used_r == '0 && u_part_reader.u_out.avail_r == '0);
+
+  // chain log buffer places
+  a_idle_log_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_hash_table.u_log.claim_r == u_hash_table.u_log.head_r);
+
+  // result and walk queue credits
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_idle_lane_credit
+    a_idle_result_credits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> int'(u_hash_table.u_out.credit_r[lane]) == mhj_ht_pkg::QUEUE_DEPTH);
+
+    a_idle_walk_credits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> int'(u_hash_table.u_out.walk_credit_r[lane]) == mhj_ht_pkg::WALK_DEPTH);
+  end
+
+  // merge feed buffer places
+  a_idle_feed_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_merge_tree.u_feed.buf_valid_r == '0 && !u_merge_tree.u_feed.s1_valid_r &&
+      u_merge_tree.u_feed.inflight_r == '0);
 `endif
 
 endmodule

@@ -160,8 +160,9 @@ beats is read as an even/odd beat pair, so only the output slice is held in
 flops. Validity bitmaps are read from their own RAM in 32-bit chunks, and a
 group of LANES rows never spans two chunks. Slot liveness is registered a bit a
 slot, and an issue stage separates the pick from the bank reads, so a killed
-job's group can still leave one cycle after the kill. The key normalizer drops
-it by its epoch.
+job's group can still leave one cycle after the kill. The group goes on
+through the normalizer to its destination's input queue, which drops it by its
+epoch (section 6).
 
 5 Jobs and plan slots
 =====================
@@ -261,6 +262,59 @@ passes them through the tree once, straight to the output.
 Units pass beats with valid/ready handshakes. A beat holds up to LANES
 records and a header with the slot, the epoch, the stream kind and a last
 flag. A unit drops a beat whose epoch is not live in its slot.
+
+The key normalizer has no ready from its destinations. The stream kind of a
+beat selects one of three: the run generator takes KIND_SORT, the partitioner
+takes KIND_PART_BUILD and KIND_PART_PROBE, and the hash table takes the rest.
+Each destination receives the normalizer's beats in its own input queue
+(``mhj_key_norm_queue``), and the column reader keeps a credit count for each
+queue. The pick takes a slot's group only while the destination of that
+slot's stream has a credit, and the count drops by one at the pick. A queue
+returns a credit, registered, when a beat leaves it. The normalizer
+therefore never waits, and its ready is constant outside reset. A held
+partitioner or run generator stops only the streams of its own kind, and the
+joins of other slots keep their column beats moving.
+
+The loop from the pick back to the pick is listed below. A credit taken by
+a pick in cycle 0 can be taken again in cycle 14, so each destination has 14
+credits and a queue of 14 beats, and the column reader can send one beat a
+cycle to any destination.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Pick, credit taken
+   * - 1
+     - Issue stage, bank reads
+   * - 2
+     - Bank data, slice cut from the pair
+   * - 3
+     - Output slice, lane expansion
+   * - 4
+     - Column reader output, normalizer input
+   * - 5
+     - Plan lookup
+   * - 6
+     - Key transform
+   * - 7
+     - Key packing
+   * - 8 to 11
+     - Four hash stages, queue write
+   * - 12
+     - Queue head, beat leaves
+   * - 13
+     - Credit return
+   * - 14
+     - Credit counted at the pick
+
+A beat of a killed job still passes the column reader and the normalizer.
+Its queue drops it at the head, whatever the destination's ready, and
+returns its credit, so a kill loses no credit. Every count is full whenever
+the engine is idle.
 
 The memory port cannot deadlock because of three rules:
 

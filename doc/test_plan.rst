@@ -118,6 +118,18 @@ named in each unit's ``tests.txt``.
        SCRATCH_PAGES, partitioned joins beside on-chip joins and sorts of
        other contexts, and the spill rate at a fixed 200-cycle latency,
        printed with no target
+   * - ``credit_part_hold``, ``credit_sort_hold``
+     - Destination credits. A partitioned join whose spill writes, or a sort
+       whose run writes, the memory model holds for 40,000 cycles, beside an
+       on-chip join of another context. The held destination must run out of
+       credits, and the on-chip join's column beats must keep moving and its
+       completion must arrive while the writes are still held
+   * - ``credit_kill``
+     - A kill of a partitioned join in mid-stream while its spill writes are
+       held and its queue is full, then an on-chip join, a partitioned join
+       and a sort one after the other. Every credit count must be full once
+       the engine is idle, and each later job's column beats must run back to
+       back for longer than its destination's credit count
    * - ``iso_commit``, ``iso_abort``, ``iso_part``
      - The isolation target. Context 0 commits short jobs of varied plans,
        each doorbell timed to land near the commit of the job ahead of it,

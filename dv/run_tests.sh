@@ -6,14 +6,18 @@
 # start with "#! <verilator arguments>" for its build variant, and a
 # files<suffix>.f beside tests<suffix>.txt replaces files.f for that variant. Failing tests
 # named in dv/known_failures.txt are reported as known and do not fail the run.
-# SUITES and TESTS (space-separated names) narrow the run; FAST_BUILD=1 builds
-# with less C++ optimization for quicker local turnaround.
+# A test line that ends in the word "regress" runs only with REGRESS=1 (make
+# regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
+# names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
+# quicker local turnaround.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 jobs=${JOBS:-$(nproc)}
 filter=${SUITES:-}
 tests=${TESTS:-}
+variant_filter=${VARIANTS:-}
+regress=${REGRESS:-0}
 fast=${FAST_BUILD:-0}
 build=${BUILD_DIR:-build/test}
 mkdir -p "$build"
@@ -30,11 +34,38 @@ for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
   name=$(basename "$list" .txt)
   variant="$suite${name#tests}"
   if [ -n "$filter" ] && ! grep -qw -- "$suite" <<<"$filter"; then continue; fi
+  if [ -n "$variant_filter" ] && ! grep -qw -- "$variant" <<<"$variant_filter"; then continue; fi
   variants+=("$list:$variant")
 done
 if [ ${#variants[@]} -eq 0 ]; then
   echo "no test suites found"; echo "0 passed, 1 failed"; exit 1
 fi
+
+# the tests of a list this run takes, as name and arguments
+selected() {
+  grep -v '^\s*#' "$1" | grep -v '^\s*$' | while read -r name args; do
+    local tier=ci
+    if [ "${args##* }" = regress ]; then
+      tier=regress; args=$(sed 's/[[:space:]]*regress$//' <<<"$args")
+    fi
+    if [ -n "$tests" ]; then
+      grep -qw -- "$name" <<<"$tests" || continue
+    elif [ "$tier" = regress ] && [ "$regress" != 1 ]; then
+      continue
+    fi
+    printf '%s\t%s\n' "$name" "$args"
+  done
+}
+
+# a variant with no test to run is not built
+taken=()
+for entry in "${variants[@]}"; do
+  [ -n "$(selected "${entry%%:*}")" ] && taken+=("$entry")
+done
+if [ ${#taken[@]} -eq 0 ]; then
+  echo "no tests selected"; echo "0 passed, 1 failed"; exit 1
+fi
+variants=("${taken[@]}")
 
 build_one() {
   local list=${1%%:*} variant=${1##*:}
@@ -101,8 +132,7 @@ export -f run_one
 
 for entry in "${variants[@]}"; do
   list=${entry%%:*}; variant=${entry##*:}
-  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name args; do
-    if [ -n "$tests" ] && ! grep -qw -- "$name" <<<"$tests"; then continue; fi
+  selected "$list" | while IFS=$'\t' read -r name args; do
     rm -f "$build/$variant/$name.result"
     printf '%s\t%s\t%s\n' "$variant" "$name" "$args"
   done
@@ -114,8 +144,7 @@ done | xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r v n a <<
 passed=0; failed=0; known=0
 for entry in "${variants[@]}"; do
   list=${entry%%:*}; variant=${entry##*:}
-  while read -r name _; do
-    if [ -n "$tests" ] && ! grep -qw -- "$name" <<<"$tests"; then continue; fi
+  while IFS=$'\t' read -r name _; do
     result=$(cat "$build/$variant/$name.result" 2>/dev/null || echo "FAIL $variant/$name (no result)")
     case "$result" in
       PASS*) passed=$((passed + 1)); echo "$result" ;;
@@ -126,7 +155,7 @@ for entry in "${variants[@]}"; do
           failed=$((failed + 1)); echo "$result"
         fi ;;
     esac
-  done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+  done < <(selected "$list")
 done
 echo "known failing (listed in dv/known_failures.txt): $known"
 echo "$passed passed, $failed failed"

@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal synth model mutants pnr clean
+.PHONY: all lint test regress elab coverage formal grant_plant synth model mutants pnr clean
 
 all: lint test elab
 
@@ -32,10 +32,15 @@ lint:
 	@echo "lint clean"
 
 # ----------------------------------------------------------------------------
-# test: unit and top-level testbenches on fixed seeds
+# test and regress: unit and top-level testbenches on fixed seeds
 # ----------------------------------------------------------------------------
+# test runs the CI list, regress adds the lines marked regress in the tests
+# lists (longer variants, extra seeds, soaks) and runs every test.
 test:
 	@dv/run_tests.sh
+
+regress:
+	@REGRESS=1 dv/run_tests.sh
 
 # ----------------------------------------------------------------------------
 # elab: Yosys reads the whole design, no latch, loop, undriven or multiple drivers
@@ -51,6 +56,14 @@ elab:
 	@echo "elab clean"
 
 # ----------------------------------------------------------------------------
+# coverage: report of the data written by the test run
+# ----------------------------------------------------------------------------
+# The coverage flow is not in this tree yet, so the target fails rather than
+# report nothing.
+coverage:
+	@echo "coverage: no coverage flow in this tree"; exit 1
+
+# ----------------------------------------------------------------------------
 # formal: SymbiYosys proofs at small sizes
 # ----------------------------------------------------------------------------
 # Each entry is file:task in formal/. Tasks that do not finish are left
@@ -61,17 +74,24 @@ FORMAL_PROOFS := merge_cell:prove_w2 merge_cell:cover_w2 \
                  bank_owner:prove_small bank_owner:prove_large bank_owner:cover_small \
                  grant_bound:prove_small grant_bound:prove_small_free grant_bound:cover_small
 
+FORMAL_JOBS   ?= $(shell nproc)
+
 formal:
-	@mkdir -p $(FORMAL_DIR); failed=""; for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof#*:}; work=$(abspath $(FORMAL_DIR))/$${file}_$$task; \
+	@mkdir -p $(FORMAL_DIR); printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} bash -c ' \
+	  proof={}; file=$${proof%%:*}; task=$${proof#*:}; work=$(abspath $(FORMAL_DIR))/$${file}_$$task; \
+	  start=$$SECONDS; \
 	  if (cd formal && sby -f -d $$work $$file.sby $$task) > $$work.log 2>&1; then \
-	    echo "formal $$file $$task passed"; \
+	    echo "formal $$file $$task passed in $$((SECONDS - start)) s"; \
 	  else \
-	    echo "formal $$file $$task FAILED, see $$work.log"; failed="$$failed $$proof"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
+	    echo "formal $$file $$task FAILED, see $$work.log"; exit 1; \
+	  fi' || { echo "formal failed"; exit 1; }
 	@echo "formal clean"
+
+# ----------------------------------------------------------------------------
+# grant_plant: a planted starvation must fire the grant bound assertion
+# ----------------------------------------------------------------------------
+grant_plant:
+	@dv/grant_plant.sh
 
 # ----------------------------------------------------------------------------
 # synth: large build, a synthesis run a unit, whole design timed (ASAP7)

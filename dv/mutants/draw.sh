@@ -64,7 +64,7 @@ pick() {
         [ "$name" = drop-not ] && [[ "$text" == *"!="* ]] && continue
         new=${text/"$pattern"/"$repl"}
         id=$(( $(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -n 1 | sed 's/^0*//') + 1 ))
-        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" \
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$unit" "$file" "$line" \
           "$class" "$name" "$text" "$new" "$(suite_of "$file")" >>"$table"
         taken=$((taken + 1))
         break

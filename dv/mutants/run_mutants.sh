@@ -1,32 +1,51 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_mutants.sh : apply each planted fault to a copy and run its suite
+# run_mutants.sh : apply each planted fault to a copy and run its tests
 # =============================================================================
-# usage: [MUTANTS="M01 M02"] run_mutants.sh [--ci]
-# With --ci only the rows whose suite passed in the last make test are run.
-# The faults are deliberate test bugs applied to copies; the product is untouched.
-# A build error or a wall-clock time-out is not a kill. A survivor that is not
-# waived in waivers.tsv or proved equivalent (equiv.sh, with eqy or with ABC
-# for the rows of proofs.tsv) fails the run.
+# usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
+# Each row runs against the tests named in its last column, building only
+# their variants, or against its whole suite when the column is empty. Those tests must pass on the unmodified tree; a missing
+# result is made first. A row whose named tests no longer kill it is run
+# against its whole suite. A row named "-" survives its suite and must be
+# waived in waivers.tsv or proved equivalent: a proof recorded in proved.tsv
+# for the same file and row hashes stands, otherwise equiv.sh proves it again.
+# --suite runs every row against its whole suite, and --find reports the first
+# test, shortest first, that kills each row. The faults are deliberate test
+# bugs applied to copies; the product is untouched. A build error or a
+# wall-clock time-out is not a kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
-waivers=dv/mutants/waivers.tsv
 work=build/mutants
 mkdir -p "$work"
-ci=0; [ "${1:-}" = --ci ] && ci=1
+mode=named
+case "${1:-}" in
+  --suite) mode=suite ;;
+  --find) mode=find ;;
+  "") ;;
+  *) echo "usage: run_mutants.sh [--suite | --find]"; exit 1 ;;
+esac
 
 if [ ! -f "$table" ]; then echo "mutant table missing"; exit 1; fi
 
-suite_passed() {
-  local dir=build/test/$1
-  [ -d "$dir" ] && ls "$dir"/*.result >/dev/null 2>&1 && ! grep -qv '^PASS' "$dir"/*.result
+# ----------------------------------------------------------------------------
+# one row
+# ----------------------------------------------------------------------------
+# the variants of a suite, from its tests lists
+suite_variants() {
+  local dir=dv/unit/${1#unit-} list name
+  [ "$1" = top ] && dir=dv/top
+  for list in "$dir"/tests*.txt; do
+    [ -f "$list" ] || continue
+    name=$(basename "$list" .txt)
+    echo "$1${name#tests}"
+  done
 }
 
-run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 suite=$6
-  local copy=$work/$id
+# a fresh copy with the fault applied, or GONE
+make_copy() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 copy=$work/$1
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
   # a line that moved is followed by its text, taking the nearest copy
@@ -34,7 +53,7 @@ run_row() {
     local hits
     hits=$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1 |
       awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 1)
-    if [ -z "$hits" ]; then echo "$id GONE"; return; fi
+    if [ -z "$hits" ]; then return 1; fi
     line=${hits#* }
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
@@ -46,46 +65,132 @@ assert lines[index] == os.environ['OLD']
 lines[index] = os.environ['NEW']
 open(path, 'w').write('\n'.join(lines))
 PY
-  local out
-  out=$(cd "$copy" && SUITES="$suite" JOBS=2 BUILD_DIR=build/test dv/run_tests.sh 2>&1)
-  if grep -q '(build failed' <<<"$out"; then echo "$id NOBUILD"
-  elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo "$id KILLED"
-  elif grep -q "^$id"$'\t' "$root/$waivers" 2>/dev/null; then echo "$id WAIVED"
-  elif "$root/dv/mutants/equiv.sh" "$id" >/dev/null 2>&1; then echo "$id EQUIVALENT"
-  else echo "$id SURVIVED"; fi
-  rm -rf "$copy"
 }
-export -f run_row
-export root work waivers
 
+# run tests in the copy: KILLED, NOBUILD or SURVIVED
+run_in_copy() {
+  local copy=$1 variants=$2 tests=$3 out
+  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 \
+    BUILD_DIR=build/test dv/run_tests.sh 2>&1)
+  if grep -q '(build failed' <<<"$out"; then echo NOBUILD
+  elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo KILLED
+  else echo SURVIVED; fi
+}
+
+# a survivor: WAIVED, RECORDED, EQUIVALENT or SURVIVED
+survivor() {
+  local id=$1 file=$2 old=$3 new=$4 record file_hash row_hash
+  if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then echo WAIVED; return; fi
+  file_hash=$(sha256sum "$file" | cut -d' ' -f1)
+  row_hash=$(printf '%s\t%s' "$old" "$new" | sha256sum | cut -d' ' -f1)
+  record=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/proved.tsv 2>/dev/null)
+  if [ -n "$record" ] && [ "$(cut -f3 <<<"$record")" = "$file_hash" ] &&
+     [ "$(cut -f4 <<<"$record")" = "$row_hash" ]; then
+    echo RECORDED; return
+  fi
+  if "$root/dv/mutants/equiv.sh" "$id" >/dev/null 2>&1; then echo EQUIVALENT; else echo SURVIVED; fi
+}
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 suite=$6 named=$7
+  local copy=$work/$1 variants verdict
+  variants=$(suite_variants "$suite" | tr '\n' ' ')
+  if [ "$mode" = named ] && [ "$named" = - ]; then
+    echo "$id $(survivor "$id" "$file" "$old" "$new")"; return
+  fi
+  if ! make_copy "$id" "$file" "$line" "$old" "$new"; then echo "$id GONE"; return; fi
+
+  if [ "$mode" = find ]; then
+    local variant test
+    for variant in $variants; do
+      for test in $(ordered_tests "$variant"); do
+        if [ "$(run_in_copy "$copy" "$variant" "$test")" = KILLED ]; then
+          echo "$id FOUND $variant/$test"; rm -rf "$copy"; return
+        fi
+      done
+    done
+    echo "$id NONE"; rm -rf "$copy"; return
+  fi
+
+  if [ "$mode" = named ] && [ -n "$named" ]; then
+    local entry need_variants="" need_tests=""
+    for entry in $named; do
+      need_variants+="${entry%%/*} "; need_tests+="${entry#*/} "
+      if ! grep -q '^PASS' "build/test/$entry.result" 2>/dev/null; then
+        echo "$id REFERENCE $entry"; rm -rf "$copy"; return
+      fi
+    done
+    verdict=$(run_in_copy "$copy" "$need_variants" "$need_tests")
+    if [ "$verdict" != SURVIVED ]; then echo "$id $verdict"; rm -rf "$copy"; return; fi
+  fi
+  verdict=$(run_in_copy "$copy" "$variants" "")
+  rm -rf "$copy"
+  case $verdict in
+    KILLED) [ "$mode" = named ] && [ -n "$named" ] && echo "$id KILLED_SUITE" || echo "$id KILLED" ;;
+    NOBUILD) echo "$id NOBUILD" ;;
+    *) echo "$id $(survivor "$id" "$file" "$old" "$new")" ;;
+  esac
+}
+
+# a variant's tests, shortest recorded run first
+ordered_tests() {
+  local variant=$1 list seconds=${MUTANT_SECONDS:-build/test}
+  case $variant in
+    *_small) list=dv/unit/${variant#unit-}; list=${list%_small}/tests_small.txt ;;
+    *) list=dv/unit/${variant#unit-}/tests.txt ;;
+  esac
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name _; do
+    if grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt; then continue; fi
+    printf '%s %s\n' "$(cat "$seconds/$variant/$name.seconds" 2>/dev/null || echo 9999)" "$name"
+  done | sort -n -s -k1,1 | cut -d' ' -f2
+}
+export -f suite_variants make_copy run_in_copy survivor run_row ordered_tests
+export root work mode
+
+# ----------------------------------------------------------------------------
+# reference results for named tests that have none
+# ----------------------------------------------------------------------------
 rows=$(grep '^M' "$table")
 selected=""
-while IFS=$'\t' read -r id unit file line class op old new suite; do
+missing_variants=""; missing_tests=""
+while IFS=$'\t' read -r id unit file line class op old new suite named; do
   [ -n "$id" ] || continue
-  variant=${suite}
-  if [ $ci -eq 1 ] && ! suite_passed "$variant"; then continue; fi
   if [ -n "${MUTANTS:-}" ] && ! grep -qw -- "$id" <<<"$MUTANTS"; then continue; fi
-  selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$suite"$'\n'
+  selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$suite"$'\t'"$named"$'\n'
+  if [ "$mode" = named ] && [ -n "$named" ] && [ "$named" != - ]; then
+    for entry in $named; do
+      if [ ! -f "build/test/$entry.result" ]; then
+        missing_variants+="${entry%%/*} "; missing_tests+="${entry#*/} "
+      fi
+    done
+  fi
 done <<<"$rows"
 
-if [ -z "$selected" ]; then
-  echo "mutants: no unit has passing tests and rows in the table"; exit 1
+if [ -z "$selected" ]; then echo "mutants: no row selected"; exit 1; fi
+
+if [ -n "$missing_tests" ]; then
+  echo "mutants: running the named tests on the unmodified tree first"
+  VARIANTS="$missing_variants" TESTS="$missing_tests" dv/run_tests.sh >"$work/reference.log" 2>&1
 fi
 
-results=$(printf '%s' "$selected" | xargs -P "${MUTANT_JOBS:-4}" -d '\n' -I{} \
-  bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f <<<"$1"; run_row "$a" "$b" "$c" "$d" "$e" "$f"' _ {})
+# ----------------------------------------------------------------------------
+# every row
+# ----------------------------------------------------------------------------
+jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+results=$(printf '%s' "$selected" | xargs -P "$jobs" -d '\n' -I{} \
+  bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f g <<<"$1"; run_row "$a" "$b" "$c" "$d" "$e" "$f" "$g"' _ {})
 
 killed=0; bad=0
-while read -r id verdict; do
+while read -r id verdict detail; do
   case $verdict in
     KILLED) killed=$((killed + 1)); echo "$id killed" ;;
+    KILLED_SUITE) killed=$((killed + 1)); echo "$id killed by its suite, not by its named tests" ;;
+    FOUND) echo "$id killed by $detail" ;;
+    NONE) echo "$id killed by none of its suite's tests" ;;
     WAIVED) echo "$id survived (waived)" ;;
-    EQUIVALENT)
-      if grep -q "^$id"$'\t' dv/mutants/proofs.tsv; then
-        echo "$id survived, proved equivalent by ABC dprove"
-      else
-        echo "$id survived, proved equivalent by eqy"
-      fi ;;
+    RECORDED) echo "$id survived, equivalence recorded in proved.tsv for this file and row" ;;
+    EQUIVALENT) echo "$id survived, proved equivalent again (proved.tsv is out of date)" ;;
+    REFERENCE) bad=$((bad + 1)); echo "$id FAILED: its test $detail does not pass on the unmodified tree" ;;
     SURVIVED) bad=$((bad + 1)); echo "$id SURVIVED (no proof, see build/mutants/equiv/$id)" ;;
     *) bad=$((bad + 1)); echo "$id $verdict" ;;
   esac

@@ -82,27 +82,76 @@ module mhj_sched_wrr #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [CTXS-1:0] pick_onehot;
-  logic [    15:0] passed_over_r[CTXS];
+  logic [    CTXS-1:0] pick_onehot;
+  logic [    CTXS-1:0] waiting_r;
+  logic [        15:0] passed_over_r[CTXS];
+  logic [WEIGHT_W-1:0] allowed_r    [CTXS] [CTXS];
+  logic [WEIGHT_W-1:0] weight_now   [CTXS];
+  logic [        15:0] allowance    [CTXS];
 
   always_comb begin
     pick_onehot = '0;
     pick_onehot[o_idx] = o_valid;
   end
 
-  // grants to other contexts while a context stays eligible
+  // weight 0 counts as 1
+  always_comb begin
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      weight_now[ctx] = (i_weight[ctx] == '0) ? WEIGHT_W'(1) : i_weight[ctx];
+    end
+  end
+
+  // A context waits from a grant at which it is eligible and not picked until
+  // it is picked or is not eligible at a grant. Only grants move the count,
+  // because the scheduler blanks eligibility in the cycle after every grant.
+  // Each other context is allowed the largest weight it holds during the wait,
+  // and the holder its turn limit, because a weight written during a turn
+  // takes effect at the next turn.
   for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_bound
+    logic starting;
+
+    assign starting = i_take && i_eligible[ctx] && !pick_onehot[ctx] && !waiting_r[ctx];
+
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_eligible[ctx] || (i_take && pick_onehot[ctx])) begin
+      if (!i_rst_n) begin
+        waiting_r[ctx]     <= 1'b0;
         passed_over_r[ctx] <= '0;
       end else if (i_take) begin
-        passed_over_r[ctx] <= passed_over_r[ctx] + 1'b1;
+        if (!i_eligible[ctx] || pick_onehot[ctx]) begin
+          waiting_r[ctx]     <= 1'b0;
+          passed_over_r[ctx] <= '0;
+        end else begin
+          waiting_r[ctx] <= 1'b1;
+          if (int'(passed_over_r[ctx]) <= GRANT_BOUND) begin
+            passed_over_r[ctx] <= passed_over_r[ctx] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int other = 0; other < CTXS; other++) begin
+        if (starting) begin
+          allowed_r[ctx][other] <= weight_now[other];
+          if (holder_valid_r && int'(holder_r) == other && limit_r > weight_now[other]) begin
+            allowed_r[ctx][other] <= limit_r;
+          end
+        end else if (weight_now[other] > allowed_r[ctx][other]) begin
+          allowed_r[ctx][other] <= weight_now[other];
+        end
+      end
+    end
+
+    always_comb begin
+      allowance[ctx] = '0;
+      for (int other = 0; other < CTXS; other++) begin
+        if (other != ctx) allowance[ctx] = allowance[ctx] + 16'(allowed_r[ctx][other]);
       end
     end
 
     a_grant_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(passed_over_r[ctx]) <= GRANT_BOUND);
+        !waiting_r[ctx] || (passed_over_r[ctx] <= allowance[ctx]));
   end
 
   a_take_valid :

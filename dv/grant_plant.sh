@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# =============================================================================
+# grant_plant.sh : a planted starvation must fire a_grant_bound
+# =============================================================================
+# The fault is applied to a copy of the tree, never to the product. In the copy
+# the round robin offers context 1 only when no other context is eligible, and
+# the small build's multi_ctx test must then fail on a_grant_bound.
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$root/build/grant_plant
+file=rtl/sched/mhj_sched_wrr.sv
+old='      .i_req      (i_eligible),'
+new="      .i_req      (((i_eligible & ~CTXS'(2)) != '0) ? (i_eligible & ~CTXS'(2)) : i_eligible),"
+
+rm -rf "$work"; mkdir -p "$work/tree"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work/tree" -xf -
+
+# plant
+if [ "$(grep -c -F -x -- "$old" "$work/tree/$file")" != 1 ]; then
+  echo "grant plant: the arbiter request line of $file is not found once"; exit 1
+fi
+OLD="$old" NEW="$new" python3 - "$work/tree/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split('\n')
+lines[lines.index(os.environ['OLD'])] = os.environ['NEW']
+open(path, 'w').write('\n'.join(lines))
+PY
+
+# run
+(cd "$work/tree" && VARIANTS=top_small TESTS=multi_ctx JOBS=1 FAST_BUILD=1 dv/run_tests.sh) \
+  >"$work/run.log" 2>&1
+log=$work/tree/build/test/top_small/multi_ctx.log
+if grep -q '(build failed' "$work/run.log"; then
+  echo "grant plant: the planted copy did not build, see $work/run.log"; exit 1
+fi
+if grep -q '^FAIL top_small/multi_ctx' "$work/run.log" && grep -q 'a_grant_bound' "$log"; then
+  echo "grant plant: a_grant_bound fired on the planted starvation"
+  grep -m 1 'a_grant_bound' "$log"
+  exit 0
+fi
+echo "grant plant: a_grant_bound did not fire, see $log"; exit 1

@@ -216,3 +216,32 @@ were built. The findings are listed below.
      - Block reads are issued, and shared blocks lent, in the order of each
        leaf's last buffered record, found by a pipelined tournament
      - Tests ``sort_rate_equal`` and ``sort_rate_presorted`` (top), ``equal`` and ``presorted`` (merge tree)
+
+4 Review of the decisions for closure
+=====================================
+
+A fourth review worked cases through the decisions taken for closure. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 33 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-5
+     - A CI run of 30 minutes on 8 cores is 240 core-minutes, the whole
+       two-hour CI limit on a 2-core machine before the mutant equivalence
+       proofs (about 29 minutes) and the formal proofs, so one more test would
+       stop every landing
+     - Medium
+     - CI runs a list that covers every unit suite and every feature, error,
+       reset and corner case once on each build, plus the target
+       measurements, and aims at 20 minutes on 8 cores and under 90 minutes
+       with 2 jobs. Longer variants are marked for ``make regress``. A
+       mutant runs against the tests that kill it, and a recorded
+       equivalence proof is run again only when its file or row changes
+     - ``.ci/run`` timed on a clean clone with 8 and with 2 jobs (README)

@@ -252,3 +252,61 @@ probe rows of one job.
      - 24 commits (``iso_commit``), 6 aborts (``iso_abort``), 8 commits
        and 3 aborts (``iso_part``)
      - Same as the large build
+
+4 Test tiers
+============
+
+``make test`` runs the CI list. It holds every unit suite and the top-level
+tests that cover each feature, join type, key type, error, reset and corner
+case once on each build, and the measurements of the probe, sort, isolation
+and reclaim targets. ``make regress`` runs every test, the CI list and the
+longer variants marked ``regress`` at the end of their line in the tests
+lists. A release passes ``make regress``. The tests that run only in
+``make regress`` are listed in the following table, with the CI tests that
+cover the same feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Only in ``make regress``
+     - Build
+     - Covered in CI by
+   * - ``random_sizes``
+     - Both
+     - ``join_types``, ``multi_key``, ``dup_keys``
+   * - ``probe_rate``, ``probe_rate_k12``, ``probe_rate_k16``,
+       ``probe_rate_full``
+     - Both
+     - ``probe_rate_k8`` (the probe target)
+   * - ``sort_rate_equal``, ``sort_rate_presorted``
+     - Large
+     - ``sort_rate_random`` (the sort target)
+   * - ``sort_skew``, ``sort_mixed``
+     - Both
+     - ``sort_sizes``, ``sort_two_pass``, ``commit_race_mixed``
+   * - ``chain_dr4``, ``chain_pages``, ``chain_starve``,
+       ``chain_match_bytes``
+     - Both
+     - ``equal_keys``, ``chain_quota``, ``chain_filter``
+   * - ``part_f2``, ``part_fmax``, ``part_outer_dr4``, ``part_quota``,
+       ``part_mixed``, ``part_rate``
+     - Both
+     - ``part_f16``, ``part_r34``, ``part_abort_spill``, ``part_slverr``
+   * - ``iso_abort``, ``iso_part``, ``iso_diff_plant``
+     - Both
+     - ``iso_commit``, ``iso_diff`` (the isolation target)
+   * - ``abort_spill``, ``reset_busy_part``
+     - Both
+     - ``abort_reclaim`` (the reclaim target), ``part_abort_spill``,
+       ``reset_busy``
+   * - ``out_overflow_s29``, ``reset_mid_s9`` (extra seeds)
+     - Small
+     - ``out_overflow``, ``reset_mid``
+   * - Result writer ``random_long``
+     - Large
+     - ``random``
+   * - Merge tree ``rate_equal``, ``rate_presorted``,
+       ``rate_port_equal``, ``rate_port_presorted``
+     - Both
+     - ``rate_random``, and ``rate_port_random`` on the large build

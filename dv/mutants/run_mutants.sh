@@ -10,7 +10,7 @@
 # waived in waivers.tsv or proved equivalent: a proof recorded in proved.tsv
 # for the same file and row hashes stands, otherwise equiv.sh proves it again.
 # --suite runs every row against its whole suite, and --find reports the first
-# test, shortest first, that kills each row. The faults are deliberate test
+# test of the CI list, shortest first, that kills each row. The faults are deliberate test
 # bugs applied to copies; the product is untouched. A build error or a
 # wall-clock time-out is not a kill.
 set -u
@@ -104,25 +104,28 @@ run_row() {
     local variant test
     for variant in $variants; do
       for test in $(ordered_tests "$variant"); do
-        if [ "$(run_in_copy "$copy" "$variant" "$test")" = KILLED ]; then
-          echo "$id FOUND $variant/$test"; rm -rf "$copy"; return
+        verdict=$(run_in_copy "$copy" "$variant" "$test")
+        if [ "$verdict" != SURVIVED ]; then
+          [ "$verdict" = KILLED ] && echo "$id FOUND $variant/$test" || echo "$id $verdict"
+          rm -rf "$copy"; return
         fi
       done
     done
     echo "$id NONE"; rm -rf "$copy"; return
   fi
 
+  local gap
   if [ "$mode" = named ] && [ -n "$named" ]; then
-    local entry need_variants="" need_tests=""
+    local entry
     for entry in $named; do
-      need_variants+="${entry%%/*} "; need_tests+="${entry#*/} "
-      if ! grep -q '^PASS' "build/test/$entry.result" 2>/dev/null; then
-        echo "$id REFERENCE $entry"; rm -rf "$copy"; return
-      fi
+      gap=$(reference_gap "${entry%%/*}" "${entry#*/}")
+      if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
+      verdict=$(run_in_copy "$copy" "${entry%%/*}" "${entry#*/}")
+      if [ "$verdict" != SURVIVED ]; then echo "$id $verdict"; rm -rf "$copy"; return; fi
     done
-    verdict=$(run_in_copy "$copy" "$need_variants" "$need_tests")
-    if [ "$verdict" != SURVIVED ]; then echo "$id $verdict"; rm -rf "$copy"; return; fi
   fi
+  gap=$(reference_gap "$variants" "")
+  if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
   verdict=$(run_in_copy "$copy" "$variants" "")
   rm -rf "$copy"
   case $verdict in
@@ -132,19 +135,38 @@ run_row() {
   esac
 }
 
-# a variant's tests, shortest recorded run first
-ordered_tests() {
-  local variant=$1 list seconds=${MUTANT_SECONDS:-build/test}
+# the CI tests of a unit variant that are not known failures
+ci_tests() {
+  local variant=$1 list
   case $variant in
     *_small) list=dv/unit/${variant#unit-}; list=${list%_small}/tests_small.txt ;;
     *) list=dv/unit/${variant#unit-}/tests.txt ;;
   esac
-  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name _; do
-    if grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt; then continue; fi
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -v '[[:space:]]regress$' | while read -r name _; do
+    grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt || echo "$name"
+  done
+}
+
+# a variant's tests, shortest recorded run first
+ordered_tests() {
+  local variant=$1 seconds=${MUTANT_SECONDS:-build/test} name
+  for name in $(ci_tests "$variant"); do
     printf '%s %s\n' "$(cat "$seconds/$variant/$name.seconds" 2>/dev/null || echo 9999)" "$name"
   done | sort -n -s -k1,1 | cut -d' ' -f2
 }
-export -f suite_variants make_copy run_in_copy survivor run_row ordered_tests
+
+# the first test of the unmodified tree without a passing result, if any
+reference_gap() {
+  local variants=$1 tests=$2 variant name
+  for variant in $variants; do
+    for name in ${tests:-$(ci_tests "$variant")}; do
+      if ! grep -q '^PASS' "build/test/$variant/$name.result" 2>/dev/null; then
+        echo "$variant/$name"; return
+      fi
+    done
+  done
+}
+export -f suite_variants make_copy run_in_copy survivor run_row ci_tests ordered_tests reference_gap
 export root work mode
 
 # ----------------------------------------------------------------------------
@@ -152,25 +174,34 @@ export root work mode
 # ----------------------------------------------------------------------------
 rows=$(grep '^M' "$table")
 selected=""
-missing_variants=""; missing_tests=""
+missing=""
 while IFS=$'\t' read -r id unit file line class op old new suite named; do
   [ -n "$id" ] || continue
   if [ -n "${MUTANTS:-}" ] && ! grep -qw -- "$id" <<<"$MUTANTS"; then continue; fi
   selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$suite"$'\t'"$named"$'\n'
-  if [ "$mode" = named ] && [ -n "$named" ] && [ "$named" != - ]; then
+  [ "$mode" = named ] && [ "$named" != - ] || continue
+  if [ -n "$named" ]; then
     for entry in $named; do
-      if [ ! -f "build/test/$entry.result" ]; then
-        missing_variants+="${entry%%/*} "; missing_tests+="${entry#*/} "
-      fi
+      [ -f "build/test/$entry.result" ] || missing+="$entry"$'\n'
+    done
+  else
+    for variant in $(suite_variants "$suite"); do
+      for name in $(ci_tests "$variant"); do
+        [ -f "build/test/$variant/$name.result" ] || missing+="$variant/$name"$'\n'
+      done
     done
   fi
 done <<<"$rows"
 
 if [ -z "$selected" ]; then echo "mutants: no row selected"; exit 1; fi
 
-if [ -n "$missing_tests" ]; then
-  echo "mutants: running the named tests on the unmodified tree first"
-  VARIANTS="$missing_variants" TESTS="$missing_tests" dv/run_tests.sh >"$work/reference.log" 2>&1
+# results of the unmodified tree that this run lacks, made once a variant
+if [ -n "$missing" ]; then
+  echo "mutants: running the tests of the unmodified tree that have no result"
+  while read -r variant; do
+    tests=$(grep "^$variant/" <<<"$missing" | cut -d/ -f2 | sort -u | tr '\n' ' ')
+    VARIANTS="$variant" TESTS="$tests" dv/run_tests.sh >>"$work/reference.log" 2>&1
+  done < <(grep -v '^$' <<<"$missing" | cut -d/ -f1 | sort -u)
 fi
 
 # ----------------------------------------------------------------------------

@@ -4,15 +4,16 @@
 # =============================================================================
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
 # Each row runs against the tests named in its last column, building only
-# their variants, or against its whole suite when the column is empty. Those tests must pass on the unmodified tree; a missing
-# result is made first. A row whose named tests no longer kill it is run
-# against its whole suite. A row named "-" survives its suite and must be
-# waived in waivers.tsv or proved equivalent: a proof recorded in proved.tsv
-# for the same file and row hashes stands, otherwise equiv.sh proves it again.
-# --suite runs every row against its whole suite, and --find reports the first
-# test of the CI list, shortest first, that kills each row. The faults are deliberate test
-# bugs applied to copies; the product is untouched. A build error or a
-# wall-clock time-out is not a kill.
+# their variants, or against its whole suite when the column is empty. Those
+# tests must pass on the unmodified tree, and a missing result is made first.
+# A row whose named tests no longer kill it runs against its whole suite. A
+# row named "-" survives its suite and must be waived in waivers.tsv or proved
+# equivalent: a proof recorded in proved.tsv for the same file and row hashes
+# stands, otherwise equiv.sh proves it again. --suite runs every row against
+# its whole suite, and --find reports the first test of the CI list, shortest
+# first, that kills each row. The faults are deliberate test bugs applied to
+# copies; the product is untouched. A build error or a wall-clock time-out is
+# not a kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"

@@ -111,9 +111,23 @@ simulated in CI, because their proof or waiver already says that no test can
 kill them; `dv/mutants/run_mutants.sh --suite` runs every row against its
 whole suite.
 
-The phase times were measured as follows.
+The CI list was chosen from the test plan's coverage of each feature and
+from the tests that carry a wall-clock limit above the default, not from
+measured run times, because no unloaded full run of the suite was available.
+The phase times measured so far are listed in the following table. The
+two-job run was made on a clean clone with an empty `HOME`, pinned with
+`taskset -c 6,7` to two cores of a shared 8-core machine whose load average
+stood between 60 and 80 throughout, so its figures are many times those of
+an idle machine.
 
-PHASE_TIMES
+| Phase | 2 jobs, pinned to two cores of a shared machine | 8 jobs |
+|---|---|---|
+| lint | 32 min 26 s, passed | not measured |
+| test | stopped unfinished | not measured |
+| elab, coverage, formal, mutants | not reached | not measured |
+
+The aims of 20 minutes with 8 jobs and 90 minutes with 2 jobs are therefore
+not yet shown.
 
 ## Measured results
 
@@ -395,6 +409,14 @@ test runner reports without failing the run.
   directly, a combinational path from the reset pin that the constraints must allow.
 - Coverage is not in this tree, so `make coverage` and with it `.ci/run`
   fail until it lands. The layout (`make pnr`) is not run.
+- The CI list and `.ci/run` have not been timed to the end on this revision,
+  and the aims of 20 minutes with 8 jobs and 90 minutes with 2 are not yet
+  shown. No row of `dv/mutants/proved.tsv` has been recorded yet, because the
+  proofs did not finish on the loaded machine, so CI proves M10, M14, M32 and
+  M36 again on every run until `dv/mutants/record_proofs.sh` is run. Only M44
+  names its killing test so far; the other rows run against their whole
+  suite until `run_mutants.sh --find` has named theirs. `make grant_plant`
+  has not yet been run to its end.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

@@ -413,9 +413,9 @@ test runner reports without failing the run.
   and the aims of 20 minutes with 8 jobs and 90 minutes with 2 are not yet
   shown. No row of `dv/mutants/proved.tsv` has been recorded yet, because the
   proofs did not finish on the loaded machine, so CI proves M10, M14, M32 and
-  M36 again on every run until `dv/mutants/record_proofs.sh` is run. Only M44
-  names its killing test so far; the other rows run against their whole
-  suite until `run_mutants.sh --find` has named theirs. `make grant_plant`
+  M36 again on every run until `dv/mutants/record_proofs.sh` is run. Only M07,
+  M08 and M44 name their killing tests so far; the other rows run against
+  their whole suite until `run_mutants.sh --find` has named theirs. `make grant_plant`
   has not yet been run to its end.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read

@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal synth model mutants pnr clean
+.PHONY: all lint test elab coverage formal synth model mutants pnr clean
 
 all: lint test elab
 
@@ -49,6 +49,12 @@ elab:
 	    flatten; opt_clean; check -assert"; \
 	done
 	@echo "elab clean"
+
+# ----------------------------------------------------------------------------
+# coverage: RTL lines, branches and cover points of a COVERAGE=1 test run
+# ----------------------------------------------------------------------------
+coverage:
+	@dv/coverage/run_coverage.sh
 
 # ----------------------------------------------------------------------------
 # formal: SymbiYosys proofs at small sizes

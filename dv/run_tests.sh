@@ -7,7 +7,9 @@
 # files<suffix>.f beside tests<suffix>.txt replaces files.f for that variant. Failing tests
 # named in dv/known_failures.txt are reported as known and do not fail the run.
 # SUITES and TESTS (space-separated names) narrow the run; FAST_BUILD=1 builds
-# with less C++ optimization for quicker local turnaround.
+# with less C++ optimization for quicker local turnaround. COVERAGE=1 builds with
+# line, branch and cover-point coverage and writes each test's <test>.dat beside
+# its log, for make coverage.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -15,6 +17,7 @@ jobs=${JOBS:-$(nproc)}
 filter=${SUITES:-}
 tests=${TESTS:-}
 fast=${FAST_BUILD:-0}
+coverage=${COVERAGE:-0}
 build=${BUILD_DIR:-build/test}
 mkdir -p "$build"
 
@@ -51,6 +54,7 @@ build_one() {
   case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
   local opt=(-O2) start=$SECONDS
   [ "$fast" = 1 ] && opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+  [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
   if verilator --binary --timing --assert -j 2 "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -f "$files" $extra \
@@ -62,7 +66,7 @@ build_one() {
   echo $((SECONDS - start)) >"$dir/build.seconds"
 }
 export -f build_one
-export build fast
+export build fast coverage
 
 # ----------------------------------------------------------------------------
 # build in parallel
@@ -83,10 +87,15 @@ run_one() {
   case " $args " in
     *" +wall_seconds="*) limit=$(sed -n 's/.*+wall_seconds=\([0-9]*\).*/\1/p' <<<"$args") ;;
   esac
+  local cover=()
+  if [ "$coverage" = 1 ]; then
+    rm -f "$dir/$name.dat"
+    cover=(+verilator+coverage+file+"$dir/$name.dat")
+  fi
   local start=$SECONDS
   # shellcheck disable=SC2086
   timeout "$limit" "$dir/obj/sim" $args +test="$name" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+    +verilator+rand+reset+2 "${cover[@]}" >"$log" 2>&1
   local rc=$? took=$((SECONDS - start))
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
     echo "PASS $variant/$name" >"$dir/$name.result"

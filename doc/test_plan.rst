@@ -252,3 +252,107 @@ probe rows of one job.
      - 24 commits (``iso_commit``), 6 aborts (``iso_abort``), 8 commits
        and 3 aborts (``iso_part``)
      - Same as the large build
+
+4 Coverage
+==========
+
+4.1 Measurement
+---------------
+
+``COVERAGE=1 dv/run_tests.sh`` builds every testbench with Verilator's line
+and cover-point coverage (``--coverage-line --coverage-user``) and writes one
+data file a test beside its log. ``make coverage`` then merges the files of the
+coverage list with ``verilator_coverage``, writes annotated sources to
+``build/coverage/annotate`` and judges the result. The coverage list is every
+unit suite and the top-level tests of both builds that run without a wall-clock
+limit of their own. The run fails when a test of the list has no data, when
+its data is older than its simulator or its simulator older than any source
+its build read, or when the test failed and is not a known failure.
+
+Only points in ``rtl/`` count, so the testbench, the bus models and the cover
+modules are left out. Verilator places a line point on every block and case
+item and a branch point on each arm of an ``if``. A point is hit when any
+instance in any test of either build reaches it. A unit is a folder of
+``rtl/``, and its figures are the hit points over all points of its files.
+The target is 90% of the line points and 90% of the branch points of the RTL
+as a whole. Every point missed in a unit below 90% is listed in the report.
+
+4.2 Exclusions
+--------------
+
+A point is excluded only where no legal input reaches it, for example the
+default of a case that decodes every value, or a branch of a generate block
+that neither build builds. ``dv/coverage/exclusions.txt`` holds every
+exclusion with its file, line, point, text and reason. The report fails when
+the text is no longer on that line, when the line has no such point, or when
+an excluded point was reached.
+
+4.3 Cover points
+----------------
+
+The cover points are cover properties in ``dv/coverage/mhj_top_cover.sv``,
+bound into the engine, the hash table's dispatch window and the key
+normalizer lanes of the top-level testbench. No RTL file holds cover logic.
+Verilator's ``get_coverage()`` returns 0, so the counts are read from the
+merged data file. A cover point that is not hit fails ``make coverage``
+unless ``exclusions.txt`` waives it with a reason. The cover points are listed
+in the following table. A job start is the first cycle of a new epoch in a
+slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - Event
+   * - ``c_join_inner``, ``c_join_left``, ``c_join_right``, ``c_join_full``,
+       ``c_join_semi``, ``c_join_anti``
+     - A join of each type starts
+   * - ``c_join_partitioned``, ``c_join_fanout_max``
+     - A partitioned join starts, and one at the build's largest fan-out
+   * - ``c_join_four_keys``
+     - A join with four key columns starts
+   * - ``c_sort_ascending``, ``c_sort_descending``
+     - A sort starts in each direction of its first key column
+   * - ``c_key_uint8``, ``c_key_sint``, ``c_key_float32``, ``c_key_float64``
+     - A job starts whose first key column is a 1-byte unsigned integer, a
+       signed integer, a binary32 or a binary64
+   * - ``c_null_join``, ``c_null_sort``, ``c_nan_join``, ``c_nan_sort``,
+       ``c_negative_zero_join``, ``c_negative_zero_sort``
+     - A null, a NaN or a -0.0 in the first key column enters the key
+       normalizer in a join and in a sort
+   * - ``c_bank_conflict``, ``c_bucket_hazard``, ``c_bucket_hazard_wait``
+     - A lookup enters the dispatch window with an earlier lookup of its bank
+       in flight, with an earlier writer of its bucket in flight, and with
+       that writer granted in the same cycle
+   * - ``c_chain_spill``, ``c_chain_walk``, ``c_match_bits_spill``
+     - A chain log write, a chain read and a match-bit write are issued
+   * - ``c_outer_scan``
+     - A match-bit scan starts for a right or full outer join
+   * - ``c_fanout_backpressure``
+     - The hash table offers a result the result writer does not take
+   * - ``c_partition_spill``, ``c_partition_read``
+     - A partition spill write and a partition read-back are issued
+   * - ``c_sort_no_records``, ``c_sort_one_record``, ``c_sort_1025_records``
+     - Run generation ends with 0, 1 and 1,025 records
+   * - ``c_merge_middle_pass``
+     - A merge pass that is not the final one starts
+   * - ``c_abort_active``, ``c_abort_with_shadow``, ``c_abort_partition``
+     - A context is aborted while its job is active, while its slot also
+       holds a shadow job, and while its slot's partitioner or partition
+       reader is busy
+   * - ``c_commit_doorbell_race``
+     - A doorbell of a context is written within 8 cycles of a job start of
+       the same context
+   * - ``c_completion_ring_full``
+     - A completion waits because its ring is full
+   * - ``c_read_slverr``, ``c_write_slverr``, ``c_write_slverr_killed``
+     - SLVERR on a read, on a write, and on a write while a slot is being
+       killed
+   * - ``c_reset_busy``
+     - Reset asserted while a context is busy
+   * - ``c_status_ok``, ``c_status_plan_invalid``, ``c_status_window``,
+       ``c_status_mem_error``, ``c_status_null_key``, ``c_status_quota``,
+       ``c_status_out_overflow``, ``c_status_aborted``,
+       ``c_status_scratch_size``
+     - A job ends with each status the engine reports

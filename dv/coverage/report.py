@@ -59,10 +59,8 @@ def read_points(path):
                 continue
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             code[key] += count
-        elif kind == "user":
-            cover[fields.get("o", "")] += count
-        elif kind == "covergroup":
-            cover[fields.get("h", "")] += count
+        elif kind in COVER_TYPES:
+            cover[fields.get("o" if kind == "user" else "h", "")] += count
         else:
             fail(f"{path}:{number}: unexpected coverage type {kind!r}")
     return code, cover

@@ -6,3 +6,4 @@ dv/top/mhj_tb_pkg.sv
 dv/top/mhj_axil_host_bfm.sv
 dv/top/mhj_axi_mem_bfm.sv
 dv/top/tb_mhj_top.sv
+dv/coverage/mhj_top_cover.sv

@@ -81,6 +81,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers and their reasons are in the Makefile and beside each `lint_off` |
 | `make test` | Builds every unit testbench and the top-level testbench of both builds and runs their tests on fixed seeds, ending with `N passed, N failed`; each test has a wall-clock limit of 600 s, or its own `+wall_seconds=` |
 | `make elab` | Yosys reads the whole design of both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 4) |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its unit suite |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` and fails if any fails or runs past its time limit (under four minutes on a clean clone) |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
@@ -111,6 +112,40 @@ The figures below were measured by the testbenches named in the last column.
 | Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 68 (45) `iso_commit`, 66 (84) `iso_abort`, 103 (309) `iso_part`, 61 (159) `abort_reclaim`, 53 (199) `abort_spill`; small build: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `iso_abort`, `iso_part`, `abort_reclaim`, `abort_spill`) |
 | Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`, `abort_spill`, `iso_abort`, `iso_part`, `chain_abort`) |
+
+## Coverage
+
+`COVERAGE=1 dv/run_tests.sh` builds the testbenches with Verilator line and
+cover-point coverage and writes each test's data beside its log, and
+`make coverage` merges and judges it (test plan, section 4). The target is 90%
+of the line points and 90% of the branch points of `rtl/`, with every
+cover point of the test plan hit. A unit is a folder of `rtl/`.
+
+`make coverage` has not yet been run on the whole coverage list, so no unit
+has a figure from it. The only data so far comes from the key normalizer's own
+suite on the small build, judged by `dv/coverage/report.py` alone, and is
+shown in the following table.
+
+| Unit | Line points | Branch points | Excluded | Source |
+|---|---|---|---|---|
+| key_norm | 53 of 61 (86.9%) | 62 of 62 (100%) | 8 | key normalizer suite, small build only |
+| common | 4 of 4 (100%) | 12 of 12 (100%) | 0 | key normalizer suite, small build only |
+| every other unit | not measured | not measured | 0 | |
+
+The eight missed key normalizer points are the case items of `width_mask` and
+`sign_bit` in `mhj_key_norm_lane`. Every width is used by the tests and the
+functions' own blocks count 66,060 calls, but Verilator 5.052 counts 0 for a
+case item whose statement is a `return`. They stay in the figures, because
+they are reachable. The eight exclusions are the CRC constant functions of
+`mhj_key_hash`, which run only at elaboration.
+
+On the key normalizer's small-build suite the coverage build generated 15%
+more C++ (4.31 MB against 3.73 MB) and its five tests took 16% more CPU time
+(1.17 s against 1.00 s). Both builds used `FAST_BUILD=1` and were started
+together on a machine whose load average was 50 to 75. The build without
+coverage took 86 s and the coverage build 1,924 s, while sharing its run with
+the large-build variant. The size of that gap under load is not explained, and
+it must be measured again on a quiet machine before CI relies on it.
 
 ## Formal proofs
 
@@ -362,7 +397,13 @@ test runner reports without failing the run.
   counts its rows (interface specification, section 15.4).
 - The host interface gates its AXI4-Lite ready and valid outputs with `i_rst_n`
   directly, a combinational path from the reset pin that the constraints must allow.
-- Coverage and the layout (`make pnr`) are not run.
+- `make coverage` has not been run on the coverage list, so the coverage
+  target is unmeasured. Only the key normalizer's small-build suite has
+  data (lines 86.9%, branches 100%), and the cover points have not yet been
+  counted in any top-level run. The layout (`make pnr`) is not run.
+- Verilator 5.052 counts 0 for a case item ending in `return` inside a
+  function, so such items in `mhj_key_norm_lane` (and in any function written
+  that way) show as missed although tests reach them.
 - Mutant row M28 was drawn onto a line of a property, not of logic. A survivor
   goes to `dv/mutants/equiv.sh`. By default it runs an eqy proof of the mutated
   module (both builds, RAM macros as black boxes, both sides from the same zero

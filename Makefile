@@ -56,12 +56,10 @@ elab:
 	@echo "elab clean"
 
 # ----------------------------------------------------------------------------
-# coverage: report of the data written by the test run
+# coverage: RTL lines, branches and cover points of a COVERAGE=1 test run
 # ----------------------------------------------------------------------------
-# The coverage flow is not in this tree yet, so the target fails rather than
-# report nothing.
 coverage:
-	@echo "coverage: no coverage flow in this tree"; exit 1
+	@dv/coverage/run_coverage.sh
 
 # ----------------------------------------------------------------------------
 # formal: SymbiYosys proofs at small sizes

@@ -101,9 +101,16 @@ module mhj_axi_mem_bfm #(
     int   count;
   } delay_rule_t;
 
+  typedef struct {
+    u64_t   lo;
+    u64_t   hi;
+    longint release_at;
+  } hold_rule_t;
+
   err_rule_t   err_rules[$];
   watch_t      watches[$];
   delay_rule_t wr_delays[$];
+  hold_rule_t  wr_holds[$];
 
   // first write to each start address in a range, held longer
   u64_t        first_lo = 0;
@@ -226,6 +233,29 @@ module mhj_axi_mem_bfm #(
 
   function automatic void clear_wr_delays();
     wr_delays.delete();
+  endfunction
+
+  // Hold the response of every write burst that meets [lo, hi], outstanding
+  // now or issued later, until cycles have passed.
+  function automatic void hold_writes(u64_t lo, u64_t hi, int cycles);
+    hold_rule_t rule;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.release_at = cycle + longint'(cycles);
+    wr_holds.push_back(rule);
+  endfunction
+
+  function automatic void release_holds();
+    wr_holds.delete();
+  endfunction
+
+  function automatic bit write_held(int id);
+    foreach (wr_holds[i]) begin
+      if (cycle < wr_holds[i].release_at && wr_holds[i].lo <= burst_end(wr_addr[id], wr_len[id]) &&
+          wr_holds[i].hi >= wr_addr[id])
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Hold the response of the first write burst to each start address in
@@ -600,7 +630,8 @@ module mhj_axi_mem_bfm #(
       if (!(o_bvalid && !i_bready)) begin
         automatic int eligible[$];
         for (int i = 0; i < IDS; i++) begin
-          if (wr_busy[i] && wr_beats[i] == wr_len[i] + 1 && wr_due[i] <= cycle) eligible.push_back(i);
+          if (wr_busy[i] && wr_beats[i] == wr_len[i] + 1 && wr_due[i] <= cycle && !write_held(i))
+            eligible.push_back(i);
         end
         if (eligible.size() != 0 && roll(bvalid_pct)) begin
           b_current = eligible[$urandom_range(eligible.size() - 1)];

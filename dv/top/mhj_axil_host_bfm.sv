@@ -42,6 +42,8 @@ module mhj_axil_host_bfm (
   int bready_pct = 100;
   int rready_pct = 100;
   int skew_max = 0;
+  bit w_hold = 1'b0;
+  bit reset_strict = 1'b0;
 
   typedef struct {
     bit [15:0] addr;
@@ -61,6 +63,16 @@ module mhj_axil_host_bfm (
   bit [1:0]    rresp_log[int unsigned];
   bit [31:0]   rdata_log[int unsigned];
   bit          reset_seen = 1'b0;
+  bit          in_reset = 1'b0;
+  int unsigned epoch = 0;
+  longint      sample = 0;
+  longint      reset_end = -1;
+  int unsigned aw_count = 0;
+  int unsigned w_count = 0;
+  int unsigned ar_count = 0;
+  int unsigned b_count = 0;
+  int unsigned r_count = 0;
+  longint      first_accept = -1;
 
   // channel state sampled on the rising edge
   bit          aw_busy = 1'b0;
@@ -90,8 +102,10 @@ module mhj_axil_host_bfm (
     return wr_queued == wr_done && rd_queued == rd_done;
   endfunction
 
-  // Drop every queued request and forget outstanding ones across a reset
+  // Drop every queued request and forget outstanding ones across a reset.
+  // Tasks still waiting return with response 2'b11.
   function automatic void flush();
+    epoch++;
     wr_queue.delete();
     rd_queue.delete();
     wr_queued = 0;
@@ -111,26 +125,39 @@ module mhj_axil_host_bfm (
   task automatic write_resp(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb,
                             output bit [1:0] resp);
     int unsigned ticket;
+    int unsigned my_epoch;
     request_t request;
     request.addr = addr;
     request.data = data;
     request.strb = strb;
+    my_epoch = epoch;
     ticket = wr_queued++;
     wr_queue.push_back(request);
-    while (wr_done <= ticket) @(posedge i_clk);
+    while (wr_done <= ticket && epoch == my_epoch) @(posedge i_clk);
+    if (epoch != my_epoch) begin
+      resp = 2'b11;
+      return;
+    end
     resp = bresp_log[ticket];
     bresp_log.delete(ticket);
   endtask
 
   task automatic read_resp(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int unsigned ticket;
+    int unsigned my_epoch;
     request_t request;
     request.addr = addr;
     request.data = '0;
     request.strb = '0;
+    my_epoch = epoch;
     ticket = rd_queued++;
     rd_queue.push_back(request);
-    while (rd_done <= ticket) @(posedge i_clk);
+    while (rd_done <= ticket && epoch == my_epoch) @(posedge i_clk);
+    if (epoch != my_epoch) begin
+      data = '0;
+      resp = 2'b11;
+      return;
+    end
     resp = rresp_log[ticket];
     data = rdata_log[ticket];
     rresp_log.delete(ticket);
@@ -167,15 +194,32 @@ module mhj_axil_host_bfm (
   // ===========================================================================
 
   always @(posedge i_clk) begin
+    sample++;
     if (!i_rst_n) begin
       if (reset_seen && (i_awready || i_wready || i_arready || i_bvalid || i_rvalid))
         $fatal(1, "axil: subordinate ready or valid high during reset");
       reset_seen <= 1'b1;
+      in_reset = 1'b1;
     end else begin
+      // With reset_strict the subordinate's registered ready and valid
+      // outputs must still be low in the first cycle after reset.
+      if (in_reset) begin
+        reset_end = sample;
+        first_accept = -1;
+        if (reset_strict && (i_awready || i_wready || i_arready || i_bvalid || i_rvalid))
+          $fatal(1, "axil: subordinate ready or valid high in the first cycle after reset");
+      end
+      in_reset = 1'b0;
       reset_seen <= 1'b0;
       aw_taken = o_awvalid && i_awready;
       w_taken  = o_wvalid && i_wready;
       ar_taken = o_arvalid && i_arready;
+      if ((aw_taken || ar_taken) && first_accept < 0) first_accept = sample - reset_end;
+      aw_count += int'(aw_taken);
+      w_count += int'(w_taken);
+      ar_count += int'(ar_taken);
+      b_count += int'(i_bvalid && o_bready);
+      r_count += int'(i_rvalid && o_rready);
       if (i_bvalid && o_bready) begin
         if (wr_done == wr_issued) $fatal(1, "axil: write response with no write outstanding");
         bresp_log[wr_done] = i_bresp;
@@ -237,7 +281,7 @@ module mhj_axil_host_bfm (
           aw_wait--;
         end
       end
-      if (w_busy && !o_wvalid) begin
+      if (w_busy && !o_wvalid && !w_hold) begin
         if (w_wait == 0) begin
           o_wvalid = 1'b1;
           o_wdata  = wr_current.data;

@@ -1740,6 +1740,8 @@ module tb_mhj_top;
 `include "tb_mhj_top_probe_stats.svh"
 `include "tb_mhj_top_sort_stats.svh"
 `include "tb_mhj_top_isodiff.svh"
+`include "tb_mhj_top_host.svh"
+`include "tb_mhj_top_credits.svh"
 
   // ===========================================================================
   // Test selection

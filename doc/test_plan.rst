@@ -172,6 +172,52 @@ named in each unit's ``tests.txt``.
      - Doorbells of one context timed to race the commits of its own jobs,
        while the other contexts stream on-chip joins, partitioned joins and
        sorts, every output checked against the models
+   * - ``cq_pending``
+     - A context's completion ring of four entries is full and the host stops
+       consuming. Its active join and shadow join are aborted while every
+       other slot holds an active and a shadow job of another context. PAGES
+       of the context must read 0, and a job of another context that waits
+       for a slot must be granted in the released slot, each within 512 cycles
+       of the later of the abort and the last response of the two jobs. That
+       job completes while STATUS reads BUSY and CPL_WAIT, CQ_TAIL does not
+       move, a further job of the context is not fetched and the context
+       makes no memory access. Once the host makes room, both completions are
+       written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
+       grant and to each completion are printed
+   * - ``hold_spill``, ``hold_sort``
+     - A partitioned join, or a sort, whose scratch writes get no response for
+       8,000 cycles from its first one, beside an on-chip join without
+       scratch traffic on another context, at a fixed 200-cycle latency. The
+       join's column read and output beats must not stop for more than 500
+       cycles while the writes are held (section 4), and every output is
+       checked against the models. The longest gap is printed
+   * - ``kill_then_each``
+     - An on-chip join, a partitioned join and a sort each run alone, then
+       each kind is killed halfway through its column stream and followed by
+       the three jobs again, at a fixed 200-cycle latency. Every following
+       job must run within 10% of its rate alone. The rates are printed in
+       rows a cycle: probe rows over the probe phase of the join, both sides
+       over the column reads of the partitioned join and input rows over the
+       column reads of the sort
+   * - ``id_floors``
+     - A walk of 64 probes down a chain of equal build keys and a stream of
+       two-pass sorts, beside a stream of on-chip joins and a stream of
+       partitioned joins on other contexts, at a fixed 200-cycle latency. The
+       small build runs the walk beside the joins, then the sorts beside the
+       partitioned joins. The wait of every client request at the memory port
+       is measured, and the column, partition and result clients must not
+       wait more than 1,024 cycles while every heavy client is active
+       (section 4). Each client's longest wait is printed
+   * - ``axil_reset``
+     - Resets of one, two and eight cycles, a reset with a write address
+       accepted and its data held back, with a read response not taken, and
+       with a write and a read response both pending. After each, a read and
+       a write are presented in the first cycle and must be accepted no
+       earlier than the second, the read returns the reset value and clean
+       accesses follow, then a join runs. The host model fails on a ready or
+       valid output of the port that is high in reset after its first cycle
+       or in the first cycle after it, and on a response to a transfer from
+       before the reset
    * - ``selftest``
      - The bus models and the reference model against values of the interface
        specification
@@ -252,3 +298,34 @@ probe rows of one job.
      - 24 commits (``iso_commit``), 6 aborts (``iso_abort``), 8 commits
        and 3 aborts (``iso_part``)
      - Same as the large build
+
+4 Bounds of the closure tests
+=============================
+
+The tests ``hold_spill``, ``hold_sort`` and ``id_floors`` judge progress
+against bounds of their own, chosen where the interface specification gives
+no figure. Each bound sits far below the stall that the fault it catches
+would cause. The bounds are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Test
+     - Bound
+     - Basis
+   * - ``hold_spill``, ``hold_sort``
+     - 500 cycles
+     - A stream that moves sees its next read beat within one 200-cycle round
+       trip, and the step from build to probe reads costs at most one more. A
+       join held behind the other context's writes stops for the whole hold of
+       8,000 cycles
+   * - ``id_floors``
+     - 1,024 cycles
+     - A client at its floor gets an ID when its oldest transaction ends,
+       which takes the 200-cycle latency plus the data queued ahead of it on
+       the R or W channel, at most 256 read beats or 512 write beats. A client
+       whose IDs are all held by chain walks and merge reads waits for a walk
+       or a merge pass, tens of thousands of cycles. The bound is replaced by
+       the floors of the interface specification (section 14) once they are
+       given there

@@ -175,7 +175,8 @@
     if (gap > HOLD_GAP_LIMIT)
       $fatal(1, "%s: the join stopped for %0d cycles while the %s writes were held, over %0d",
              test_name, gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
-    sort_finish();
+    if (sort_held) sort_finish();
+    else finish_test();
   endtask
 
   // ===========================================================================
@@ -255,8 +256,8 @@
       // kill halfway through the column stream
       victim = kill_make(killed);
       kill_start(killed, victim, watch);
-      while (u_mem.watches[watch[0]].first < 0) @(posedge clk);
-      start = u_mem.watches[watch[0]].first;
+      while (u_mem.watches[watch[killed == KIND_JOIN]].first < 0) @(posedge clk);
+      start = u_mem.watches[watch[killed == KIND_JOIN]].first;
       while (u_mem.cycle < start + base_span[killed] / 2) @(posedge clk);
       if (killed == KIND_SORT) begin
         if (sort_q[1].size() == 0) $fatal(1, "%s: the sort ended before its kill", test_name);

@@ -160,8 +160,9 @@ beats is read as an even/odd beat pair, so only the output slice is held in
 flops. Validity bitmaps are read from their own RAM in 32-bit chunks, and a
 group of LANES rows never spans two chunks. Slot liveness is registered a bit a
 slot, and an issue stage separates the pick from the bank reads, so a killed
-job's group can still leave one cycle after the kill. The key normalizer drops
-it by its epoch.
+job's group can still leave one cycle after the kill. The group goes on
+through the normalizer to its destination's input queue, which drops it by its
+epoch (section 6).
 
 5 Jobs and plan slots
 =====================
@@ -176,6 +177,17 @@ When the active job has ended and the slot is released, the shadow commits
 and starts. A job is named everywhere by its tag, the slot and epoch, and
 every memory request also carries the context. A context whose job is active
 in a slot can only be granted that slot's shadow.
+
+The host interface keeps two pending completion entries a context, one for
+each job the context can have granted. The scheduler's grant reserves one, the
+job end fills it and the response to the completion write frees it. A context
+is eligible only while it has a free entry, so every granted job has a place
+for its completion before it starts, and a job never holds its slot or its
+resources while its context's completion ring is full. The entries of a
+context form a queue in grant order, which is ring order, and the completion
+writer serves only its head. A job whose descriptor fetch fails gives its entry
+back when the fetch ends. It is always the youngest entry of its context,
+because a context has at most one job being fetched.
 
 The host writes a window in four registers that are staged in the host
 interface. A write of the last one moves all four to the live window in one
@@ -251,14 +263,68 @@ Units pass beats with valid/ready handshakes. A beat holds up to LANES
 records and a header with the slot, the epoch, the stream kind and a last
 flag. A unit drops a beat whose epoch is not live in its slot.
 
+The key normalizer has no ready from its destinations. The stream kind of a
+beat selects one of three: the run generator takes KIND_SORT, the partitioner
+takes KIND_PART_BUILD and KIND_PART_PROBE, and the hash table takes the rest.
+Each destination receives the normalizer's beats in its own input queue
+(``mhj_key_norm_queue``), and the column reader keeps a credit count for each
+queue. The pick takes a slot's group only while the destination of that
+slot's stream has a credit, and the count drops by one at the pick. A queue
+returns a credit, registered, when a beat leaves it. The normalizer
+therefore never waits, and its ready is constant outside reset. A held
+partitioner or run generator stops only the streams of its own kind, and the
+joins of other slots keep their column beats moving.
+
+The loop from the pick back to the pick is listed below. A credit taken by
+a pick in cycle 0 can be taken again in cycle 14, so each destination has 14
+credits and a queue of 14 beats, and the column reader can send one beat a
+cycle to any destination.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Pick, credit taken
+   * - 1
+     - Issue stage, bank reads
+   * - 2
+     - Bank data, slice cut from the pair
+   * - 3
+     - Output slice, lane expansion
+   * - 4
+     - Column reader output, normalizer input
+   * - 5
+     - Plan lookup
+   * - 6
+     - Key transform
+   * - 7
+     - Key packing
+   * - 8 to 11
+     - Four hash stages, queue write
+   * - 12
+     - Queue head, beat leaves
+   * - 13
+     - Credit return
+   * - 14
+     - Credit counted at the pick
+
+A beat of a killed job still passes the column reader and the normalizer.
+Its queue drops it at the head, whatever the destination's ready, and
+returns its credit, so a kill loses no credit. Every count is full whenever
+the engine is idle.
+
 The memory port cannot deadlock because of three rules:
 
 * A client issues a read only against buffer space it has reserved, so read
   data never waits for a client.
 * A client requests a write burst only with all of its data buffered, so W
   beats wait for a client at most the few cycles of its buffer's read.
-* Each client has a credit limit on outstanding reads and writes, so no
-  client can hold every ID.
+* Each client has a floor and a cap on outstanding reads and writes, and the
+  floors of a direction are reserved out of its IDs, so no client can hold
+  every ID and none waits on another for its floor.
 
 The SRAM macros have one port. A RAM that must take a write and give a read
 in the same cycle at full rate (the reorder buffer, the column buffers, the
@@ -273,6 +339,23 @@ Clients send read and write requests with the job tag, the context and a
 scratch flag. The port arbitrates round robin, checks the window, allocates
 an AXI ID and issues the request. Clients split their requests at 4 KiB
 boundaries.
+
+Each arbiter (one for reads, one for writes) counts the requests every client
+holds, from its acceptance to the return of its credit, and keeps one more
+count for the shared part: the requests held above the floors. A client is
+eligible while its count is below its floor, or below its cap with the shared
+count below the shared part. Both counts change by at most one a client a
+cycle, so the shared count is kept as a register updated from the clients'
+takes and returns, and eligibility is registered from the next counts, so an
+accepted request is already counted when the next cycle's eligibility is
+formed. The floors, caps and shared parts are in the interface specification,
+section 14.2. A credit returns only after its ID is freed, and a request
+takes its ID after its credit, so the IDs held never exceed the credits held,
+which the floors and the shared part keep within the IDs. The ID pool
+therefore never runs dry, and a request that reaches the issue stage finds an
+ID. Without floors the chain engine and the merge tree could between them
+hold nearly every read ID for a whole final merge pass or chain walk, and
+starve every other context's column reads.
 
 Every outstanding transaction has its own 6-bit ID, so memory may answer in
 any order. Reads are up to 1 KiB. Read data of an ordered client lands in a
@@ -573,16 +656,39 @@ pads its run with sentinels to whole beats and sends sentinels after it, so
 every beat in the cell tree is full, and the root's first sentinel marks the
 end of the group.
 
-Every merge cell and every leaf is four records wide. A cell merges two
-four-record streams with a per-lane compare followed by a pipelined bitonic
-merger, so no loop holds more than one compare. One leaf path can carry four
-records a cycle on its own. This matters for equal keys, where ties broken by
-row id empty the runs one after another, and for presorted keys, which do the
-same. Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a
-leaf are reserved and never lent, so every leaf with data left can refill.
-The other 128 blocks are shared, and a leaf that drains fast may borrow
-them. A leaf asks for its next block whenever it holds fewer blocks, buffered
-or in flight, than its reservation plus its share.
+Every merge cell and every leaf is four records wide. A cell holds at most
+24 records: a two-entry queue a lane on each input, one output beat and its
+skid. In a step the cell compares lane i of input A with lane 3 - i of input
+B and keeps the smaller of each pair, which leaves the four smallest records
+as a rotated bitonic sequence. Both half-cleaner steps of a bitonic merger
+sort them in the same cycle, and the result is written to the output beat.
+The step waits only on the registered skid flag, so the ready of the cell
+above reaches the skid alone. An input is ready when every lane queue of it
+has a free entry or frees one by the step of the same cycle. A beat moves up
+one level every two cycles, so the first beat of a group reaches the root 12
+cycles after it enters a leaf on the large build and 8 on the small build.
+One leaf path can carry four records a cycle on its own. This matters for
+equal keys, where ties broken by row id empty the runs one after another, and
+for presorted keys, which do the same.
+
+Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a leaf
+are reserved and never lent, so every leaf with data left can refill. The
+other 128 blocks are shared, and a leaf that drains fast may borrow them. A
+leaf asks for its next block whenever it holds fewer blocks, buffered or in
+flight, than its reservation plus its share. The feed chooses the leaf whose
+beat it reads next on the leaf cell's room, which is set when every lane
+queue of that input has a free entry and comes from flops only. A cell's
+ready is not used for the choice, because it follows the cell's compares of
+the same cycle. A beat read for a leaf enters the cell on ready.
+
+When the root has passed every record of a group, the tree clears the
+network from the root down, one level a cycle. Each cell registers the clear
+of the cell above it, so every clear register drives one cell and its two
+children. A cell closes its ports in its clear cycle, and a clearing flag
+keeps a cleared cell's ports closed until the leaf level has cleared, so no
+sentinel of the old group enters a cleared cell. The feed starts the next
+group only after the leaf level has cleared, which is 7 cycles after the
+clear leaves the tree's control on the large build and 5 on the small build.
 
 11 Result writer
 ================
@@ -609,16 +715,24 @@ responses are discarded. Result bursts that the writer had started reading
 are still written, so a killed job also waits for quiet before its rows are
 taken.
 
-The reconfiguration and abort controller then takes the end request. It
-frees the job's banks behind the fence, clears the slot's state in every
-unit and asks the page allocator to splice the job's page lists back. The
-slot is released once the pages are back, one slot a cycle, and only then is
-the completion handed to the host interface. Every step after the quiet slot
-takes a fixed number of cycles, so all resources are free within 512 cycles
-of the job's last AXI response, and no step stalls another slot's beats. The
-top level asserts that every pool (pages, reorder blocks, AXI IDs, credits,
-chain engine entries, leaf blocks and burst segments) is full whenever the
-engine is idle.
+The reconfiguration and abort controller then takes the end request, never
+waiting for the completion ring. It frees the job's banks behind the fence,
+clears the slot's state in every unit and asks the page allocator to splice
+the job's page lists back. The slot is released once the pages are back, one
+slot a cycle, and only then is the completion handed to the host interface,
+into the pending entry its context reserved at the grant (section 5). Every
+step after the quiet slot takes a fixed number of cycles, so all resources
+are free within 512 cycles of the job's last AXI response, and no step stalls
+another slot's beats. The top level asserts that every pool (pages, reorder
+blocks, AXI IDs, credits, chain engine entries, leaf blocks and burst
+segments) is full whenever the engine is idle.
+
+Quiet is exact, so the fence is passed in the cycle after the end request is
+taken. Every unit counts a beat of the slot in its idle flag from the cycle it
+takes the beat until the next unit has taken it. The beat arbiter in front of
+the hash table, which merges normalizer and partition reader beats, is the
+one register between units that belongs to neither, so it reports its own
+idle flag, which is joined to the hash table's.
 
 A host abort clears the context's enable bit and ends every granted job of
 the context, active and shadow. The active job is discarded as above. The
@@ -646,8 +760,9 @@ The targets and the way the design meets them are listed below.
        about 1.6% of the other probes of chained buckets, so about 6.5% of
        probes read a node. That is about 0.2 node reads a cycle. A node read
        holds its ID about 234 cycles, so about 47 are in flight, and the chain
-       engine may hold 52 read credits. Column reads of 512 B add about 13 with
-       8-byte keys and about 25 with 16-byte keys at the target rate.
+       engine may hold up to its cap of 52. Column reads of 512 B add about 13
+       with 8-byte keys and about 25 with 16-byte keys at the target rate,
+       and the chain engine and column reader can hold 60 read IDs together.
        Inserts and outer probes use their bank for a read and a write (rule
        HT-1), which four lanes on 16 banks absorb
    * - Build of 12K rows
@@ -656,7 +771,7 @@ The targets and the way the design meets them are listed below.
    * - 3.5 records a cycle at the merge root, random, equal and presorted keys
      - 56 B a cycle of reads at 256 B a read. A read holds its credit about
        235 cycles at 200 cycles of memory latency, so about 52 reads are in
-       flight against the merge tree's 60 read credits. 56 B
+       flight, the merge tree's read cap. 56 B
        a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain

@@ -68,12 +68,22 @@ forgotten, so the interconnect and memory behind the AXI4 port must be reset
 together with the engine. A response that arrives for a transaction issued
 before the reset is outside this specification.
 
-The AXI4-Lite port may accept a transfer in the first cycle after
-``i_rst_n`` rises, and a read in that cycle returns the reset value. The
-AXI4 port issues nothing until a context is enabled and its doorbell is
-written. After reset the hash banks are swept once (256 cycles), and a join
-granted in that time waits for the sweep before its build starts. No register
-access waits for the sweep.
+The AXI4-Lite ready and valid outputs are driven straight from registers, and
+no path runs from ``i_rst_n`` to them. They go low at the first clock edge
+that samples ``i_rst_n`` low and keep their earlier values up to that edge. The
+AXI4-Lite manager must therefore be reset together with the engine and keep
+its valid outputs low while ``i_rst_n`` is low, as AXI requires, because a
+handshake at that edge is lost with the rest of the port state. A transfer
+that was accepted before the reset and has no response yet gets none.
+
+In the first cycle after ``i_rst_n`` rises the AXI4-Lite ready outputs are
+still low. The port accepts a transfer from the second cycle on, so a
+transfer presented in the first cycle waits one cycle and then completes
+normally, and a read of it returns the reset value. The AXI4 port issues
+nothing until a context is enabled and its doorbell is written. After reset
+the hash banks are swept once (256 cycles), and a join granted in that time
+waits for the sweep before its build starts. No register access waits for
+the sweep.
 
 3 Ports
 =======
@@ -393,8 +403,9 @@ The registers of context c start at 0x1000 + 0x100 × c and are listed below.
      - STATUS
      - RO
      - 0
-     - Bit 0 BUSY: a job of the context is granted. Bit 1 FAULT: ring fault,
-       context stopped. Bit 2 CPL_WAIT: a completion waits for ring space
+     - Bit 0 BUSY: the context holds a pending completion entry (section
+       5.2). Bit 1 FAULT: ring fault, context stopped. Bit 2 CPL_WAIT: a
+       completion waits for ring space
    * - 0x08
      - SQ_BASE_LO
      - RW*
@@ -530,14 +541,15 @@ below.
    * - RW* registers
      - Ignored while ENABLE is 1. With ENABLE at 0 the write takes effect,
        and a completion is written to the ring as it is configured when that
-       completion is written. Software waits for STATUS.BUSY and
-       STATUS.CPL_WAIT to read 0 before changing ring registers
+       completion is written. Software waits for STATUS.BUSY to read 0
+       before changing ring registers
    * - SQ_TAIL
      - None. New descriptors are fetched at later grants
    * - CQ_HEAD
      - Frees completion ring space at once
    * - WEIGHT
-     - None. Later grant decisions use the new weight
+     - None. The context's turn under way keeps its length, and the new
+       weight applies from its next turn (section 12.2)
    * - QUOTA
      - None on a committed job. A job that commits later reads the new value
    * - WIN_SIZE_HI
@@ -562,16 +574,29 @@ value. SQ_HEAD advances by one when a descriptor read is issued.
 5.2 Completion ring
 -------------------
 
+The host interface holds two pending completion entries for each context,
+one for each job the context can have granted (its active and its shadow
+job). An entry is reserved in the cycle a job of the context is granted. It
+takes the job's completion when the job ends and is freed when the response
+to that completion's write returns, whether OKAY or an error. A job whose
+descriptor fetch returns an error (section 5.4) has no completion, and its
+entry is freed when the fetch ends. STATUS.BUSY reads 1 while the context
+holds an entry. Because the entry was reserved at the grant, a job that ends
+never waits for ring space, and its resources and plan slot are released
+whatever the state of its completion ring (section 15.5).
+
 The completion of a job is written at CQ_BASE + 32 × (CQ_TAIL mod
 2^RING_LOG2) as one write with byte strobes. CQ_TAIL advances when that
 write's OKAY response returns, so an entry counted in CQ_TAIL is in memory.
 A completion is written only while (CQ_TAIL − CQ_HEAD) mod 2^16 is below
-2^RING_LOG2. Otherwise STATUS.CPL_WAIT is set and the completion waits, which
-stalls only its own context. CQ_HEAD must not pass CQ_TAIL.
+2^RING_LOG2. Otherwise STATUS.CPL_WAIT is set and the completion waits in
+its entry. A context whose two entries are both held is not granted (section
+12.1), so a full completion ring stalls only its own context. CQ_HEAD must
+not pass CQ_TAIL.
 
 Completions of one context are written in ring order, which is the order of
-their descriptors. Completions of different contexts are written in any
-order.
+their descriptors, with at most one write of the context outstanding.
+Completions of different contexts are written in any order.
 
 5.3 Interrupts
 --------------
@@ -595,8 +620,11 @@ Its causes are:
 * an SLVERR or DECERR response to a descriptor read or completion write.
 
 A descriptor read that faults starts no job and writes no completion, and
-SQ_HEAD stays advanced past it. A completion write that faults is dropped, and
-CQ_TAIL does not advance. Jobs already granted run to their end. The context
+SQ_HEAD stays advanced past it. A completion write that faults is dropped,
+its pending entry is freed and CQ_TAIL does not advance. Jobs already granted
+run to their end. Their completions, and any completion already waiting in
+an entry, stay in their entries while FAULT is set and are written in ring
+order once it clears, to the ring as it is configured then. The context
 is not granted again until the host writes CTRL.ENABLE, which clears
 STATUS.FAULT.
 
@@ -1074,9 +1102,12 @@ A context is eligible for a grant when all of the following hold:
 
 * ENABLE is 1 and FAULT is 0,
 * its submission ring is not empty,
-* no completion of it waits for ring space,
+* it holds fewer than two pending completion entries (section 5.2),
 * it has fewer than two granted jobs, and none in a slot other than the one
   it already uses.
+
+A context whose completion waits for ring space can therefore be granted
+one more job, whose completion takes its second entry.
 
 A context with no granted job takes the lowest idle slot, or if none is idle
 the lowest slot without a shadow job. A context with an active job in slot s
@@ -1095,6 +1126,12 @@ context is granted. The order of grants within this rule is not part of the
 interface, but its bound is: a context that stays eligible, and has a slot
 available whenever another context is granted, is granted before the other
 contexts receive more grants than the sum of their weights.
+
+A turn is the run of consecutive grants to the pointer's context. Its length
+limit is the context's WEIGHT read at the turn's first grant (0 acts as 1). A
+WEIGHT write during a turn never cuts the turn short or lengthens it. The new
+weight applies from the context's next turn. A write that lands in the cycle
+of a turn's first grant applies from the turn after it.
 
 12.3 Shadow load and commit
 ---------------------------
@@ -1194,7 +1231,128 @@ order. W beats follow AW order and may be presented before their AW, as
 AXI4 allows. The manager holds at most the build's read IDs and write IDs
 outstanding.
 
-14.2 Window check
+14.2 ID floors and caps
+-----------------------
+
+Each read client and each write client of the memory port has a floor and a
+cap on the requests it holds. A request is held from the cycle the port
+accepts it until its last read beat is delivered, its write response is
+taken, or its refusal by the window check is settled. The port accepts a
+request from a client when either of these holds:
+
+* the client holds fewer requests than its floor, or
+* the client holds fewer requests than its cap, and the shared part has room.
+
+The shared part of a direction is its ID count less the sum of its floors,
+and every request a client holds above its floor counts against it. The
+requests held in one direction therefore never exceed its IDs, so a client
+below its floor never waits for another client to free an ID. While the
+address channel accepts and the reorder buffer has room for the request, a
+read or write client below its floor is accepted within 8 cycles of raising
+its request, whatever the other clients hold.
+
+The floors and caps of the read clients are listed below. The shared part
+holds 51 read IDs on the large build and 23 on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Read client
+     - Large floor
+     - Large cap
+     - Small floor
+     - Small cap
+   * - Host interface
+     - 1
+     - 2
+     - 1
+     - 2
+   * - Scheduler (plans, chunk tables)
+     - 1
+     - 2
+     - 1
+     - 2
+   * - Column reader
+     - 5
+     - 48
+     - 3
+     - 24
+   * - Chain engine
+     - 4
+     - 52
+     - 2
+     - 20
+   * - Merge tree
+     - 1
+     - 52
+     - 1
+     - 24
+   * - Partition reader
+     - 1
+     - 16
+     - 1
+     - 8
+   * - Sum of floors
+     - 13
+     -
+     - 9
+     -
+
+The floors and caps of the write clients are listed below. The shared part
+holds 24 write IDs on the large build and 10 on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Write client
+     - Large floor
+     - Large cap
+     - Small floor
+     - Small cap
+   * - Host interface
+     - 1
+     - 4
+     - 1
+     - 4
+   * - Result writer
+     - 2
+     - 24
+     - 1
+     - 11
+   * - Chain log
+     - 1
+     - 8
+     - 1
+     - 4
+   * - Match bytes
+     - 1
+     - 4
+     - 1
+     - 4
+   * - Run writer
+     - 1
+     - 16
+     - 1
+     - 8
+   * - Partitioner
+     - 2
+     - 26
+     - 1
+     - 11
+   * - Sum of floors
+     - 8
+     -
+     - 6
+     -
+
+No cap exceeds its floor plus the shared part. With these figures the merge
+tree alone can hold 52 reads, the sort target's need, and the chain engine
+and column reader together can hold 60, the probe target's 47 node reads and
+13 column reads of 8-byte keys.
+
+14.3 Window check
 -----------------
 
 Every request is checked before it is issued, and a request that fails is
@@ -1219,7 +1377,7 @@ that applies to each request is listed below.
 A failed check ends the job with ST_WINDOW, or for a descriptor read or
 completion write raises a ring fault.
 
-14.3 Error responses
+14.4 Error responses
 --------------------
 
 An SLVERR or DECERR response to a job's read or write ends the job with
@@ -1323,14 +1481,16 @@ ST_MEM_ERROR on an output write the bytes of that write are not defined.
 15.5 Resource return
 --------------------
 
-Once the slot is quiet and its end request is taken, the job end controller
-returns the job's resources in a fixed sequence. It waits until the slot has
-stayed quiet for four cycles, passes the fence (one slot a cycle), clears the
-slot in every unit and releases the job's banks and scratch pages. The page
-allocator returns each page list with one splice and the unused reservation
-in one step, five cycles a slot. The slot is then released and the
-completion queued. No step depends on the size of the job, so every resource
-is free within 512 cycles of the job's last AXI response. The pools returned
+Once the slot is quiet, the job end controller takes the end request at once,
+whatever the state of the context's completion ring, and returns the job's
+resources in a fixed sequence. It passes the fence (one slot a cycle),
+clears the slot in every unit and releases the job's banks and scratch
+pages. The page allocator returns each page list with one splice and the
+unused reservation in one step, five cycles a slot. The slot is then
+released and the completion goes to the pending entry reserved at the job's
+grant (section 5.2). No step depends on the size of the job or waits for the
+host, so every resource is free within 512 cycles of the job's last AXI
+response. The pools returned
 are listed below, and each is full whenever no job is active or shadow and
 every unit is idle.
 
@@ -1397,7 +1557,8 @@ listed below. "Free" means that any of the outcomes named is correct.
    * - Read and write of one register in one cycle
      - The read returns the value from before the write
    * - Completions of one context against a full completion ring
-     - They wait (CPL_WAIT) and stall only their own context
+     - They wait (CPL_WAIT) in their pending entries and stall only their
+       own context. The jobs' resources and slots are released
 
 17 Errors
 =========

@@ -216,20 +216,25 @@ named in each unit's ``tests.txt``.
        two-pass sorts, beside a stream of on-chip joins and a stream of
        partitioned joins on other contexts, at a fixed 200-cycle latency. The
        small build runs the walk beside the joins, then the sorts beside the
-       partitioned joins. The wait of every client request at the memory port
-       is measured, and the column, partition and result clients must not
-       wait more than 1,024 cycles while every heavy client is active
-       (section 4). Each client's longest wait is printed
+       partitioned joins. The requests each client holds are counted at the
+       memory port from grant to last read beat or write response. A client
+       that asks while it holds fewer than its floor must be granted within 8
+       cycles, and no client may hold more than its cap (interface
+       specification, section 14.2). The measure runs until the column,
+       partition and result clients have each been granted 40 times while
+       every heavy client is active. Each client's peak held count, longest
+       wait, longest wait while contended and longest wait below its floor
+       are printed
    * - ``axil_reset``
      - Resets of one, two and eight cycles, a reset with a write address
        accepted and its data held back, with a read response not taken, and
        with a write and a read response both pending. After each, a read and
-       a write are presented in the first cycle and must be accepted no
-       earlier than the second, the read returns the reset value and clean
-       accesses follow, then a join runs. The host model fails on a ready or
-       valid output of the port that is high in reset after its first cycle
-       or in the first cycle after it, and on a response to a transfer from
-       before the reset
+       a write are presented in the first cycle after reset and must be
+       accepted no earlier than the second, the read returns the reset value
+       and clean accesses follow, then a join runs. The host model fails on a
+       ready or valid output of the port that is high in reset after the
+       first edge that samples it, or in the first cycle after reset, and on
+       a response to a transfer from before the reset
    * - ``selftest``
      - The bus models and the reference model against values of the interface
        specification
@@ -311,33 +316,16 @@ probe rows of one job.
        and 3 aborts (``iso_part``)
      - Same as the large build
 
-4 Bounds of the closure tests
-=============================
+4 Bounds of the held writer tests
+=================================
 
-The tests ``hold_spill``, ``hold_sort`` and ``id_floors`` judge progress
-against bounds of their own, chosen where the interface specification gives
-no figure. Each bound sits far below the stall that the fault it catches
-would cause. The bounds are listed below.
+The tests ``hold_spill`` and ``hold_sort`` judge the join beside the held
+writer against a bound of their own, because the interface specification
+gives no figure for a stream's gaps. A stream that moves sees its next read
+beat within one 200-cycle round trip, and the step from build to probe reads
+costs at most one more, so the bound is 500 cycles. A join held behind the
+other context's writes stops for the whole hold of 8,000 cycles.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 64
-
-   * - Test
-     - Bound
-     - Basis
-   * - ``hold_spill``, ``hold_sort``
-     - 500 cycles
-     - A stream that moves sees its next read beat within one 200-cycle round
-       trip, and the step from build to probe reads costs at most one more. A
-       join held behind the other context's writes stops for the whole hold of
-       8,000 cycles
-   * - ``id_floors``
-     - 1,024 cycles
-     - A client at its floor gets an ID when its oldest transaction ends,
-       which takes the 200-cycle latency plus the data queued ahead of it on
-       the R or W channel, at most 256 read beats or 512 write beats. A client
-       whose IDs are all held by chain walks and merge reads waits for a walk
-       or a merge pass, tens of thousands of cycles. The bound is replaced by
-       the floors of the interface specification (section 14) once they are
-       given there
+The floor check of ``id_floors`` assumes that the reorder buffer has room,
+which the testbench cannot see. A wait below the floor that is caused by a
+full reorder buffer fails the test as well.

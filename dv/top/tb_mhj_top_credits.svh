@@ -9,12 +9,16 @@
   localparam int HOLD_CYCLES = 8000;
   localparam int HOLD_GAP_LIMIT = 500;
   localparam real KILL_RATE_TOLERANCE = 0.10;
-  localparam int FLOOR_WAIT_LIMIT = 1024;
+  localparam int FLOOR_ACCEPT_LIMIT = 8;
   localparam int FLOOR_ACTIVE = 400;
   localparam int FLOOR_MIN_REQUESTS = 40;
   localparam int FLOOR_MIN_CYCLES = 6000;
   localparam int FLOOR_TIMEOUT = 400000;
 `ifdef MHJ_SMALL
+  localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 3, 2, 1, 1};
+  localparam int FLOOR_RD_CAP[6] = '{2, 2, 24, 20, 24, 8};
+  localparam int FLOOR_WR_FLOOR[6] = '{1, 1, 1, 1, 1, 1};
+  localparam int FLOOR_WR_CAP[6] = '{4, 11, 4, 4, 8, 11};
   localparam int HOLD_JOIN_BUILD = 1000;
   localparam int HOLD_JOIN_PROBE = 6000;
   localparam int HOLD_PART_BUILD = 2000;
@@ -28,6 +32,10 @@
   localparam int FLOOR_WALK_ROWS = 1024;
   localparam int FLOOR_SORT_ROWS = 8192;
 `else
+  localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 5, 4, 1, 1};
+  localparam int FLOOR_RD_CAP[6] = '{2, 2, 48, 52, 52, 16};
+  localparam int FLOOR_WR_FLOOR[6] = '{1, 2, 1, 1, 1, 2};
+  localparam int FLOOR_WR_CAP[6] = '{4, 24, 8, 4, 16, 26};
   localparam int HOLD_JOIN_BUILD = 2000;
   localparam int HOLD_JOIN_PROBE = 16000;
   localparam int HOLD_PART_BUILD = 3000;
@@ -303,9 +311,11 @@
   // Test: read and write ID floors
   // ===========================================================================
 
-  // Client request waits at the memory port. A wait is counted as contended
-  // when, at its grant, every heavy client of the round has had a grant in
-  // the last FLOOR_ACTIVE cycles or is asking.
+  // Client requests at the memory port. A request is held from its grant
+  // to its last read beat or its write response. A wait is counted as
+  // contended when, at its grant, every heavy client of the round has had a
+  // grant in the last FLOOR_ACTIVE cycles or is asking. A wait below the
+  // floor counts the cycles a client asks while it holds fewer than its floor.
   localparam int FLOOR_RD = mhj_pkg::NUM_RD_CLIENTS;
   localparam int FLOOR_WR = mhj_pkg::NUM_WR_CLIENTS;
   localparam string FLOOR_RD_NAME[FLOOR_RD] = '{"host", "sched", "column", "chain", "merge",
@@ -319,12 +329,20 @@
   bit     floor_heavy_chain = 1'b0;
   bit     floor_heavy_merge = 1'b0;
   longint floor_contended = 0;
+  int     floor_rd_held[FLOOR_RD];
+  int     floor_wr_held[FLOOR_WR];
+  int     floor_rd_peak[FLOOR_RD];
+  int     floor_wr_peak[FLOOR_WR];
   longint floor_rd_wait[FLOOR_RD];
   longint floor_wr_wait[FLOOR_WR];
+  longint floor_rd_below[FLOOR_RD];
+  longint floor_wr_below[FLOOR_WR];
   longint floor_rd_last[FLOOR_RD];
   longint floor_wr_last[FLOOR_WR];
   longint floor_rd_worst[FLOOR_RD];
   longint floor_wr_worst[FLOOR_WR];
+  longint floor_rd_bworst[FLOOR_RD];
+  longint floor_wr_bworst[FLOOR_WR];
   longint floor_rd_cworst[FLOOR_RD];
   longint floor_wr_cworst[FLOOR_WR];
   int     floor_rd_creqs[FLOOR_RD];
@@ -333,16 +351,18 @@
   function automatic void floor_clear();
     floor_contended = 0;
     for (int i = 0; i < FLOOR_RD; i++) begin
-      floor_rd_wait[i] = 0;
       floor_rd_last[i] = -FLOOR_ACTIVE - 1;
+      floor_rd_peak[i] = 0;
       floor_rd_worst[i] = 0;
+      floor_rd_bworst[i] = 0;
       floor_rd_cworst[i] = 0;
       floor_rd_creqs[i] = 0;
     end
     for (int i = 0; i < FLOOR_WR; i++) begin
-      floor_wr_wait[i] = 0;
       floor_wr_last[i] = -FLOOR_ACTIVE - 1;
+      floor_wr_peak[i] = 0;
       floor_wr_worst[i] = 0;
+      floor_wr_bworst[i] = 0;
       floor_wr_cworst[i] = 0;
       floor_wr_creqs[i] = 0;
     end
@@ -353,36 +373,67 @@
   endfunction
 
   always @(posedge clk) begin
-    if (floor_on && rst_n) begin
+    if (!rst_n) begin
+      floor_rd_held = '{default: 0};
+      floor_wr_held = '{default: 0};
+      floor_rd_wait = '{default: 0};
+      floor_wr_wait = '{default: 0};
+      floor_rd_below = '{default: 0};
+      floor_wr_below = '{default: 0};
+    end else begin
       bit contended;
       contended = (!floor_heavy_chain || floor_active(mhj_pkg::RD_CHAIN)) &&
           (!floor_heavy_merge || floor_active(mhj_pkg::RD_MERGE));
-      if (contended) floor_contended++;
+      if (floor_on && contended) floor_contended++;
       for (int i = 0; i < FLOOR_RD; i++) begin
-        if (u_dut.u_mem_port.i_rd_req_valid[i] && u_dut.u_mem_port.o_rd_req_ready[i]) begin
-          if (floor_rd_wait[i] > floor_rd_worst[i]) floor_rd_worst[i] = floor_rd_wait[i];
-          if (contended) begin
-            floor_rd_creqs[i]++;
-            if (floor_rd_wait[i] > floor_rd_cworst[i]) floor_rd_cworst[i] = floor_rd_wait[i];
+        bit ask;
+        bit take;
+        ask  = u_dut.u_mem_port.i_rd_req_valid[i];
+        take = ask && u_dut.u_mem_port.o_rd_req_ready[i];
+        if (ask && !take && floor_rd_held[i] < FLOOR_RD_FLOOR[i]) floor_rd_below[i]++;
+        else floor_rd_below[i] = 0;
+        if (floor_on && floor_rd_below[i] > floor_rd_bworst[i]) floor_rd_bworst[i] = floor_rd_below[i];
+        if (take) begin
+          if (floor_on) begin
+            if (floor_rd_wait[i] > floor_rd_worst[i]) floor_rd_worst[i] = floor_rd_wait[i];
+            if (contended) begin
+              floor_rd_creqs[i]++;
+              if (floor_rd_wait[i] > floor_rd_cworst[i]) floor_rd_cworst[i] = floor_rd_wait[i];
+            end
           end
           floor_rd_wait[i] = 0;
           floor_rd_last[i] = cycle;
-        end else if (u_dut.u_mem_port.i_rd_req_valid[i]) begin
+          floor_rd_held[i]++;
+        end else if (ask) begin
           floor_rd_wait[i]++;
         end
+        if (u_dut.u_mem_port.o_rd_valid[i] && u_dut.u_mem_port.o_rd_last) floor_rd_held[i]--;
+        if (floor_on && floor_rd_held[i] > floor_rd_peak[i]) floor_rd_peak[i] = floor_rd_held[i];
       end
       for (int i = 0; i < FLOOR_WR; i++) begin
-        if (u_dut.u_mem_port.i_wr_req_valid[i] && u_dut.u_mem_port.o_wr_req_ready[i]) begin
-          if (floor_wr_wait[i] > floor_wr_worst[i]) floor_wr_worst[i] = floor_wr_wait[i];
-          if (contended) begin
-            floor_wr_creqs[i]++;
-            if (floor_wr_wait[i] > floor_wr_cworst[i]) floor_wr_cworst[i] = floor_wr_wait[i];
+        bit ask;
+        bit take;
+        ask  = u_dut.u_mem_port.i_wr_req_valid[i];
+        take = ask && u_dut.u_mem_port.o_wr_req_ready[i];
+        if (ask && !take && floor_wr_held[i] < FLOOR_WR_FLOOR[i]) floor_wr_below[i]++;
+        else floor_wr_below[i] = 0;
+        if (floor_on && floor_wr_below[i] > floor_wr_bworst[i]) floor_wr_bworst[i] = floor_wr_below[i];
+        if (take) begin
+          if (floor_on) begin
+            if (floor_wr_wait[i] > floor_wr_worst[i]) floor_wr_worst[i] = floor_wr_wait[i];
+            if (contended) begin
+              floor_wr_creqs[i]++;
+              if (floor_wr_wait[i] > floor_wr_cworst[i]) floor_wr_cworst[i] = floor_wr_wait[i];
+            end
           end
           floor_wr_wait[i] = 0;
           floor_wr_last[i] = cycle;
-        end else if (u_dut.u_mem_port.i_wr_req_valid[i]) begin
+          floor_wr_held[i]++;
+        end else if (ask) begin
           floor_wr_wait[i]++;
         end
+        if (u_dut.u_mem_port.o_wr_resp_valid[i]) floor_wr_held[i]--;
+        if (floor_on && floor_wr_held[i] > floor_wr_peak[i]) floor_wr_peak[i] = floor_wr_held[i];
       end
     end
   end
@@ -469,41 +520,29 @@
     if (floor_rd_wait[i] > floor_rd_worst[i]) floor_rd_worst[i] = floor_rd_wait[i];
     for (int i = 0; i < FLOOR_WR; i++)
     if (floor_wr_wait[i] > floor_wr_worst[i]) floor_wr_worst[i] = floor_wr_wait[i];
-    foreach (victims_rd[v])
-    if (floor_rd_wait[victims_rd[v]] > floor_rd_cworst[victims_rd[v]])
-      floor_rd_cworst[victims_rd[v]] = floor_rd_wait[victims_rd[v]];
-    foreach (victims_wr[v])
-    if (floor_wr_wait[victims_wr[v]] > floor_wr_cworst[victims_wr[v]])
-      floor_wr_cworst[victims_wr[v]] = floor_wr_wait[victims_wr[v]];
 
     $display("[%0d] %s: %0d cycles measured, %0d with every heavy client active", cycle,
              test_name, cycle - start, floor_contended);
-    for (int i = 0; i < FLOOR_RD; i++)
-    $display("%s: read client %-9s longest wait %5d cycles, %5d while contended over %0d grants",
-             test_name, FLOOR_RD_NAME[i], floor_rd_worst[i], floor_rd_cworst[i],
-             floor_rd_creqs[i]);
-    for (int i = 0; i < FLOOR_WR; i++)
-    $display("%s: write client %-9s longest wait %5d cycles, %5d while contended over %0d grants",
-             test_name, FLOOR_WR_NAME[i], floor_wr_worst[i], floor_wr_cworst[i],
-             floor_wr_creqs[i]);
+    for (int i = 0; i < FLOOR_RD; i++) begin
+      $display(
+          "%s: read client %-9s floor %2d cap %2d: held up to %2d, longest wait %5d cycles, %5d while contended over %0d grants, %3d below its floor",
+          test_name, FLOOR_RD_NAME[i], FLOOR_RD_FLOOR[i], FLOOR_RD_CAP[i], floor_rd_peak[i],
+          floor_rd_worst[i], floor_rd_cworst[i], floor_rd_creqs[i], floor_rd_bworst[i]);
+      if (floor_rd_bworst[i] > FLOOR_ACCEPT_LIMIT || floor_rd_peak[i] > FLOOR_RD_CAP[i]) failures++;
+    end
+    for (int i = 0; i < FLOOR_WR; i++) begin
+      $display(
+          "%s: write client %-9s floor %2d cap %2d: held up to %2d, longest wait %5d cycles, %5d while contended over %0d grants, %3d below its floor",
+          test_name, FLOOR_WR_NAME[i], FLOOR_WR_FLOOR[i], FLOOR_WR_CAP[i], floor_wr_peak[i],
+          floor_wr_worst[i], floor_wr_cworst[i], floor_wr_creqs[i], floor_wr_bworst[i]);
+      if (floor_wr_bworst[i] > FLOOR_ACCEPT_LIMIT || floor_wr_peak[i] > FLOOR_WR_CAP[i]) failures++;
+    end
     if (!enough)
       $fatal(1, "%s: the victims were not granted %0d times each under contention in %0d cycles",
              test_name, FLOOR_MIN_REQUESTS, FLOOR_TIMEOUT);
-    foreach (victims_rd[v]) begin
-      if (floor_rd_cworst[victims_rd[v]] > FLOOR_WAIT_LIMIT) begin
-        $display("%s: read client %s waited %0d cycles, over %0d", test_name,
-                 FLOOR_RD_NAME[victims_rd[v]], floor_rd_cworst[victims_rd[v]], FLOOR_WAIT_LIMIT);
-        failures++;
-      end
-    end
-    foreach (victims_wr[v]) begin
-      if (floor_wr_cworst[victims_wr[v]] > FLOOR_WAIT_LIMIT) begin
-        $display("%s: write client %s waited %0d cycles, over %0d", test_name,
-                 FLOOR_WR_NAME[victims_wr[v]], floor_wr_cworst[victims_wr[v]], FLOOR_WAIT_LIMIT);
-        failures++;
-      end
-    end
-    if (failures != 0) $fatal(1, "%s: %0d clients starved for IDs", test_name, failures);
+    if (failures != 0)
+      $fatal(1, "%s: %0d clients waited more than %0d cycles below their floor or held more than their cap",
+             test_name, failures, FLOOR_ACCEPT_LIMIT);
 
     // end the heavy jobs, let the victims' last jobs finish
     floor_stop = 1'b1;

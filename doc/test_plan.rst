@@ -184,6 +184,57 @@ named in each unit's ``tests.txt``.
      - Doorbells of one context timed to race the commits of its own jobs,
        while the other contexts stream on-chip joins, partitioned joins and
        sorts, every output checked against the models
+   * - ``cq_pending``
+     - A context's completion ring of four entries is full and the host stops
+       consuming. Its active join and shadow join are aborted while every
+       other slot holds an active and a shadow job of another context. PAGES
+       of the context must read 0, and a job of another context that waits
+       for a slot must be granted in the released slot, each within 512 cycles
+       of the later of the abort and the last response of the two jobs. That
+       job completes while STATUS reads BUSY and CPL_WAIT, CQ_TAIL does not
+       move, a further job of the context is not fetched and the context
+       makes no memory access. Once the host makes room, both completions are
+       written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
+       grant and to each completion are printed
+   * - ``hold_spill``, ``hold_sort``
+     - A partitioned join, or a sort, whose scratch writes get no response for
+       8,000 cycles from its first one, beside an on-chip join without
+       scratch traffic on another context, at a fixed 200-cycle latency. The
+       join's column read and output beats must not stop for more than 500
+       cycles while the writes are held (section 6), and every output is
+       checked against the models. The longest gap is printed
+   * - ``kill_then_each``
+     - An on-chip join, a partitioned join and a sort each run alone, then
+       each kind is killed halfway through its column stream and followed by
+       the three jobs again, at a fixed 200-cycle latency. Every following
+       job must run within 10% of its rate alone. The rates are printed in
+       rows a cycle: probe rows over the probe phase of the join, both sides
+       over the column reads of the partitioned join and input rows over the
+       column reads of the sort
+   * - ``id_floors``
+     - A walk of 64 probes down a chain of equal build keys and a stream of
+       two-pass sorts, beside a stream of on-chip joins and a stream of
+       partitioned joins on other contexts, at a fixed 200-cycle latency. The
+       small build runs the walk beside the joins, then the sorts beside the
+       partitioned joins. The requests each client holds are counted at the
+       memory port from grant to last read beat or write response. A client
+       that asks while it holds fewer than its floor must be granted within 8
+       cycles, and no client may hold more than its cap (interface
+       specification, section 14.2). The measure runs until the column,
+       partition and result clients have each been granted 40 times while
+       every heavy client is active. Each client's peak held count, longest
+       wait, longest wait while contended and longest wait below its floor
+       are printed
+   * - ``axil_reset``
+     - Resets of one, two and eight cycles, a reset with a write address
+       accepted and its data held back, with a read response not taken, and
+       with a write and a read response both pending. After each, a read and
+       a write are presented in the first cycle after reset and must be
+       accepted no earlier than the second, the read returns the reset value
+       and clean accesses follow, then a join runs. The host model fails on a
+       ready or valid output of the port that is high in reset after the
+       first edge that samples it, or in the first cycle after reset, and on
+       a response to a transfer from before the reset
    * - ``selftest``
      - The bus models and the reference model against values of the interface
        specification
@@ -266,7 +317,7 @@ probe rows of one job.
      - Same as the large build
 
 4 Test tiers
-=====
+============
 
 ``make test`` runs the CI list. It holds every unit suite and the top-level
 tests that cover each feature, join type, key type, error, reset and corner
@@ -322,11 +373,11 @@ cover the same feature.
        ``rate_port_equal``, ``rate_port_presorted``
      - Both
      - ``rate_random``, and ``rate_port_random`` on the large build
-=======
-4 Coverage
+
+5 Coverage
 ==========
 
-4.1 Measurement
+5.1 Measurement
 ---------------
 
 ``COVERAGE=1 dv/run_tests.sh`` builds every testbench with Verilator's line
@@ -347,7 +398,7 @@ instance in any test of either build reaches it. A unit is a folder of
 The target is 90% of the line points and 90% of the branch points of the RTL
 as a whole. Every point missed in a unit below 90% is listed in the report.
 
-4.2 Exclusions
+5.2 Exclusions
 --------------
 
 A point is excluded only where no legal input reaches it, for example the
@@ -357,7 +408,7 @@ exclusion with its file, line, point, text and reason. The report fails when
 the text is no longer on that line, when the line has no such point, or when
 an excluded point was reached.
 
-4.3 Cover points
+5.3 Cover points
 ----------------
 
 The cover points are cover properties in ``dv/coverage/mhj_top_cover.sv``,
@@ -426,3 +477,17 @@ slot.
        ``c_status_out_overflow``, ``c_status_aborted``,
        ``c_status_scratch_size``
      - A job ends with each status the engine reports
+
+6 Bounds of the held writer tests
+=================================
+
+The tests ``hold_spill`` and ``hold_sort`` judge the join beside the held
+writer against a bound of their own, because the interface specification
+gives no figure for a stream's gaps. A stream that moves sees its next read
+beat within one 200-cycle round trip, and the step from build to probe reads
+costs at most one more, so the bound is 500 cycles. A join held behind the
+other context's writes stops for the whole hold of 8,000 cycles.
+
+The floor check of ``id_floors`` assumes that the reorder buffer has room,
+which the testbench cannot see. A wait below the floor that is caused by a
+full reorder buffer fails the test as well.

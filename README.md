@@ -82,7 +82,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make test` | Builds every unit testbench and the top-level testbench of both builds and runs the CI list of tests on fixed seeds, ending with `N passed, N failed`; each test has a wall-clock limit of 600 s, or its own `+wall_seconds=` |
 | `make regress` | Runs every test, the CI list and the lines marked `regress` in the tests lists (longer variants, extra seeds, rate variants), outside CI |
 | `make elab` | Yosys reads the whole design of both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 4) |
+| `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 5) |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the tests that kill it |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
 | `make grant_plant` | Plants a starvation in the round robin of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
@@ -156,7 +156,7 @@ The figures below were measured by the testbenches named in the last column.
 
 `COVERAGE=1 dv/run_tests.sh` builds the testbenches with Verilator line and
 cover-point coverage and writes each test's data beside its log, and
-`make coverage` merges and judges it (test plan, section 4). The target is 90%
+`make coverage` merges and judges it (test plan, section 5). The target is 90%
 of the line points and 90% of the branch points of `rtl/`, with every
 cover point of the test plan hit. A unit is a folder of `rtl/`.
 

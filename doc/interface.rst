@@ -68,12 +68,22 @@ forgotten, so the interconnect and memory behind the AXI4 port must be reset
 together with the engine. A response that arrives for a transaction issued
 before the reset is outside this specification.
 
-The AXI4-Lite port may accept a transfer in the first cycle after
-``i_rst_n`` rises, and a read in that cycle returns the reset value. The
-AXI4 port issues nothing until a context is enabled and its doorbell is
-written. After reset the hash banks are swept once (256 cycles), and a join
-granted in that time waits for the sweep before its build starts. No register
-access waits for the sweep.
+The AXI4-Lite ready and valid outputs are driven straight from registers, and
+no path runs from ``i_rst_n`` to them. They go low at the first clock edge
+that samples ``i_rst_n`` low and keep their earlier values up to that edge. The
+AXI4-Lite manager must therefore be reset together with the engine and keep
+its valid outputs low while ``i_rst_n`` is low, as AXI requires, because a
+handshake at that edge is lost with the rest of the port state. A transfer
+that was accepted before the reset and has no response yet gets none.
+
+In the first cycle after ``i_rst_n`` rises the AXI4-Lite ready outputs are
+still low. The port accepts a transfer from the second cycle on, so a
+transfer presented in the first cycle waits one cycle and then completes
+normally, and a read of it returns the reset value. The AXI4 port issues
+nothing until a context is enabled and its doorbell is written. After reset
+the hash banks are swept once (256 cycles), and a join granted in that time
+waits for the sweep before its build starts. No register access waits for
+the sweep.
 
 3 Ports
 =======

@@ -177,6 +177,17 @@ and starts. A job is named everywhere by its tag, the slot and epoch, and
 every memory request also carries the context. A context whose job is active
 in a slot can only be granted that slot's shadow.
 
+The host interface keeps two pending completion entries a context, one for
+each job the context can have granted. The scheduler's grant reserves one, the
+job end fills it and the response to the completion write frees it. A context
+is eligible only while it has a free entry, so every granted job has a place
+for its completion before it starts, and a job never holds its slot or its
+resources while its context's completion ring is full. The entries of a
+context form a queue in grant order, which is ring order, and the completion
+writer serves only its head. A job whose descriptor fetch fails gives its entry
+back when the fetch ends. It is always the youngest entry of its context,
+because a context has at most one job being fetched.
+
 The host writes a window in four registers that are staged in the host
 interface. A write of the last one moves all four to the live window in one
 cycle, so a grant never copies a window that is half written. Window and
@@ -609,16 +620,24 @@ responses are discarded. Result bursts that the writer had started reading
 are still written, so a killed job also waits for quiet before its rows are
 taken.
 
-The reconfiguration and abort controller then takes the end request. It
-frees the job's banks behind the fence, clears the slot's state in every
-unit and asks the page allocator to splice the job's page lists back. The
-slot is released once the pages are back, one slot a cycle, and only then is
-the completion handed to the host interface. Every step after the quiet slot
-takes a fixed number of cycles, so all resources are free within 512 cycles
-of the job's last AXI response, and no step stalls another slot's beats. The
-top level asserts that every pool (pages, reorder blocks, AXI IDs, credits,
-chain engine entries, leaf blocks and burst segments) is full whenever the
-engine is idle.
+The reconfiguration and abort controller then takes the end request, never
+waiting for the completion ring. It frees the job's banks behind the fence,
+clears the slot's state in every unit and asks the page allocator to splice
+the job's page lists back. The slot is released once the pages are back, one
+slot a cycle, and only then is the completion handed to the host interface,
+into the pending entry its context reserved at the grant (section 5). Every
+step after the quiet slot takes a fixed number of cycles, so all resources
+are free within 512 cycles of the job's last AXI response, and no step stalls
+another slot's beats. The top level asserts that every pool (pages, reorder
+blocks, AXI IDs, credits, chain engine entries, leaf blocks and burst
+segments) is full whenever the engine is idle.
+
+Quiet is exact, so the fence is passed in the cycle after the end request is
+taken. Every unit counts a beat of the slot in its idle flag from the cycle it
+takes the beat until the next unit has taken it. The beat arbiter in front of
+the hash table, which merges normalizer and partition reader beats, is the
+one register between units that belongs to neither, so it reports its own
+idle flag, which is joined to the hash table's.
 
 A host abort clears the context's enable bit and ends every granted job of
 the context, active and shadow. The active job is discarded as above. The

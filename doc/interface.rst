@@ -403,8 +403,9 @@ The registers of context c start at 0x1000 + 0x100 × c and are listed below.
      - STATUS
      - RO
      - 0
-     - Bit 0 BUSY: a job of the context is granted. Bit 1 FAULT: ring fault,
-       context stopped. Bit 2 CPL_WAIT: a completion waits for ring space
+     - Bit 0 BUSY: the context holds a pending completion entry (section
+       5.2). Bit 1 FAULT: ring fault, context stopped. Bit 2 CPL_WAIT: a
+       completion waits for ring space
    * - 0x08
      - SQ_BASE_LO
      - RW*
@@ -540,8 +541,8 @@ below.
    * - RW* registers
      - Ignored while ENABLE is 1. With ENABLE at 0 the write takes effect,
        and a completion is written to the ring as it is configured when that
-       completion is written. Software waits for STATUS.BUSY and
-       STATUS.CPL_WAIT to read 0 before changing ring registers
+       completion is written. Software waits for STATUS.BUSY to read 0
+       before changing ring registers
    * - SQ_TAIL
      - None. New descriptors are fetched at later grants
    * - CQ_HEAD
@@ -572,16 +573,29 @@ value. SQ_HEAD advances by one when a descriptor read is issued.
 5.2 Completion ring
 -------------------
 
+The host interface holds two pending completion entries for each context,
+one for each job the context can have granted (its active and its shadow
+job). An entry is reserved in the cycle a job of the context is granted. It
+takes the job's completion when the job ends and is freed when the response
+to that completion's write returns, whether OKAY or an error. A job whose
+descriptor fetch returns an error (section 5.4) has no completion, and its
+entry is freed when the fetch ends. STATUS.BUSY reads 1 while the context
+holds an entry. Because the entry was reserved at the grant, a job that ends
+never waits for ring space, and its resources and plan slot are released
+whatever the state of its completion ring (section 15.5).
+
 The completion of a job is written at CQ_BASE + 32 × (CQ_TAIL mod
 2^RING_LOG2) as one write with byte strobes. CQ_TAIL advances when that
 write's OKAY response returns, so an entry counted in CQ_TAIL is in memory.
 A completion is written only while (CQ_TAIL − CQ_HEAD) mod 2^16 is below
-2^RING_LOG2. Otherwise STATUS.CPL_WAIT is set and the completion waits, which
-stalls only its own context. CQ_HEAD must not pass CQ_TAIL.
+2^RING_LOG2. Otherwise STATUS.CPL_WAIT is set and the completion waits in
+its entry. A context whose two entries are both held is not granted (section
+12.1), so a full completion ring stalls only its own context. CQ_HEAD must
+not pass CQ_TAIL.
 
 Completions of one context are written in ring order, which is the order of
-their descriptors. Completions of different contexts are written in any
-order.
+their descriptors, with at most one write of the context outstanding.
+Completions of different contexts are written in any order.
 
 5.3 Interrupts
 --------------
@@ -605,8 +619,11 @@ Its causes are:
 * an SLVERR or DECERR response to a descriptor read or completion write.
 
 A descriptor read that faults starts no job and writes no completion, and
-SQ_HEAD stays advanced past it. A completion write that faults is dropped, and
-CQ_TAIL does not advance. Jobs already granted run to their end. The context
+SQ_HEAD stays advanced past it. A completion write that faults is dropped,
+its pending entry is freed and CQ_TAIL does not advance. Jobs already granted
+run to their end. Their completions, and any completion already waiting in
+an entry, stay in their entries while FAULT is set and are written in ring
+order once it clears, to the ring as it is configured then. The context
 is not granted again until the host writes CTRL.ENABLE, which clears
 STATUS.FAULT.
 
@@ -1084,9 +1101,12 @@ A context is eligible for a grant when all of the following hold:
 
 * ENABLE is 1 and FAULT is 0,
 * its submission ring is not empty,
-* no completion of it waits for ring space,
+* it holds fewer than two pending completion entries (section 5.2),
 * it has fewer than two granted jobs, and none in a slot other than the one
   it already uses.
+
+A context whose completion waits for ring space can therefore be granted
+one more job, whose completion takes its second entry.
 
 A context with no granted job takes the lowest idle slot, or if none is idle
 the lowest slot without a shadow job. A context with an active job in slot s
@@ -1333,14 +1353,16 @@ ST_MEM_ERROR on an output write the bytes of that write are not defined.
 15.5 Resource return
 --------------------
 
-Once the slot is quiet and its end request is taken, the job end controller
-returns the job's resources in a fixed sequence. It waits until the slot has
-stayed quiet for four cycles, passes the fence (one slot a cycle), clears the
-slot in every unit and releases the job's banks and scratch pages. The page
-allocator returns each page list with one splice and the unused reservation
-in one step, five cycles a slot. The slot is then released and the
-completion queued. No step depends on the size of the job, so every resource
-is free within 512 cycles of the job's last AXI response. The pools returned
+Once the slot is quiet, the job end controller takes the end request at once,
+whatever the state of the context's completion ring, and returns the job's
+resources in a fixed sequence. It passes the fence (one slot a cycle),
+clears the slot in every unit and releases the job's banks and scratch
+pages. The page allocator returns each page list with one splice and the
+unused reservation in one step, five cycles a slot. The slot is then
+released and the completion goes to the pending entry reserved at the job's
+grant (section 5.2). No step depends on the size of the job or waits for the
+host, so every resource is free within 512 cycles of the job's last AXI
+response. The pools returned
 are listed below, and each is full whenever no job is active or shadow and
 every unit is idle.
 
@@ -1407,7 +1429,8 @@ listed below. "Free" means that any of the outcomes named is correct.
    * - Read and write of one register in one cycle
      - The read returns the value from before the write
    * - Completions of one context against a full completion ring
-     - They wait (CPL_WAIT) and stall only their own context
+     - They wait (CPL_WAIT) in their pending entries and stall only their
+       own context. The jobs' resources and slots are released
 
 17 Errors
 =========

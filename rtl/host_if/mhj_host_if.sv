@@ -46,12 +46,12 @@ module mhj_host_if
     input  logic    [   SLOTS-1:0] i_slot_shadow,
 
     // scratch region
-    output page_t        o_scratch_base,
-    output logic  [15:0] o_scratch_pages,
-    output logic         o_pool_reset,
-    input  page_cnt_t    i_pool_free,
-    input  page_cnt_t    i_ctx_resv     [CTXS],
-    input  page_cnt_t    i_ctx_drawn    [CTXS],
+    output page_t            o_scratch_base,
+    output logic      [15:0] o_scratch_pages,
+    output logic             o_pool_reset,
+    input  page_cnt_t        i_pool_free,
+    input  page_cnt_t        i_ctx_resv     [CTXS],
+    input  page_cnt_t        i_ctx_drawn    [CTXS],
 
     // descriptor fetch
     input  logic              i_fetch_valid,
@@ -298,10 +298,11 @@ module mhj_host_if
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // registered, so low from the first edge in reset to the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready
-      && !o_axil_bvalid && !o_axil_rvalid);
+  assert property (@(posedge i_clk) !$past(
+      i_rst_n
+  ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
 
   // protection is not decoded, only held stable with its address
   a_awprot_hold :

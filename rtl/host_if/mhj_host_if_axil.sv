@@ -41,6 +41,7 @@ module mhj_host_if_axil
 
   localparam int WBUF_W = 32 + 4;
   localparam int BUF_DEPTH = 2;
+  localparam int COUNT_W = $clog2(BUF_DEPTH + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -48,22 +49,38 @@ module mhj_host_if_axil
   // Channel buffers
   // ===========================================================================
 
-  // Two entries per channel keep ready registered and still take a transfer
-  // every cycle while the register file drains one a cycle.
-  logic              aw_ready;
-  logic              aw_valid;
-  logic              w_ready;
-  logic              w_valid;
-  logic [WBUF_W-1:0] w_entry;
-  logic              ar_ready;
-  logic              ar_valid;
-  logic              wr_fire;
-  /* verilator lint_off UNUSEDSIGNAL */  // ready already says whether there is room
-  logic [       1:0] aw_count;
-  logic [       1:0] w_count;
-  logic [       1:0] ar_count;
+  // Two entries per channel keep a transfer every cycle while the register
+  // file drains one a cycle. Ready is a register of its own, set from the
+  // count the buffer will hold after this cycle, and it resets low, so it is
+  // also low in the first cycle after reset.
+  logic               aw_ready_r;
+  logic               aw_valid;
+  logic               w_ready_r;
+  logic               w_valid;
+  logic [ WBUF_W-1:0] w_entry;
+  logic               ar_ready_r;
+  logic               ar_valid;
+  logic               wr_fire;
+  logic               rd_fire;
+  logic               aw_push;
+  logic               w_push;
+  logic               ar_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by assertion only
+  logic               aw_room;
+  logic               w_room;
+  logic               ar_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              rd_fire;
+  logic [COUNT_W-1:0] aw_count;
+  logic [COUNT_W-1:0] w_count;
+  logic [COUNT_W-1:0] ar_count;
+
+  function automatic logic room_next(logic [COUNT_W-1:0] count, logic push, logic pop);
+    return (count + COUNT_W'(push) - COUNT_W'(pop)) < COUNT_W'(BUF_DEPTH);
+  endfunction
+
+  assign aw_push = i_axil_awvalid && aw_ready_r;
+  assign w_push  = i_axil_wvalid && w_ready_r;
+  assign ar_push = i_axil_arvalid && ar_ready_r;
 
   mhj_fifo #(
       .WIDTH(AXIL_ADDR_W),
@@ -72,8 +89,8 @@ module mhj_host_if_axil
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(i_axil_awvalid),
-      .o_ready(aw_ready),
+      .i_valid(aw_push),
+      .o_ready(aw_room),
       .i_data (i_axil_awaddr),
       .o_valid(aw_valid),
       .i_ready(wr_fire),
@@ -88,8 +105,8 @@ module mhj_host_if_axil
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(i_axil_wvalid),
-      .o_ready(w_ready),
+      .i_valid(w_push),
+      .o_ready(w_room),
       .i_data ({i_axil_wstrb, i_axil_wdata}),
       .o_valid(w_valid),
       .i_ready(wr_fire),
@@ -104,8 +121,8 @@ module mhj_host_if_axil
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(i_axil_arvalid),
-      .o_ready(ar_ready),
+      .i_valid(ar_push),
+      .o_ready(ar_room),
       .i_data (i_axil_araddr),
       .o_valid(ar_valid),
       .i_ready(rd_fire),
@@ -113,11 +130,21 @@ module mhj_host_if_axil
       .o_count(ar_count)
   );
 
-  // Ready is gated by the reset input itself, so no transfer is taken while
-  // in reset and one can be taken in the first cycle after it.
-  assign o_axil_awready = aw_ready && i_rst_n;
-  assign o_axil_wready  = w_ready && i_rst_n;
-  assign o_axil_arready = ar_ready && i_rst_n;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_ready_r <= 1'b0;
+      w_ready_r  <= 1'b0;
+      ar_ready_r <= 1'b0;
+    end else begin
+      aw_ready_r <= room_next(aw_count, aw_push, wr_fire);
+      w_ready_r  <= room_next(w_count, w_push, wr_fire);
+      ar_ready_r <= room_next(ar_count, ar_push, rd_fire);
+    end
+  end
+
+  assign o_axil_awready = aw_ready_r;
+  assign o_axil_wready  = w_ready_r;
+  assign o_axil_arready = ar_ready_r;
 
   // ===========================================================================
   // Execute
@@ -161,9 +188,9 @@ module mhj_host_if_axil
     if (rd_fire) rdata_r <= i_rd_err ? '0 : i_rd_data;
   end
 
-  assign o_axil_bvalid = bvalid_r && i_rst_n;
+  assign o_axil_bvalid = bvalid_r;
   assign o_axil_bresp  = bresp_r;
-  assign o_axil_rvalid = rvalid_r && i_rst_n;
+  assign o_axil_rvalid = rvalid_r;
   assign o_axil_rdata  = rdata_r;
   assign o_axil_rresp  = rresp_r;
 
@@ -172,6 +199,21 @@ module mhj_host_if_axil
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_aw_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_ready_r |-> aw_room);
+
+  a_w_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_ready_r |-> w_room);
+
+  a_ar_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_ready_r |-> ar_room);
+
+  // low in reset and in the first cycle after it
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !$past(
+      i_rst_n
+  ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
+
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(

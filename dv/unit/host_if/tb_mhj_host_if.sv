@@ -444,14 +444,22 @@ module tb_mhj_host_if;
     end
   end
 
+  // Ready and valid are registers, so they may still be high at the first
+  // edge of reset, and they must be low at every later one and at the first
+  // edge after reset.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_cycles++;
-      if (axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
+      if (reset_cycles > 1 && (axil_awready || axil_wready || axil_arready || axil_bvalid ||
+                               axil_rvalid))
         $fatal(1, "AXI4-Lite ready or valid high in reset");
       if (reset_cycles > 1 && (rd_req_valid || wr_req_valid || wr_data_valid || desc_valid))
         $fatal(1, "memory or descriptor valid high in reset");
     end else begin
+      if (reset_cycles > 0) begin
+        if (axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
+          $fatal(1, "AXI4-Lite ready or valid high in the first cycle after reset");
+      end
       reset_cycles = 0;
       for (int c = 0; c < CTXS; c++) if (ctx_abort[c]) abort_seen[c]++;
       if (pool_reset) pool_resets_seen++;
@@ -1659,6 +1667,118 @@ module tb_mhj_host_if;
     traffic_threads--;
   endtask
 
+  // Holds the manual access presented in the first cycle after reset until
+  // each channel has taken it, which must be in the second cycle.
+  task automatic first_access_wait();
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    int waited;
+    aw_done = !axil_awvalid;
+    w_done  = !axil_wvalid;
+    ar_done = !axil_arvalid;
+    waited  = 0;
+    @(posedge clk);
+    if (axil_awready || axil_wready || axil_arready)
+      $fatal(1, "access taken in the first cycle after reset");
+    while (!(aw_done && w_done && ar_done)) begin
+      @(negedge clk);
+      if (aw_done) axil_awvalid = 1'b0;
+      if (w_done) axil_wvalid = 1'b0;
+      if (ar_done) axil_arvalid = 1'b0;
+      @(posedge clk);
+      waited++;
+      if (axil_awvalid && axil_awready) aw_done = 1;
+      if (axil_wvalid && axil_wready) w_done = 1;
+      if (axil_arvalid && axil_arready) ar_done = 1;
+      if (waited > 1 && !(aw_done && w_done && ar_done))
+        $fatal(1, "access after reset not taken in the second cycle");
+    end
+    @(negedge clk);
+    axil_awvalid = 1'b0;
+    axil_wvalid  = 1'b0;
+    axil_arvalid = 1'b0;
+    aw_taken     = 0;
+    w_taken      = 0;
+    ar_taken     = 0;
+    bfm_manual   = 0;
+  endtask
+
+  // A reset that falls between a write's address and its data, and between
+  // a read's address and its data, leaves nothing behind, and the accesses
+  // after it are clean.
+  task automatic test_reset_mid();
+    for (int round = 0; round < 12; round++) begin
+      logic   [31:0] value;
+      logic   [31:0] data;
+      logic   [ 1:0] resp;
+      int            epoch;
+      int            taken;
+      longint        when;
+      logic   [15:0] addr;
+      addr = ctx_addr($urandom_range(CTXS - 1), CREG_QUOTA);
+      reg_write(addr, $urandom);
+      reg_check(addr);
+
+      // address only, held until the port takes it
+      bfm_manual   = 1;
+      rready_pct   = 0;
+      bready_pct   = 100;
+      @(negedge clk);
+      axil_awvalid = 1'b1;
+      axil_awaddr  = addr;
+      axil_arvalid = 1'b1;
+      axil_araddr  = addr;
+      taken        = 0;
+      while (taken != 3) begin
+        @(posedge clk);
+        if (axil_awvalid && axil_awready) taken |= 1;
+        if (axil_arvalid && axil_arready) taken |= 2;
+        @(negedge clk);
+        if (taken[0]) axil_awvalid = 1'b0;
+        if (taken[1]) axil_arvalid = 1'b0;
+      end
+
+      // the read response is offered and held back, the write has no data
+      repeat ($urandom_range(6, 1)) @(negedge clk);
+      if (!axil_rvalid) $fatal(1, "read of an accepted address not offered");
+      if (axil_bvalid) $fatal(1, "write response with no data");
+      reset_begin();
+      rready_pct = 80;
+      repeat ($urandom_range(4, 1)) @(negedge clk);
+      if (axil_rvalid || axil_bvalid) $fatal(1, "response kept across reset");
+
+      // write data alone after reset finds no address, and the first access
+      // is presented in the first cycle
+      value        = $urandom;
+      rst_n        = 1'b1;
+      epoch        = reset_epoch;
+      bfm_manual   = 1;
+      axil_awvalid = 1'b1;
+      axil_awaddr  = addr;
+      axil_wvalid  = 1'b1;
+      axil_wdata   = value;
+      axil_wstrb   = 4'hF;
+      axil_arvalid = 1'b1;
+      axil_araddr  = addr;
+      wr_tickets++;
+      rd_tickets++;
+      first_access_wait();
+      wait_b(0, epoch, resp, when);
+      if (resp !== RESP_OKAY) $fatal(1, "write after reset: response %b", resp);
+      wait_r(0, epoch, data, resp);
+      // the read and the write are taken in one cycle, so the read returns
+      // the reset value
+      if (resp !== RESP_OKAY || data !== '0) $fatal(1, "read after reset: %h, expected 0", data);
+      void'(model.write(addr, value, 4'hF, when));
+      reg_check(addr);
+      settle($urandom_range(8));
+      check_outputs();
+      checks++;
+    end
+    check_all_regs();
+  endtask
+
   task automatic test_reset_traffic();
     int active;
     active = (CTXS < 4) ? CTXS : 4;
@@ -1702,17 +1822,7 @@ module tb_mhj_host_if;
       axil_araddr  = REG_ID;
       wr_ticket    = wr_tickets++;
       rd_ticket    = rd_tickets++;
-      @(posedge clk);
-      if (!axil_awready || !axil_wready || !axil_arready)
-        $fatal(1, "access refused in the first cycle after reset");
-      @(negedge clk);
-      axil_awvalid = 1'b0;
-      axil_wvalid  = 1'b0;
-      axil_arvalid = 1'b0;
-      aw_taken     = 0;
-      w_taken      = 0;
-      ar_taken     = 0;
-      bfm_manual   = 0;
+      first_access_wait();
       wait_b(wr_ticket, epoch, resp, when);
       if (resp !== RESP_OKAY) $fatal(1, "first write after reset: response %b", resp);
       void'(model.write(ctx_addr(1, CREG_QUOTA), value, 4'hF));
@@ -1764,6 +1874,7 @@ module tb_mhj_host_if;
       "fault_cpl":     test_fault_cpl();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();
+      "reset_mid":     test_reset_mid();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     if (checks == 0) $fatal(1, "test %s checked nothing", test_name);

@@ -548,7 +548,8 @@ below.
    * - CQ_HEAD
      - Frees completion ring space at once
    * - WEIGHT
-     - None. Later grant decisions use the new weight
+     - None. The context's turn under way keeps its length, and the new
+       weight applies from its next turn (section 12.2)
    * - QUOTA
      - None on a committed job. A job that commits later reads the new value
    * - WIN_SIZE_HI
@@ -1125,6 +1126,12 @@ context is granted. The order of grants within this rule is not part of the
 interface, but its bound is: a context that stays eligible, and has a slot
 available whenever another context is granted, is granted before the other
 contexts receive more grants than the sum of their weights.
+
+A turn is the run of consecutive grants to the pointer's context. Its length
+limit is the context's WEIGHT read at the turn's first grant (0 acts as 1). A
+WEIGHT write during a turn never cuts the turn short or lengthens it. The new
+weight applies from the context's next turn. A write that lands in the cycle
+of a turn's first grant applies from the turn after it.
 
 12.3 Shadow load and commit
 ---------------------------

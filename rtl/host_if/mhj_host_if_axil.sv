@@ -42,6 +42,7 @@ module mhj_host_if_axil
   localparam int WBUF_W = 32 + 4;
   localparam int BUF_DEPTH = 2;
   localparam int COUNT_W = $clog2(BUF_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BUF_DEPTH);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -75,7 +76,7 @@ module mhj_host_if_axil
   logic [COUNT_W-1:0] ar_count;
 
   function automatic logic room_next(logic [COUNT_W-1:0] count, logic push, logic pop);
-    return (count + COUNT_W'(push) - COUNT_W'(pop)) < COUNT_W'(BUF_DEPTH);
+    return (count + COUNT_W'(push) - COUNT_W'(pop)) < FULL_COUNT;
   endfunction
 
   assign aw_push = i_axil_awvalid && aw_ready_r;

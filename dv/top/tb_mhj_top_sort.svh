@@ -65,6 +65,10 @@
   longint meter_wr_cycles = 0;
   longint meter_sum_at_last = 0;
   longint meter_cycles_at_last = 0;
+  longint meter_r_beats = 0;
+  longint meter_w_beats = 0;
+  longint meter_r_at_last = 0;
+  longint meter_w_at_last = 0;
   u64_t   meter_aw_addr[$];
   int     meter_aw_len[$];
   longint meter_w_cycle[$];
@@ -91,6 +95,8 @@
           meter_beats++;
           meter_sum_at_last = meter_wr_sum;
           meter_cycles_at_last = meter_wr_cycles;
+          meter_r_at_last = meter_r_beats;
+          meter_w_at_last = meter_w_beats;
         end
         meter_w_count++;
         if (meter_w_count == meter_aw_len[0] + 1) begin
@@ -99,7 +105,10 @@
           void'(meter_aw_len.pop_front());
         end
       end
+      // channel beats from the final pass's first output beat on
       if (meter_first >= 0) begin
+        if (axi_rvalid && axi_rready) meter_r_beats++;
+        if (axi_wvalid && axi_wready) meter_w_beats++;
         meter_wr_sum += longint'(u_mem.wr_outstanding);
         meter_wr_cycles++;
         if (longint'(u_mem.wr_outstanding) > meter_wr_peak)
@@ -117,6 +126,10 @@
     meter_wr_sum = 0;
     meter_wr_peak = 0;
     meter_wr_cycles = 0;
+    meter_r_beats = 0;
+    meter_w_beats = 0;
+    meter_r_at_last = 0;
+    meter_w_at_last = 0;
     meter_on = 1'b1;
   endtask
 
@@ -846,6 +859,9 @@
     $display("%s: writes outstanding over the final pass avg %0.1f peak %0d", test_name,
              meter_cycles_at_last != 0 ? real'(meter_sum_at_last) / real'(meter_cycles_at_last) : 0.0,
              meter_wr_peak);
+    $display("%s: read channel %0.3f beats/cycle, write channel %0.3f beats/cycle", test_name,
+             real'(meter_r_at_last) / real'(meter_last - meter_first + 1),
+             real'(meter_w_at_last) / real'(meter_last - meter_first + 1));
     $display("sort rate: %0.2f records/cycle", rate);
     if (rate < min_rate) $fatal(1, "%s: sort rate %0.2f below %0.2f", test_name, rate, min_rate);
     sort_finish();

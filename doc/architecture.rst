@@ -573,16 +573,39 @@ pads its run with sentinels to whole beats and sends sentinels after it, so
 every beat in the cell tree is full, and the root's first sentinel marks the
 end of the group.
 
-Every merge cell and every leaf is four records wide. A cell merges two
-four-record streams with a per-lane compare followed by a pipelined bitonic
-merger, so no loop holds more than one compare. One leaf path can carry four
-records a cycle on its own. This matters for equal keys, where ties broken by
-row id empty the runs one after another, and for presorted keys, which do the
-same. Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a
-leaf are reserved and never lent, so every leaf with data left can refill.
-The other 128 blocks are shared, and a leaf that drains fast may borrow
-them. A leaf asks for its next block whenever it holds fewer blocks, buffered
-or in flight, than its reservation plus its share.
+Every merge cell and every leaf is four records wide. A cell holds at most
+24 records: a two-entry queue a lane on each input, one output beat and its
+skid. In a step the cell compares lane i of input A with lane 3 - i of input
+B and keeps the smaller of each pair, which leaves the four smallest records
+as a rotated bitonic sequence. Both half-cleaner steps of a bitonic merger
+sort them in the same cycle, and the result is written to the output beat.
+The step waits only on the registered skid flag, so the ready of the cell
+above reaches the skid alone. An input is ready when every lane queue of it
+has a free entry or frees one by the step of the same cycle. A beat moves up
+one level every two cycles, so the first beat of a group reaches the root 12
+cycles after it enters a leaf on the large build and 8 on the small build.
+One leaf path can carry four records a cycle on its own. This matters for
+equal keys, where ties broken by row id empty the runs one after another, and
+for presorted keys, which do the same.
+
+Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a leaf
+are reserved and never lent, so every leaf with data left can refill. The
+other 128 blocks are shared, and a leaf that drains fast may borrow them. A
+leaf asks for its next block whenever it holds fewer blocks, buffered or in
+flight, than its reservation plus its share. The feed chooses the leaf whose
+beat it reads next on the leaf cell's room, which is set when every lane
+queue of that input has a free entry and comes from flops only. A cell's
+ready is not used for the choice, because it follows the cell's compares of
+the same cycle. A beat read for a leaf enters the cell on ready.
+
+When the root has passed every record of a group, the tree clears the
+network from the root down, one level a cycle. Each cell registers the clear
+of the cell above it, so every clear register drives one cell and its two
+children. A cell closes its ports in its clear cycle, and a clearing flag
+keeps a cleared cell's ports closed until the leaf level has cleared, so no
+sentinel of the old group enters a cleared cell. The feed starts the next
+group only after the leaf level has cleared, which is 7 cycles after the
+clear leaves the tree's control on the large build and 5 on the small build.
 
 11 Result writer
 ================

@@ -48,6 +48,43 @@ set file [open $report a]
 puts $file "violations   [sta::endpoint_violation_count max]"
 close $file
 
+# Setup slack by the instance at the top of each endpoint's name: worst slack,
+# failing and unconstrained endpoints, one line an instance. Ports and pins
+# of cells placed in the top itself count as the top level. A slack that is
+# not a number stops the report, so no endpoint is left out unseen.
+array set unit_worst {}
+array set unit_failing {}
+array set unit_free {}
+foreach pin [sta::endpoints] {
+  set slack [get_property $pin slack_max]
+  set name [get_full_name $pin]
+  set parts [split $name /]
+  set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "(top level)"}]
+  foreach a {unit_failing unit_free} {
+    if {![info exists ${a}($unit)]} { set ${a}($unit) 0 }
+  }
+  if {![string is double -strict $slack]} {
+    puts stderr "endpoint $name has no numeric setup slack: $slack"
+    exit 1
+  }
+  if {abs($slack) > 1e20} {
+    incr unit_free($unit)
+    continue
+  }
+  if {![info exists unit_worst($unit)] || $slack < $unit_worst($unit)} {
+    set unit_worst($unit) $slack
+  }
+  if {$slack < 0.0} { incr unit_failing($unit) }
+}
+set file [open $report a]
+puts $file "setup by instance (worst slack ps, failing, unconstrained):"
+foreach u [lsort [array names unit_failing]] {
+  set worst [expr {[info exists unit_worst($u)] ? [format %.1f $unit_worst($u)] : "none"}]
+  puts $file [format "  %-40s %12s %8d %8d" $u $worst $unit_failing($u) $unit_free($u)]
+}
+puts $file "end of setup by instance"
+close $file
+
 # Ten worst endpoints, then each path in full. Setup is worst at WC.
 report_checks -path_delay max -group_path_count 10 \
   -endpoint_path_count 1 -format end >> $report

@@ -51,3 +51,22 @@ results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")
   run RUN_SCRIPT="$root/syn/report_timing.tcl" >>"$work/$top.log" 2>&1
 grep -E "^(worst slack|tns|violations|instances|flip-flops|macros|area)" "$work/${top}_timing.rpt" \
   || { echo "timing report missing"; exit 1; }
+
+# Setup by instance. Every line of the section must parse, and its failing
+# endpoints must add up to the violation count.
+report="$work/${top}_timing.rpt"
+section=$(sed -n '/^setup by instance/,/^end of setup by instance$/p' "$report")
+grep -q '^end of setup by instance$' <<<"$section" || { echo "setup by instance missing"; exit 1; }
+failing=0
+while IFS= read -r line; do
+  case "$line" in "setup by instance"* | "end of setup by instance") continue ;; esac
+  if [[ $line =~ ^\ \ (.*[^\ ])\ +(-?[0-9]+\.[0-9]|none)\ +([0-9]+)\ +([0-9]+)$ ]]; then
+    failing=$((failing + BASH_REMATCH[3]))
+  else
+    echo "setup by instance, unparsed line: $line"; exit 1
+  fi
+done <<<"$section"
+violations=$(sed -n 's/^violations *//p' "$report")
+[ "$failing" = "$violations" ] \
+  || { echo "setup by instance counts $failing failing endpoints, the report $violations"; exit 1; }
+echo "$section"

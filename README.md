@@ -225,6 +225,12 @@ errors, and the arrival-order pick in its reorder buffer has +990.1 ps. The
 partitioner's worst path runs from the slot state through the kill and the
 placed rows' ready into the closed-buffer queue.
 
+Every timing report also lists, for each instance at the top of the timed
+design, the worst setup slack and the number of failing and unconstrained
+endpoints, read from every endpoint of the netlist. `syn/run_synth.sh`
+fails if a line of that list does not parse or if its failing endpoints do
+not add up to the report's violation count.
+
 ## Known issues
 
 Each line names a feature not built, a missed or unmeasured target, or a weakness,
@@ -313,8 +319,9 @@ test runner reports without failing the run.
   can hold nearly all 64 read IDs. No test runs joins on other slots during a
   final merge pass.
 - The chain engine's 64-way issue pick and free-entry search were not
-  looked at in the whole-design timing report, which lists the ten worst
-  endpoints only.
+  looked at in the whole-design timing report, which listed the ten worst
+  endpoints only. The report now gives every unit's worst setup slack and
+  failing endpoints, but the whole design has not been timed with it yet.
 - The merge network holds about 261,000 flops on the large build (32 records of
   129 bits a cell, 63 cells), more than the rest of the design together.
 - Two proofs are left out of `make formal` because they do not finish. The

@@ -9,6 +9,7 @@ module mhj_merge_cell_fv #(
     input logic                          i_clk,
     input logic                          i_rst_n,
     input logic                          i_clear,
+    input logic                          i_hold,
     input logic                          i_a_valid,
     input logic [ LANES-1:0][DATA_W-1:0] i_a_data,
     input logic                          i_b_valid,
@@ -21,7 +22,6 @@ module mhj_merge_cell_fv #(
   // Cell under proof
   // ===========================================================================
 
-  localparam int STAGES = $clog2(LANES);
   localparam int COUNT_W = 6;
   localparam int ROT_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int SLOTS = 2 * LANES;
@@ -37,6 +37,8 @@ module mhj_merge_cell_fv #(
 
   logic  a_ready;
   logic  b_ready;
+  logic  a_room;
+  logic  b_room;
   logic  out_valid;
   data_t a_data   [LANES];
   data_t b_data   [LANES];
@@ -54,11 +56,14 @@ module mhj_merge_cell_fv #(
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (i_clear),
+      .i_hold     (i_hold),
       .i_a_valid  (i_a_valid),
       .o_a_ready  (a_ready),
+      .o_a_room   (a_room),
       .i_a_data   (a_data),
       .i_b_valid  (i_b_valid),
       .o_b_ready  (b_ready),
+      .o_b_room   (b_room),
       .i_b_data   (b_data),
       .o_out_valid(out_valid),
       .i_out_ready(i_out_ready),
@@ -69,10 +74,12 @@ module mhj_merge_cell_fv #(
   // Environment
   // ===========================================================================
 
-  // Reset comes first, the tracked value never changes, and each input offers
-  // only beats that are sorted and continue its earlier beats.
+  // Reset comes first, the tracked value never changes, each input offers
+  // only beats that are sorted and continue its earlier beats, and the hold
+  // only follows a clear, as the network drives it.
   logic  first_r = 1'b1;
   logic  reset_seen_r = 1'b0;
+  logic  hold_allowed_r;
   data_t value_r;
   logic  a_seen_r;
   logic  b_seen_r;
@@ -91,6 +98,7 @@ module mhj_merge_cell_fv #(
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
     value_r <= i_value;
+    hold_allowed_r <= i_rst_n && (i_clear || i_hold);
     if (!i_rst_n) reset_seen_r <= 1'b1;
     if (!i_rst_n || i_clear) begin
       a_seen_r <= 1'b0;
@@ -110,6 +118,7 @@ module mhj_merge_cell_fv #(
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (!first_r) assume (i_value == value_r);
+    if (first_r || !hold_allowed_r) assume (!i_hold);
     for (int lane = 0; lane + 1 < LANES; lane++) begin
       if (i_a_valid) assume (i_a_data[lane] <= i_a_data[lane+1]);
       if (i_b_valid) assume (i_b_data[lane] <= i_b_data[lane+1]);
@@ -143,19 +152,18 @@ module mhj_merge_cell_fv #(
     assign b_pop[lane]   = u_dut.b_pop[lane];
   end
 
-  // merger stages and skid, oldest first
-  localparam int BEATS = STAGES + 2;
+  // skid and output beat, oldest first
+  localparam int BEATS = 2;
 
   data_t beat      [BEATS] [LANES];
   logic  beat_valid[BEATS];
 
   always_comb begin
     beat_valid[0] = u_dut.skid_valid_r;
-    for (int lane = 0; lane < LANES; lane++) beat[0][lane] = u_dut.skid_r[lane];
-    for (int stage = 0; stage <= STAGES; stage++) begin
-      beat_valid[BEATS-1-stage] = u_dut.stage_valid_r[stage];
-      for (int lane = 0; lane < LANES; lane++)
-      beat[BEATS-1-stage][lane] = u_dut.stage_r[stage][lane];
+    beat_valid[1] = u_dut.out_valid_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat[0][lane] = u_dut.skid_r[lane];
+      beat[1][lane] = u_dut.out_r[lane];
     end
   end
 
@@ -309,35 +317,17 @@ module mhj_merge_cell_fv #(
   // Merger contents
   // ===========================================================================
 
-  // half-cleaner stages from `first` to the end, as the cell applies them
-  function automatic logic finishes_sorted(data_t data[LANES], int first);
-    data_t work[LANES];
-    data_t low;
+  function automatic logic is_sorted(data_t data[LANES]);
     logic sorted;
-    work = data;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      if (stage >= first) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if ((lane & (LANES >> stage)) == 0) begin
-            if (work[lane] > work[lane+(LANES>>stage)]) begin
-              low = work[lane+(LANES>>stage)];
-              work[lane+(LANES>>stage)] = work[lane];
-              work[lane] = low;
-            end
-          end
-        end
-      end
-    end
     sorted = 1'b1;
     for (int lane = 0; lane + 1 < LANES; lane++) begin
-      if (work[lane] > work[lane+1]) sorted = 1'b0;
+      if (data[lane] > data[lane+1]) sorted = 1'b0;
     end
     return sorted;
   endfunction
 
-  // Every beat in flight is bounded by the older beats below it and by every
-  // queue entry and the last input records above it, and the merger stages
-  // still to come sort it.
+  // Every beat held is sorted, and bounded by the older beat below it and by
+  // every queue entry and the last input records above it.
   logic merger_seen_ok;
   logic merger_sorted_ok;
   logic merger_out_ok;
@@ -365,7 +355,7 @@ module mhj_merge_cell_fv #(
     for (int index = 0; index < BEATS; index++) begin
       if (beat_valid[index]) begin
         if (!a_seen_r || !b_seen_r) merger_seen_ok = 1'b0;
-        if (!finishes_sorted(beat[index], BEATS - index)) merger_sorted_ok = 1'b0;
+        if (!is_sorted(beat[index])) merger_sorted_ok = 1'b0;
         for (int lane = 0; lane < LANES; lane++) begin
           if (out_seen_r && beat[index][lane] < out_last_r) merger_out_ok = 1'b0;
           if (beat[index][lane] > a_last_r || beat[index][lane] > b_last_r) merger_input_ok = 1'b0;
@@ -400,6 +390,8 @@ module mhj_merge_cell_fv #(
       p_merger_beats : assert (merger_beats_ok);
       if (out_valid && out_seen_r) p_after_last : assert (out_data[0] >= out_last_r);
       if (out_held_r) p_held_valid : assert (out_valid);
+      if (!i_hold) p_a_room : assert (!a_room || a_ready);
+      if (!i_hold) p_b_room : assert (!b_room || b_ready);
     end
   end
 

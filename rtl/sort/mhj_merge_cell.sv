@@ -10,11 +10,14 @@ module mhj_merge_cell #(
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_clear,
+    input  logic              i_hold,
     input  logic              i_a_valid,
     output logic              o_a_ready,
+    output logic              o_a_room,
     input  logic [DATA_W-1:0] i_a_data   [LANES],
     input  logic              i_b_valid,
     output logic              o_b_ready,
+    output logic              o_b_room,
     input  logic [DATA_W-1:0] i_b_data   [LANES],
     output logic              o_out_valid,
     input  logic              i_out_ready,
@@ -35,11 +38,20 @@ module mhj_merge_cell #(
   logic [DATA_W-1:0] b_head  [LANES];
   logic              a_push;
   logic              b_push;
+  logic              blocked;
+
+  // Every port is closed in the clear cycle and while the tree below is
+  // still clearing, so no beat of the old group enters a cleared cell.
+  assign blocked = i_clear || i_hold;
 
   // A lane queue takes a record while a pop of the same cycle frees its
   // tail, so ready depends on this cell's compares but never on i_out_ready.
-  assign o_a_ready = i_rst_n && !i_clear && &(~a_full | a_pop);
-  assign o_b_ready = i_rst_n && !i_clear && &(~b_full | b_pop);
+  // Room is the same test on the queue state alone, for a source that must
+  // decide from flops.
+  assign o_a_ready = i_rst_n && !blocked && &(~a_full | a_pop);
+  assign o_b_ready = i_rst_n && !blocked && &(~b_full | b_pop);
+  assign o_a_room  = &(~a_full);
+  assign o_b_room  = &(~b_full);
   assign a_push    = i_a_valid && o_a_ready;
   assign b_push    = i_b_valid && o_b_ready;
 
@@ -74,7 +86,7 @@ module mhj_merge_cell #(
   end
 
   // ===========================================================================
-  // Lane compare
+  // Lane compare and bitonic merger
   // ===========================================================================
 
   // Beats are packed vectors on purpose, so synthesis never infers a RAM.
@@ -82,12 +94,16 @@ module mhj_merge_cell #(
 
   // Lane i takes the smaller of A queue i and B queue LANES-1-i. Both heads
   // rotate by the same count in opposite directions, so the lanes always
-  // hold the LANES smallest records left, as a rotated bitonic sequence.
+  // hold the LANES smallest records left, as a rotated bitonic sequence,
+  // which the half-cleaners sort in the same cycle.
   logic              skid_valid_r;
+  logic              out_valid_r;
+  beat_t             out_r;
   logic              advance;
   logic              step;
   logic  [LANES-1:0] take_a;
   beat_t             pick;
+  beat_t             merged;
 
   assign advance = !skid_valid_r;
   assign step    = advance && &a_valid && &b_valid;
@@ -99,30 +115,16 @@ module mhj_merge_cell #(
     assign b_pop[LANES-1-lane] = step && !take_a[lane];
   end
 
-  // ===========================================================================
-  // Bitonic merger
-  // ===========================================================================
-
-  beat_t [STAGES:0] stage_r;
-  beat_t [STAGES:0] stage_nxt;
-  logic  [STAGES:0] stage_valid_r;
-  logic  [STAGES:0] stage_valid_nxt;
-
   // stage s compares lanes LANES >> s apart
   always_comb begin
-    stage_nxt          = stage_r;
-    stage_valid_nxt[0] = step;
-    if (step) stage_nxt[0] = pick;
+    merged = pick;
     for (int stage = 1; stage <= STAGES; stage++) begin
-      stage_valid_nxt[stage] = stage_valid_r[stage-1];
       for (int lane = 0; lane < LANES; lane++) begin
         if ((lane & (LANES >> stage)) == 0) begin
-          if (stage_r[stage-1][lane] > stage_r[stage-1][lane+(LANES>>stage)]) begin
-            stage_nxt[stage][lane]                = stage_r[stage-1][lane+(LANES>>stage)];
-            stage_nxt[stage][lane+(LANES>>stage)] = stage_r[stage-1][lane];
-          end else begin
-            stage_nxt[stage][lane]                = stage_r[stage-1][lane];
-            stage_nxt[stage][lane+(LANES>>stage)] = stage_r[stage-1][lane+(LANES>>stage)];
+          if (merged[lane] > merged[lane+(LANES>>stage)]) begin
+            {merged[lane], merged[lane+(LANES>>stage)]} = {
+              merged[lane+(LANES>>stage)], merged[lane]
+            };
           end
         end
       end
@@ -130,12 +132,12 @@ module mhj_merge_cell #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) stage_valid_r <= '0;
-    else if (advance) stage_valid_r <= stage_valid_nxt;
+    if (!i_rst_n || i_clear) out_valid_r <= 1'b0;
+    else if (advance) out_valid_r <= step;
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) stage_r <= stage_nxt;
+    if (step) out_r <= merged;
   end
 
   // ===========================================================================
@@ -146,11 +148,11 @@ module mhj_merge_cell #(
   // only the skid and never the lane compares of this cell.
   beat_t skid_r;
   beat_t out_beat;
-  logic  last_valid;
+  logic  out_taken;
 
-  assign last_valid  = stage_valid_r[STAGES];
-  assign o_out_valid = i_rst_n && !i_clear && (skid_valid_r || last_valid);
-  assign out_beat    = skid_valid_r ? skid_r : stage_r[STAGES];
+  assign o_out_valid = i_rst_n && !blocked && (skid_valid_r || out_valid_r);
+  assign out_beat    = skid_valid_r ? skid_r : out_r;
+  assign out_taken   = i_out_ready && !blocked;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_out
     assign o_out_data[lane] = out_beat[lane];
@@ -158,12 +160,12 @@ module mhj_merge_cell #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) skid_valid_r <= 1'b0;
-    else if (skid_valid_r) skid_valid_r <= !i_out_ready;
-    else skid_valid_r <= last_valid && !i_out_ready;
+    else if (skid_valid_r) skid_valid_r <= !out_taken;
+    else skid_valid_r <= out_valid_r && !out_taken;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!skid_valid_r) skid_r <= stage_r[STAGES];
+    if (!skid_valid_r) skid_r <= out_r;
   end
 
   // ===========================================================================
@@ -222,11 +224,9 @@ module mhj_merge_cell #(
                    + count_t'(b_valid[lane]) + count_t'(b_full[lane]);
       held_real = held_real + count_t'(queue_real[0][lane]) + count_t'(queue_real[1][lane]);
     end
-    for (int stage = 0; stage <= STAGES; stage++) begin
-      if (stage_valid_r[stage]) begin
-        held_total = held_total + count_t'(LANES);
-        held_real  = held_real + count_real(stage_r[stage]);
-      end
+    if (out_valid_r) begin
+      held_total = held_total + count_t'(LANES);
+      held_real  = held_real + count_real(out_r);
     end
     if (skid_valid_r) begin
       held_total = held_total + count_t'(LANES);
@@ -273,6 +273,13 @@ module mhj_merge_cell #(
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_out_valid && !i_out_ready |=> i_clear || (o_out_valid && $stable(out_beat)));
+
+  a_capacity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_total <= count_t'(6 * LANES));
+
+  a_hold_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hold |-> $past(i_clear || i_hold));
 
   a_step_needs_heads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

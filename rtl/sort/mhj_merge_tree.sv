@@ -172,6 +172,7 @@ module mhj_merge_tree
   logic empty_push;
   logic root_push;
   logic [2:0] root_count;
+  logic net_clearing;
 
   assign group_reset = state_r == S_CLEAR || state_r == S_FLUSH;
   assign run         = state_r == S_RUN && live;
@@ -203,8 +204,8 @@ module mhj_merge_tree
       end
 
       if (busy && state_r != S_FLUSH && !live) begin
-        state_r          <= S_FLUSH;
-        gen_r            <= gen_r + 3'd1;
+        state_r <= S_FLUSH;
+        gen_r   <= gen_r + 3'd1;
         if (!list_next_sent_r && !(list_next_busy_r && i_next_ready)) list_next_busy_r <= 1'b0;
       end else begin
         case (state_r)
@@ -255,7 +256,7 @@ module mhj_merge_tree
               list_beats_r  <= list_beats_r + 7'd1;
               group_total_r <= group_total_r + init_sum;
             end
-            if (list_beats_r == list_beats && !list_req_valid_r) state_r <= S_RUN;
+            if (list_beats_r == list_beats && !list_req_valid_r && !net_clearing) state_r <= S_RUN;
           end
 
           S_RUN: begin
@@ -332,6 +333,7 @@ module mhj_merge_tree
   sort_rec_t  [BEAT_RECS-1:0]                 rd_rec;
   logic       [     WAYS-1:0]                 leaf_valid;
   logic       [     WAYS-1:0]                 leaf_ready;
+  logic       [     WAYS-1:0]                 leaf_room;
   merge_rec_t [    LANES-1:0]                 leaf_rec;
 
   mhj_merge_tree_fetch #(
@@ -424,6 +426,7 @@ module mhj_merge_tree
       .o_key_rec       (key_rec),
       .o_leaf_valid    (leaf_valid),
       .i_leaf_ready    (leaf_ready),
+      .i_leaf_room     (leaf_room),
       .o_leaf_rec      (leaf_rec),
       .o_idle          (feed_idle)
   );
@@ -451,10 +454,12 @@ module mhj_merge_tree
       .i_clear     (group_reset),
       .i_leaf_valid(leaf_valid),
       .o_leaf_ready(leaf_ready),
+      .o_leaf_room (leaf_room),
       .i_leaf_rec  (net_leaf_rec),
       .o_out_valid (root_valid),
       .i_out_ready (root_ready),
-      .o_out_rec   (root_rec)
+      .o_out_rec   (root_rec),
+      .o_clearing  (net_clearing)
   );
 
   // ===========================================================================
@@ -544,6 +549,9 @@ module mhj_merge_tree
   a_root_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_RUN && root_valid && root_count != '0 |-> out_count_r < group_total_r);
+
+  a_run_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run |-> !net_clearing);
 
   a_out_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count_r <= group_total_r);

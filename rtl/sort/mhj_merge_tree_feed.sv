@@ -54,6 +54,7 @@ module mhj_merge_tree_feed
     // merge net leaves
     output logic       [      WAYS-1:0]                 o_leaf_valid,
     input  logic       [      WAYS-1:0]                 i_leaf_ready,
+    input  logic       [      WAYS-1:0]                 i_leaf_room,
     output merge_rec_t [         W-1:0]                 o_leaf_rec,
     output logic                                        o_idle
 );
@@ -144,7 +145,9 @@ module mhj_merge_tree_feed
 
   // A leaf's first beat in flight always finds a buffer place. Further beats
   // go only to a leaf the net is taking from, and leave one place free. A
-  // leaf past its run end gets first beats only.
+  // leaf past its run end gets first beats only. The choice reads the leaf
+  // cells' registered room, never their ready, because ready comes from the
+  // cells' compares of the same cycle.
   logic   [   BUF-1:0]              buf_valid_r;
   logic   [ CNT_W-1:0]              buf_count;
   logic                             s1_valid_r;
@@ -184,8 +187,8 @@ module mhj_merge_tree_feed
       data_ok = (ahead_left_r[leaf] == '0)
                 || (!fill_pause && listed_r[leaf] != '0 && head_filled_r[leaf]
                     && (finish <= 5'(head_last_r[leaf]) || second_filled_r[leaf]));
-      can_feed[leaf] = i_run && i_leaf_ready[leaf] && eligible && room_ok && data_ok;
-      short_of_room[leaf] = i_run && i_leaf_ready[leaf] && eligible && !room_ok && data_ok;
+      can_feed[leaf] = i_run && i_leaf_room[leaf] && eligible && room_ok && data_ok;
+      short_of_room[leaf] = i_run && i_leaf_room[leaf] && eligible && !room_ok && data_ok;
     end
   end
 
@@ -580,10 +583,25 @@ module mhj_merge_tree_feed
     if (out_take) taken_leaf_r <= buf_leaf_r[out_entry];
   end
 
+  // The oldest entry whose leaf has room stands in for this cycle's take.
+  logic       room_valid;
+  logic [2:0] room_entry;
+
+  always_comb begin
+    room_valid = 1'b0;
+    room_entry = '0;
+    for (int entry = BUF - 1; entry >= 0; entry--) begin
+      if (buf_valid_r[entry] && i_leaf_room[buf_leaf_r[entry]]) begin
+        room_valid = 1'b1;
+        room_entry = 3'(unsigned'(entry));
+      end
+    end
+  end
+
   always_comb begin
     streaming = '0;
     if (taken_r) streaming[taken_leaf_r] = 1'b1;
-    if (out_take) streaming[buf_leaf_r[out_entry]] = 1'b1;
+    if (room_valid) streaming[buf_leaf_r[room_entry]] = 1'b1;
   end
 
   // beats of a leaf between claim and net
@@ -640,6 +658,10 @@ module mhj_merge_tree_feed
   a_complete_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_write_valid |-> arrived_r[i_write_block] < expect_r[i_write_block]);
+
+  a_room_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_run |-> (i_leaf_room & ~i_leaf_ready) == '0);
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

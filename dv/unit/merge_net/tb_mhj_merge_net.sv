@@ -12,8 +12,8 @@ module tb_mhj_merge_net #(
   localparam int LANES = num_lanes(BUILD);
   localparam int WAYS = merge_ways(BUILD);
   localparam int LEVELS = $clog2(WAYS);
-  // a cell: lane queue, lane compare, one register a merger stage
-  localparam int LATENCY = LEVELS * (2 + $clog2(LANES));
+  // a cell: lane queue, then compare and merger into the output beat
+  localparam int LATENCY = LEVELS * 2;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int DRAIN_LIMIT = 200_000;
 
@@ -56,6 +56,8 @@ module tb_mhj_merge_net #(
   logic                  clear;
   logic       [WAYS-1:0] leaf_valid;
   logic       [WAYS-1:0] leaf_ready;
+  logic       [WAYS-1:0] leaf_room;
+  logic                  clearing;
   merge_rec_t            leaf_rec   [ WAYS] [LANES];
   logic                  out_valid;
   logic                  out_ready;
@@ -69,10 +71,12 @@ module tb_mhj_merge_net #(
       .i_clear     (clear),
       .i_leaf_valid(leaf_valid),
       .o_leaf_ready(leaf_ready),
+      .o_leaf_room (leaf_room),
       .i_leaf_rec  (leaf_rec),
       .o_out_valid (out_valid),
       .i_out_ready (out_ready),
-      .o_out_rec   (out_rec)
+      .o_out_rec   (out_rec),
+      .o_clearing  (clearing)
   );
 
   // ===========================================================================
@@ -93,12 +97,28 @@ module tb_mhj_merge_net #(
   endfunction
 
   int first_in_cycle = -1;
+  int clear_age = 0;
 
   always @(posedge clk) begin
     if (rst_n && first_in_cycle < 0 && |(leaf_valid & leaf_ready)) first_in_cycle <= cycle;
-    if ((!rst_n || clear) && (leaf_ready != '0 || out_valid)) begin
+    // The root closes in the cycle after the clear, the leaves LEVELS - 1
+    // cycles later, and every port stays closed while the net is clearing.
+    clear_age <= clear ? 1 : (clear_age > 0 && clear_age <= LEVELS) ? clear_age + 1 : 0;
+    if ((!rst_n || clearing) && out_valid) begin
       errors++;
-      $display("ERROR cycle %0d: a handshake is open during reset or clear", cycle);
+      $display("ERROR cycle %0d: the root offers a beat during reset or clear", cycle);
+    end
+    if ((!rst_n || clear_age == LEVELS) && leaf_ready != '0) begin
+      errors++;
+      $display("ERROR cycle %0d: a leaf is ready during reset or its clear", cycle);
+    end
+    if (clear_age >= 1 && clear_age <= LEVELS && !clearing) begin
+      errors++;
+      $display("ERROR cycle %0d: the net stopped clearing early", cycle);
+    end
+    if (rst_n && !clearing && (leaf_room & ~leaf_ready) != '0) begin
+      errors++;
+      $display("ERROR cycle %0d: a leaf shows room but is not ready", cycle);
     end
     for (int leaf = 0; leaf < WAYS; leaf++) begin
       if (clear || !active) begin
@@ -236,12 +256,24 @@ module tb_mhj_merge_net #(
   // Group runs
   // ===========================================================================
 
+  // The clear moves down a level a cycle, and the next group starts only
+  // when the leaf level has cleared.
   task automatic pulse_clear();
+    int waited;
     @(posedge clk);
     active <= 1'b0;
     clear  <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (clearing);
+    if (waited != LEVELS + 1) begin
+      errors++;
+      $display("ERROR cycle %0d: clear took %0d cycles, expected %0d", cycle, waited, LEVELS + 1);
+    end
   endtask
 
   task automatic start_group();

@@ -537,6 +537,43 @@ module tb_mhj_merge_tree
   logic trace = 1'b0;
   initial trace = $test$plusargs("trace");
 
+  // ===========================================================================
+  // Group clears
+  // ===========================================================================
+
+  // The clear reaches the leaf level LEVELS cycles after the tree's clear
+  // state, and no leaf beat may be taken in between. Waits count the cycles
+  // in which the next group's run list was complete (state S_LIST, encoded 2)
+  // while the net was still clearing.
+  localparam int LEVELS = $clog2(WAYS);
+
+  int clear_cycle = -1;
+  int clear_waits = 0;
+  int early_leaf_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_cycle <= -1;
+    end else begin
+      if (u_dut.group_reset) clear_cycle <= cycle;
+      if (int'(u_dut.state_r) == 2 && u_dut.list_beats_r == u_dut.list_beats
+          && !u_dut.list_req_valid_r && u_dut.net_clearing)
+        clear_waits++;
+      if (clear_cycle >= 0 && cycle > clear_cycle && cycle <= clear_cycle + LEVELS
+          && (u_dut.leaf_valid & u_dut.leaf_ready) != '0) begin
+        early_leaf_beats++;
+        $display("cycle %0d: leaf beat taken %0d cycles after the clear", cycle,
+                 cycle - clear_cycle);
+      end
+    end
+  end
+
+  function automatic void check_clear_order();
+    $display("clear: %0d cycles with the next run list waiting, %0d early leaf beats", clear_waits,
+             early_leaf_beats);
+    if (early_leaf_beats != 0) errors++;
+  endfunction
+
   function automatic void print_monitors();
     $display("run cycles %0d: root valid %0d, full root beats %0d, claims %0d (%0d sentinel)",
              mon_cycles, mon_root_valid, mon_root_full, mon_claims, mon_sentinel_claims);
@@ -716,6 +753,19 @@ module tb_mhj_merge_tree
         run_job(WAYS, 0, 400, KEYS_EQUAL);
       end
       "kill":      kill_test();
+      "two_groups": begin
+        // Run lists come back within a few cycles, so the second group's
+        // list is read while the clear of the first is still on its way.
+        fixed_latency = 1;
+        reorder       = 0;
+        run_job(2 * WAYS, 0, 40, KEYS_RANDOM);
+        run_job(2 * WAYS, 1, 8, KEYS_FEW);
+        run_job(2 * WAYS, 0, 3, KEYS_RANDOM);
+        fixed_latency = 0;
+        reorder       = 1;
+        run_job(2 * WAYS, 0, 60, KEYS_RANDOM);
+        check_clear_order();
+      end
       "rate_random": begin
         rate_job(KEYS_RANDOM, "random", rate);
         if (rate < RATE_TARGET) errors++;
@@ -740,6 +790,7 @@ module tb_mhj_merge_tree
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if (early_leaf_beats != 0) errors++;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

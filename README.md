@@ -207,6 +207,8 @@ table.
 | Hash table | registered spill flags and log stage (this revision, before its one-term busy change) | 465,583 | 65,438 | 83 | 270,476 | +212.1 ps | 0 |
 | Memory port | this revision | 184,530 | 29,133 | 4 fakeram7_256x256 | 35,714 | +369.0 ps | 0 |
 | Partitioner | this revision | 121,862 | 11,836 | 10 fakeram7_256x256 | 42,150 | +492.7 ps | 0 |
+| Merge cell | 32 records, merger in three stages | 22,736 | 4,148 | none | 3,332 | +1,285.7 ps | 0 |
+| Merge cell | 24 records, pick and merger in one cycle (this revision) | 20,612 | 3,114 | none | 2,905 | +692.4 ps | 0 |
 
 The column reader before its first rework, whose assembler kept three beats a
 column a slot in flops (about 33,000), was not synthesized alone. The
@@ -224,6 +226,13 @@ memory port's worst path runs from the slot epochs into the tracker's pending
 errors, and the arrival-order pick in its reorder buffer has +990.1 ps. The
 partitioner's worst path runs from the slot state through the kill and the
 placed rows' ready into the closed-buffer queue.
+
+The merge cell's pick and both half-cleaner steps run in one cycle. Its worst
+path runs from a lane queue head through the lane compare and both merger
+steps into the output beat and arrives 1,737.5 ps after the clock, which
+leaves 28% of the period before placement, so no register sits between the
+pick and the merger. The earlier cell's worst path was its ready output, and
+its register-to-register paths had +1,504.9 ps.
 
 Every timing report also lists, for each instance at the top of the timed
 design, the worst setup slack and the number of failing and unconstrained
@@ -309,9 +318,11 @@ test runner reports without failing the run.
   the chain log buffer.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
-  endpoints. The ten worst run from the merge tree's state through the merge
+  endpoints. The ten worst ran from the merge tree's state through the merge
   network's ready chain, the feed's leaf claim and arbiter into the leaf pool
-  RAMs, and no attempt has been made yet to fix them in the RTL. Earlier runs
+  RAMs. The network's clear is now registered a cell at a time and the feed
+  chooses leaves on registered room, but the whole design has not been
+  synthesized again since, so the figures above are of the earlier RTL. Earlier runs
   that synthesized the whole design in one Yosys run did not finish (2 hours
   38 minutes in ABC, and once the machine's memory limit), which is why the
   units are now synthesized in runs of their own.
@@ -322,8 +333,8 @@ test runner reports without failing the run.
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and
   failing endpoints, but the whole design has not been timed with it yet.
-- The merge network holds about 261,000 flops on the large build (32 records of
-  129 bits a cell, 63 cells), more than the rest of the design together.
+- The merge network holds 196,182 flops on the large build (24 records of 129
+  bits a cell, 63 cells), more than the rest of the design together.
 - Two proofs are left out of `make formal` because they do not finish. The
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant

@@ -410,7 +410,7 @@ module mhj_col_reader
   // Error beats are stored like data, because the memory port reports the
   // error and the job ends by its kill. The last flag is not needed, because
   // every beat names its stream.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // error and last flags
   logic unused_status;
   assign unused_status = i_rd_err ^ i_rd_last;
   /* verilator lint_on UNUSEDSIGNAL */

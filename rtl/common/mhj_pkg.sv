@@ -357,10 +357,8 @@ package mhj_pkg;
   localparam int LIST_RUN_EVEN = 0;
   localparam int LIST_RUN_ODD  = 1;
   localparam int LIST_RUN_LIST = 2;
-  /* verilator lint_off UNUSEDPARAM */
   localparam int LIST_PART_REC = 1;
   localparam int LIST_PART_IDX = 2;
-  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [PAGE_IDX_W-1:0] page_idx_t;
   typedef logic [PAGE_CNT_W-1:0] page_cnt_t;
@@ -456,8 +454,7 @@ package mhj_pkg;
 
   localparam merge_rec_t MERGE_SENTINEL = '1;
 
-  // The last four bytes of a normalized key are padding for a sort.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the key's last four bytes are sort padding
   function automatic sort_rec_t sort_rec(key_t key, row_t row);
     return {key[KEY_W-1-:SORT_KEY_W], row};
   endfunction
@@ -488,8 +485,7 @@ package mhj_pkg;
     return {32'd0, entry.count, entry.offset, entry.page};
   endfunction
 
-  // The entry's last four bytes are reserved.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the last four bytes are reserved
   function automatic run_entry_t run_entry_unpack(logic [8*RUN_ENTRY_BYTES-1:0] raw);
     run_entry_t entry;
     entry.page   = raw[31:0];
@@ -505,7 +501,6 @@ package mhj_pkg;
 
   // A record holds its key bytes in order (key byte 0 first), then the row id
   // and hash little-endian and a flag byte whose bit 0 marks never-match.
-  /* verilator lint_off UNUSEDPARAM */
   localparam int PART_REC_BYTES  = 32;
   localparam int PART_BUF_BYTES  = 256;
   localparam int PART_REC_OFF    = 16;
@@ -517,12 +512,10 @@ package mhj_pkg;
   localparam int PART_IDX_BYTES  = 4;
   localparam int PART_IDX_PAGES  = PAGE_BYTES / PART_IDX_BYTES - 1;
   localparam int PART_IDX_VALID  = 31;
-  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [8*PART_REC_BYTES-1:0] part_rec_t;
 
-  // Only valid lanes are written, so the valid bit is not stored.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is not stored
   function automatic part_rec_t part_rec_pack(norm_lane_t lane);
     part_rec_t rec;
     rec = '0;
@@ -536,8 +529,7 @@ package mhj_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The flag byte's upper bits and the last seven bytes are reserved.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved flag bits and bytes
   function automatic norm_lane_t part_rec_unpack(part_rec_t rec);
     norm_lane_t lane;
     lane.valid = 1'b1;
@@ -759,8 +751,7 @@ package mhj_pkg;
     return hash_finish(product);
   endfunction
 
-  // The shadow fields take no part in a beat's liveness, only the memory port reads them.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // shadow fields are the memory port's
   function automatic logic beat_live(slot_state_t state, epoch_t epoch);
     return state.active && state.epoch == epoch && !(state.kill && state.kill_epoch == epoch);
   endfunction

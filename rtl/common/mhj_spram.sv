@@ -86,8 +86,7 @@ module mhj_spram #(
     logic [       ROW_W-1:0]             read_row_r;
     logic [      TILE_W-1:0]             tile_wdata;
     logic [        ROWS-1:0][TILE_W-1:0] row_rdata;
-    // Pad bits above WIDTH are written as zero and never read back.
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // pad bits are never read back
     logic [      TILE_W-1:0]             read_data;
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -277,7 +277,7 @@ module mhj_hash_table
   end
 
   if (BANKS < mhj_pkg::MAX_BANKS) begin : g_absent_banks
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // banks above the build's count never exist
     logic unused_bump;
     assign unused_bump = ^i_gen_bump_mask[mhj_pkg::MAX_BANKS-1:BANKS];
     /* verilator lint_on UNUSEDSIGNAL */

@@ -573,7 +573,7 @@ module mhj_ht_chain
   // ===========================================================================
 
   // Beats are counted per entry, and a request never exceeds one node.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // beats are counted per entry
   logic unused_inputs;
   assign unused_inputs = i_rd_last ^ (|i_rd_user[15:ENTRY_W+GEN_W]) ^
       (|i_rd_beat[mhj_pkg::RD_BEAT_W-1:BEAT_W]) ^ (|arb_grant);

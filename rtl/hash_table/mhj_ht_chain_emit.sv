@@ -47,8 +47,7 @@ module mhj_ht_chain_emit
   logic                             head_valid;
   logic                             head_pop;
   node_emit_t                       head;
-  // read by the assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
   logic       [$clog2(DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

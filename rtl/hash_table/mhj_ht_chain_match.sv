@@ -279,7 +279,7 @@ module mhj_ht_chain_match
   end
 
   // The memory port ends the job on an error response.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // error, spare user and count bits
   logic unused_inputs;
   assign unused_inputs = i_wr_resp_err ^ (|i_wr_resp_user) ^ (|i_bits_read.mask) ^
       (|set_count) ^ (|byte_count) ^ (|i_bits_read.tag.epoch);

@@ -211,8 +211,7 @@ module mhj_ht_compare
 
   assign o_write_addr   = s2_req_r.bucket;
 
-  // The bank number rides along with the lookup but the bank is already chosen.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank is already chosen
   bank_t unused_bank;
   assign unused_bank = s2_req_r.bank;
   /* verilator lint_on UNUSEDSIGNAL */

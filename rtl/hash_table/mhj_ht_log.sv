@@ -580,8 +580,7 @@ module mhj_ht_log
     end
   end
 
-  // only the index of the grant is used
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant index is used
   logic [SLOTS-1:0] unused_draw_grant;
   assign unused_draw_grant = draw_grant;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -798,7 +797,7 @@ module mhj_ht_log
 
   // The memory port ends the job on an error response, so only the count
   // matters here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // error flag and spare user bits
   logic unused_resp;
   assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[15:SLOT_IDX_W]);
   /* verilator lint_on UNUSEDSIGNAL */

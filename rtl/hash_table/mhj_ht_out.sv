@@ -173,8 +173,7 @@ module mhj_ht_out
         .o_count(count)
     );
 
-    // The credit count already bounds the queue, so its own count is unused.
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the credit count bounds the queue
     logic unused_count;
     assign unused_count = ^count;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -257,8 +256,7 @@ module mhj_ht_out
         i_slot_state, i_slot_clear, walk_head[lane].tag
     );
 
-    // The walk credits bound the queue.
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the walk credits bound the queue
     logic unused_walk_count;
     assign unused_walk_count = ^count ^ walk_queue_ready;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -313,8 +311,7 @@ module mhj_ht_out
       .o_count(chain_count)
   );
 
-  // The credits of the chain engine bound this queue.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // chain engine credits bound the queue
   logic unused_chain_count;
   assign unused_chain_count = ^chain_count;
   /* verilator lint_on UNUSEDSIGNAL */

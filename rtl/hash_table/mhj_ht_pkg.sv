@@ -59,8 +59,7 @@ package mhj_ht_pkg;
     mhj_pkg::node_link_t                       head;
   } header_t;
 
-  // Header, filter part and filter views read only some bits of their argument.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // each view reads only some bits
   function automatic header_t header_of(slot_t slot);
     return header_t'(slot.spare[HEADER_W-1:0]);
   endfunction
@@ -87,7 +86,7 @@ package mhj_ht_pkg;
   endfunction
 
   // ways 1 to 3 hold filter bits from bit 0 up, with pad bits at the top
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // pad bits at the top are dropped
   typedef logic [FILTER_PARTS*FILTER_PART_W-1:0] filter_flat_t;
 
   function automatic filter_t filter_join(logic [FILTER_PARTS-1:0][FILTER_PART_W-1:0] parts);

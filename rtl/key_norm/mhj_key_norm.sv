@@ -51,7 +51,7 @@ module mhj_key_norm
   } key_lane_t;
 
   // Slot numbers past SLOTS-1 never occur, so the small build drops the top bit.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // top slot bit unused on the small build
   function automatic logic [SLOT_IDX_W-1:0] slot_index(slot_t slot);
     return SLOT_IDX_W'(slot);
   endfunction

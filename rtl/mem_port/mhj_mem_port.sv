@@ -150,8 +150,7 @@ module mhj_mem_port #(
     end
   end
 
-  // The copy is keyed by the tag alone, so the context is not kept.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the copy is keyed by the tag alone
   mhj_pkg::ctx_t win_ctx_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign win_ctx_unused = i_win_wr_ctx;
@@ -162,8 +161,7 @@ module mhj_mem_port #(
 
   logic                                rd_take;
   mhj_pkg::job_tag_t                   rd_take_tag;
-  // Host reads carry the fetch tag and are tracked like any other read.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // host reads are tracked by tag
   logic                                rd_take_host;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                rd_arb_valid;
@@ -172,8 +170,7 @@ module mhj_mem_port #(
   logic              [RD_CLIENT_W-1:0] rd_arb_client;
   logic                                rd_fw_valid;
   logic                                rd_fw_ready;
-  // The context and scratch flag are spent once the firewall has ruled.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // context and scratch flag end at the firewall
   mhj_pkg::mem_req_t                   rd_fw_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic              [RD_CLIENT_W-1:0] rd_fw_client;
@@ -321,8 +318,7 @@ module mhj_mem_port #(
   logic              [WR_CLIENT_W-1:0] wr_arb_client;
   logic                                wr_fw_valid;
   logic                                wr_fw_ready;
-  // The context and scratch flag are spent once the firewall has ruled.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // context and scratch flag end at the firewall
   mhj_pkg::mem_req_t                   wr_fw_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic              [WR_CLIENT_W-1:0] wr_fw_client;

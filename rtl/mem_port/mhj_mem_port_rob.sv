@@ -534,8 +534,7 @@ module mhj_mem_port_rob #(
   ring_ptr_t p_slot_r;
   beat_t     p_beat;
   logic      q_valid_r;
-  // The ring and block flags are spent by the RAM read stage.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // ring and block flags end at the RAM read
   deliver_t  q_r;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -120,8 +120,7 @@ module mhj_part_reader
   // Arriving beats
   // ===========================================================================
 
-  // The spare user bits are sent as zero and never read back.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // spare user bits are never read back
   user_t                     rd_user;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      beat_ours;

@@ -574,8 +574,7 @@ module mhj_partitioner
   // verilog_format: on
 `endif
 
-  // Error responses end the job through the memory port.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // errors end the job at the memory port
   logic unused_resp;
   assign unused_resp = i_wr_resp_err;
   /* verilator lint_on UNUSEDSIGNAL */

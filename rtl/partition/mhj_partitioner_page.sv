@@ -299,8 +299,7 @@ module mhj_partitioner_page
   logic        info_stage_r;
   logic        info_valid_r;
   logic        info_touched_r;
-  // a lookup needs only the counts and the first index page
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // a lookup needs the counts and first index page
   part_state_t info_state;
   /* verilator lint_on UNUSEDSIGNAL */
 

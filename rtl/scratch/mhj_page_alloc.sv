@@ -76,8 +76,7 @@ module mhj_page_alloc #(
 
   localparam page_cnt_t MAX_PAGES = page_cnt_t'(PAGES);
 
-  // The small build's pages need fewer address bits than a page index has.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the small build needs fewer address bits
   function automatic ram_addr_t ram_addr(page_idx_t page);
     return page[RAM_ADDR_W-1:0];
   endfunction
@@ -216,8 +215,7 @@ module mhj_page_alloc #(
 
   // draw eligibility
   logic           [DRAW_PORTS-1:0] draw_ok;
-  // the index alone selects the winner
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the index alone selects the winner
   logic           [DRAW_PORTS-1:0] draw_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [DRAW_IDX_W-1:0] draw_idx;

@@ -466,7 +466,7 @@ module mhj_merge_tree
   sort_rec_t [    LANES-1:0] push_rec;
   logic                      push_last;
   logic      [    OUT_W-1:0] out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // ready alone paces the root
   logic      [          1:0] out_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -513,7 +513,7 @@ module mhj_merge_tree
 
   // Read errors end the job through its kill, and every beat names its block,
   // so neither the error nor the last flag is needed.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // error, last and spare user bits
   logic       unused_status;
   merge_cmd_t unused_cmd;
   assign unused_status  = i_rd_err ^ i_rd_last ^ (^i_rd_user[11:3+BLOCK_W]);

@@ -191,7 +191,7 @@ module mhj_merge_tree_feed
 
   logic claim;
   leaf_t claim_leaf;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant index names the leaf
   logic [WAYS-1:0] claim_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 

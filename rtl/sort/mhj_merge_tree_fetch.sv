@@ -165,8 +165,7 @@ module mhj_merge_tree_fetch
   logic                 issue;
   leaf_t                issue_leaf;
   logic                 req_free;
-  // one-hot grants and the winner's key are not needed past the pick
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // grant indices suffice, the key is not needed
   logic      [WAYS-1:0] own_grant;
   logic      [WAYS-1:0] lookup_grant;
   sort_rec_t            winner_key;

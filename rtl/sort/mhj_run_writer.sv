@@ -628,7 +628,7 @@ module mhj_run_writer
 
   // Error responses end the job through the memory port, which is all the
   // writer needs, so the flag is only carried for the port list.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // error flag and spare user bits
   logic unused_resp;
   assign unused_resp = i_wr_resp_err || (|i_wr_resp_user[15:$bits(job_tag_t)]);
   /* verilator lint_on UNUSEDSIGNAL */

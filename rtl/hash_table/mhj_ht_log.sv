@@ -179,13 +179,6 @@ module mhj_ht_log
   slot_idx_t             last_slot_r;
   logic                  last_valid_r;
 
-  function automatic count_t count_ones(logic [BANKS-1:0] bits);
-    count_t total;
-    total = '0;
-    for (int bank = 0; bank < BANKS; bank++) total = total + count_t'(bits[bank]);
-    return total;
-  endfunction
-
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int other = 0; other < BANKS; other++) begin
@@ -204,8 +197,8 @@ module mhj_ht_log
     for (int bank = 0; bank < BANKS; bank++) begin
       slot_idx_t slot;
       slot = slot_idx_t'(i_spill[bank].tag.slot);
-      spill_ahead[bank] = count_ones(i_spill_valid & lower_banks[bank] & same_slot[bank]);
-      spill_before[bank] = count_ones(i_spill_valid & lower_banks[bank]);
+      spill_ahead[bank] = count_t'($countones(i_spill_valid & lower_banks[bank] & same_slot[bank]));
+      spill_before[bank] = count_t'($countones(i_spill_valid & lower_banks[bank]));
       spill_low[bank] = low_sum_t'(nodes_r[slot][NODE_LOW_W-1:0]) + low_sum_t'(spill_ahead[bank]);
       spill_seq[bank] = claim_r + seq_t'(spill_before[bank]);
       o_spill_node[bank] = {
@@ -213,9 +206,9 @@ module mhj_ht_log
       };
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_spills[slot] = count_ones(i_spill_valid & slot_banks[slot]);
+      slot_spills[slot] = count_t'($countones(i_spill_valid & slot_banks[slot]));
     end
-    all_spills = count_ones(i_spill_valid);
+    all_spills = count_t'($countones(i_spill_valid));
   end
 
   // ===========================================================================
@@ -630,7 +623,7 @@ module mhj_ht_log
         slot_inserts[bank] = i_insert_valid[bank] &&
             i_insert_tag[bank].slot == mhj_pkg::slot_t'(slot);
       end
-      done_step[slot] = node_count_t'(count_ones(slot_inserts));
+      done_step[slot] = node_count_t'($countones(slot_inserts));
     end
   end
 

@@ -36,13 +36,6 @@ module mhj_ht_window
   typedef logic [BANKS-1:0] bank_mask_t;
   typedef logic [RANK_W-1:0] rank_t;
 
-  function automatic rank_t count_ones(entry_mask_t mask);
-    rank_t count;
-    count = '0;
-    for (int index = 0; index < N; index++) count = count + rank_t'(mask[index]);
-    return count;
-  endfunction
-
   function automatic bank_mask_t bank_decode(op_e op, bank_t bank_index);
     bank_mask_t mask;
     mask = '0;
@@ -127,11 +120,11 @@ module mhj_ht_window
     winner = eligible & ~bank_lost;
 
     for (int entry = 0; entry < N; entry++) begin
-      rank[entry]  = count_ones(winner & older_r[entry]);
+      rank[entry]  = rank_t'($countones(winner & older_r[entry]));
       grant[entry] = winner[entry] && (rank[entry] < rank_t'(LANES));
     end
 
-    winner_count = count_ones(winner);
+    winner_count = rank_t'($countones(winner));
   end
 
   always_comb begin
@@ -159,7 +152,7 @@ module mhj_ht_window
 
   always_comb begin
     for (int entry = 0; entry < N; entry++) begin
-      free_below[entry] = count_ones(~valid_r & ((entry_mask_t'(1) << entry) - 1'b1));
+      free_below[entry] = rank_t'($countones(~valid_r & ((entry_mask_t'(1) << entry) - 1'b1)));
     end
     for (int lane = 0; lane < LANES; lane++) begin
       place[lane] = 0;
@@ -310,7 +303,7 @@ module mhj_ht_window
     end
 
     // Dead entries still count, which only makes the room estimate cautious.
-    held_count = count_ones(valid_r);
+    held_count = rank_t'($countones(valid_r));
     for (int lane = 0; lane < LANES; lane++) held_count = held_count + rank_t'(i_alloc_valid[lane]);
   end
 
@@ -445,7 +438,7 @@ module mhj_ht_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid != '0 |-> room_r);
 
   a_grant_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ones(grant) <= rank_t'(LANES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) <= LANES);
 
   a_grant_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~eligible) == '0);

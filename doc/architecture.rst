@@ -257,8 +257,9 @@ The memory port cannot deadlock because of three rules:
   data never waits for a client.
 * A client requests a write burst only with all of its data buffered, so W
   beats wait for a client at most the few cycles of its buffer's read.
-* Each client has a credit limit on outstanding reads and writes, so no
-  client can hold every ID.
+* Each client has a floor and a cap on outstanding reads and writes, and the
+  floors of a direction are reserved out of its IDs, so no client can hold
+  every ID and none waits on another for its floor.
 
 The SRAM macros have one port. A RAM that must take a write and give a read
 in the same cycle at full rate (the reorder buffer, the column buffers, the
@@ -273,6 +274,23 @@ Clients send read and write requests with the job tag, the context and a
 scratch flag. The port arbitrates round robin, checks the window, allocates
 an AXI ID and issues the request. Clients split their requests at 4 KiB
 boundaries.
+
+Each arbiter (one for reads, one for writes) counts the requests every client
+holds, from its acceptance to the return of its credit, and keeps one more
+count for the shared part: the requests held above the floors. A client is
+eligible while its count is below its floor, or below its cap with the shared
+count below the shared part. Both counts change by at most one a client a
+cycle, so the shared count is kept as a register updated from the clients'
+takes and returns, and eligibility is registered from the next counts, so an
+accepted request is already counted when the next cycle's eligibility is
+formed. The floors, caps and shared parts are in the interface specification,
+section 14.2. A credit returns only after its ID is freed, and a request
+takes its ID after its credit, so the IDs held never exceed the credits held,
+which the floors and the shared part keep within the IDs. The ID pool
+therefore never runs dry, and a request that reaches the issue stage finds an
+ID. Without floors the chain engine and the merge tree could between them
+hold nearly every read ID for a whole final merge pass or chain walk, and
+starve every other context's column reads.
 
 Every outstanding transaction has its own 6-bit ID, so memory may answer in
 any order. Reads are up to 1 KiB. Read data of an ordered client lands in a
@@ -646,8 +664,9 @@ The targets and the way the design meets them are listed below.
        about 1.6% of the other probes of chained buckets, so about 6.5% of
        probes read a node. That is about 0.2 node reads a cycle. A node read
        holds its ID about 234 cycles, so about 47 are in flight, and the chain
-       engine may hold 52 read credits. Column reads of 512 B add about 13 with
-       8-byte keys and about 25 with 16-byte keys at the target rate.
+       engine may hold up to its cap of 52. Column reads of 512 B add about 13
+       with 8-byte keys and about 25 with 16-byte keys at the target rate,
+       and the chain engine and column reader can hold 60 read IDs together.
        Inserts and outer probes use their bank for a read and a write (rule
        HT-1), which four lanes on 16 banks absorb
    * - Build of 12K rows
@@ -656,7 +675,7 @@ The targets and the way the design meets them are listed below.
    * - 3.5 records a cycle at the merge root, random, equal and presorted keys
      - 56 B a cycle of reads at 256 B a read. A read holds its credit about
        235 cycles at 200 cycles of memory latency, so about 52 reads are in
-       flight against the merge tree's 60 read credits. 56 B
+       flight, the merge tree's read cap. 56 B
        a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain

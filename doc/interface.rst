@@ -1194,7 +1194,128 @@ order. W beats follow AW order and may be presented before their AW, as
 AXI4 allows. The manager holds at most the build's read IDs and write IDs
 outstanding.
 
-14.2 Window check
+14.2 ID floors and caps
+-----------------------
+
+Each read client and each write client of the memory port has a floor and a
+cap on the requests it holds. A request is held from the cycle the port
+accepts it until its last read beat is delivered, its write response is
+taken, or its refusal by the window check is settled. The port accepts a
+request from a client when either of these holds:
+
+* the client holds fewer requests than its floor, or
+* the client holds fewer requests than its cap, and the shared part has room.
+
+The shared part of a direction is its ID count less the sum of its floors,
+and every request a client holds above its floor counts against it. The
+requests held in one direction therefore never exceed its IDs, so a client
+below its floor never waits for another client to free an ID. While the
+address channel accepts and the reorder buffer has room for the request, a
+read or write client below its floor is accepted within 8 cycles of raising
+its request, whatever the other clients hold.
+
+The floors and caps of the read clients are listed below. The shared part
+holds 51 read IDs on the large build and 23 on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Read client
+     - Large floor
+     - Large cap
+     - Small floor
+     - Small cap
+   * - Host interface
+     - 1
+     - 2
+     - 1
+     - 2
+   * - Scheduler (plans, chunk tables)
+     - 1
+     - 2
+     - 1
+     - 2
+   * - Column reader
+     - 5
+     - 48
+     - 3
+     - 24
+   * - Chain engine
+     - 4
+     - 52
+     - 2
+     - 20
+   * - Merge tree
+     - 1
+     - 52
+     - 1
+     - 24
+   * - Partition reader
+     - 1
+     - 16
+     - 1
+     - 8
+   * - Sum of floors
+     - 13
+     -
+     - 9
+     -
+
+The floors and caps of the write clients are listed below. The shared part
+holds 24 write IDs on the large build and 10 on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Write client
+     - Large floor
+     - Large cap
+     - Small floor
+     - Small cap
+   * - Host interface
+     - 1
+     - 4
+     - 1
+     - 4
+   * - Result writer
+     - 2
+     - 24
+     - 1
+     - 11
+   * - Chain log
+     - 1
+     - 8
+     - 1
+     - 4
+   * - Match bytes
+     - 1
+     - 4
+     - 1
+     - 4
+   * - Run writer
+     - 1
+     - 16
+     - 1
+     - 8
+   * - Partitioner
+     - 2
+     - 26
+     - 1
+     - 11
+   * - Sum of floors
+     - 8
+     -
+     - 6
+     -
+
+No cap exceeds its floor plus the shared part. With these figures the merge
+tree alone can hold 52 reads, the sort target's need, and the chain engine
+and column reader together can hold 60, the probe target's 47 node reads and
+13 column reads of 8-byte keys.
+
+14.3 Window check
 -----------------
 
 Every request is checked before it is issued, and a request that fails is
@@ -1219,7 +1340,7 @@ that applies to each request is listed below.
 A failed check ends the job with ST_WINDOW, or for a descriptor read or
 completion write raises a ring fault.
 
-14.3 Error responses
+14.4 Error responses
 --------------------
 
 An SLVERR or DECERR response to a job's read or write ends the job with

@@ -757,4 +757,22 @@ package mhj_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A class carries the slot count, so the state array keeps its port shape in
+  // every tool. A tag that names a slot the build lacks is never live.
+  /* verilator lint_off DECLFILENAME */  // the class belongs to its package
+  virtual class slot_set #(
+      int SLOTS = 4
+  );
+    /* verilator lint_on DECLFILENAME */
+    static function automatic logic tag_live(slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
+                                             job_tag_t tag);
+      logic alive;
+      alive = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (tag.slot == slot_t'(slot)) alive = beat_live(state[slot], tag.epoch) && !clear[slot];
+      end
+      return alive;
+    endfunction
+  endclass
+
 endpackage

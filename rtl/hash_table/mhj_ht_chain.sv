@@ -4,6 +4,7 @@
 
 module mhj_ht_chain
   import mhj_ht_chain_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD   = mhj_pkg::BUILD_LARGE,
     localparam int              SLOTS   = mhj_pkg::num_slots(BUILD),
@@ -77,18 +78,6 @@ module mhj_ht_chain
     E_DONE   = 2'd3
   } entry_state_e;
 
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
-
   // ===========================================================================
   // Entry state
   // ===========================================================================
@@ -131,7 +120,7 @@ module mhj_ht_chain
   logic                             free_any;
   entry_t                           free_idx;
 
-  assign walk_live = tag_live(i_slot_state, i_slot_clear, i_walk.tag);
+  assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
 
   // Semi and anti walks are only needed when the bucket gave no match.
   assign o_walk_ready = i_rst_n && alloc_avail_r && !(scan_alloc_req && scan_turn_r);
@@ -209,7 +198,9 @@ module mhj_ht_chain
   // A request the port has seen stays offered until taken, even after a
   // kill, because the port's handshake does not allow it to be withdrawn.
   // The port then drops the dead tag's data, and the entry is freed.
-  assign req_live = tag_live(i_slot_state, i_slot_clear, req_r.tag) && !killed_r[req_entry_r];
+  assign req_live = slot_set#(SLOTS)::tag_live(
+      i_slot_state, i_slot_clear, req_r.tag
+  ) && !killed_r[req_entry_r];
   assign o_rd_req_valid = req_valid_r && (req_live || req_offered_r);
   assign o_rd_req = req_r;
   assign req_fire = o_rd_req_valid && i_rd_req_ready;

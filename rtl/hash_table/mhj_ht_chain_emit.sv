@@ -4,6 +4,7 @@
 
 module mhj_ht_chain_emit
   import mhj_ht_chain_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
     parameter  int              DEPTH = 4,
@@ -27,18 +28,6 @@ module mhj_ht_chain_emit
   localparam int ROW_IDX_W = $clog2(ROWS);
 
   typedef logic [COUNT_W-1:0] count_t;
-
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
 
   // ===========================================================================
   // Node queue
@@ -84,7 +73,7 @@ module mhj_ht_chain_emit
   mhj_pkg::row_t                       build_row;
   mhj_pkg::row_t                       probe_row;
 
-  assign cur_live = tag_live(i_slot_state, i_slot_clear, cur_r.tag);
+  assign cur_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, cur_r.tag);
 
   always_comb begin
     cur_pick = '0;

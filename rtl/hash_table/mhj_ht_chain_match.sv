@@ -4,6 +4,7 @@
 
 module mhj_ht_chain_match
   import mhj_ht_chain_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD  = mhj_pkg::BUILD_LARGE,
     localparam int              SLOTS  = mhj_pkg::num_slots(BUILD),
@@ -54,18 +55,6 @@ module mhj_ht_chain_match
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
-
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
 
   function automatic word_addr_t word_addr(slot_idx_t slot,
                                            logic [ONCHIP_INDEX_W-NODE_IN_WORD_W-1:0] word);
@@ -119,7 +108,7 @@ module mhj_ht_chain_match
   logic                            read_valid_r;
   logic       [NODE_IN_WORD_W-1:0] read_node_r;
 
-  assign set_live = tag_live(i_slot_state, i_slot_clear, set_head.tag);
+  assign set_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, set_head.tag);
   assign o_bits_read_grant = i_bits_read_valid && !rmw_write_r;
   assign read_start = o_bits_read_grant;
   assign set_start = set_valid && set_live && !rmw_write_r && !read_start;
@@ -203,7 +192,7 @@ module mhj_ht_chain_match
   );
 
   // The data beat follows its taken request, live or not.
-  assign byte_live = tag_live(i_slot_state, i_slot_clear, byte_head.tag);
+  assign byte_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, byte_head.tag);
   assign o_wr_req_valid = byte_valid && byte_live && !req_done_r;
   assign req_fire = o_wr_req_valid && i_wr_req_ready;
   assign o_wr_data_valid = byte_valid && req_done_r;

@@ -4,6 +4,7 @@
 
 module mhj_ht_chain_node
   import mhj_ht_chain_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD      = mhj_pkg::BUILD_LARGE,
     parameter  int              ENTRIES    = 64,
@@ -75,18 +76,6 @@ module mhj_ht_chain_node
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
-
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
 
   // Beat b of entry e sits in bank b[0] at row e * BEATS / 2 + b / 2.
   function automatic bank_addr_t bank_addr(entry_t entry, beat_t beat);
@@ -367,7 +356,9 @@ module mhj_ht_chain_node
   row_mask_t                        byte_mask;
   mhj_pkg::ctx_t                    dec_ctx;
 
-  assign dec_live = !dec_dead_r && tag_live(i_slot_state, i_slot_clear, dec_tag_r);
+  assign dec_live = !dec_dead_r && slot_set#(SLOTS)::tag_live(
+      i_slot_state, i_slot_clear, dec_tag_r
+  );
 
   always_comb begin
     logic any;
@@ -438,7 +429,9 @@ module mhj_ht_chain_node
       dec_entry_r <= cmp_entry_r;
       dec_tag_r <= cmp_tag;
       dec_scan_r <= cmp_scan;
-      dec_dead_r <= i_entry_killed[cmp_entry_r] || !tag_live(i_slot_state, i_slot_clear, cmp_tag);
+      dec_dead_r <= i_entry_killed[cmp_entry_r] || !slot_set#(SLOTS)::tag_live(
+          i_slot_state, i_slot_clear, cmp_tag
+      );
       dec_err_r <= i_entry_err[cmp_entry_r];
       dec_matched_r <= i_entry_matched[cmp_entry_r];
       dec_kind_r <= cmp_fields_r.kind;
@@ -451,7 +444,9 @@ module mhj_ht_chain_node
       dec_onchip_r <= cmp_onchip;
       dec_index_r <= onchip_index_t'(cmp_unpacked.index);
       dec_addr_r <= mhj_pkg::node_addr(i_scratch_base, i_entry_ptr[cmp_entry_r]);
-    end else if (dec_valid_r && !tag_live(i_slot_state, i_slot_clear, dec_tag_r)) begin
+    end else if (dec_valid_r && !slot_set#(SLOTS)::tag_live(
+            i_slot_state, i_slot_clear, dec_tag_r
+        )) begin
       dec_dead_r <= 1'b1;
     end
     if (dec_bits_wait_r) dec_bits_r <= i_bits_read_data;

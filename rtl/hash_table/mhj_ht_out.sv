@@ -4,6 +4,7 @@
 
 module mhj_ht_out
   import mhj_ht_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
     localparam int              LANES = mhj_pkg::num_lanes(BUILD),
@@ -44,18 +45,6 @@ module mhj_ht_out
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LANES-1:0] lane_mask_t;
   typedef logic [$clog2(WALK_DEPTH+1)-1:0] walk_credit_t;
-
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
 
   // ===========================================================================
   // Emit path
@@ -153,7 +142,8 @@ module mhj_ht_out
   for (genvar lane = 0; lane < LANES; lane++) begin : g_queue
     logic [$clog2(QUEUE_DEPTH+1)-1:0] count;
 
-    assign push[lane] = merged[lane].valid && merged[lane].result.lane.mask != '0 && tag_live(
+    assign push[lane] = merged[lane].valid && merged[lane].result.lane.mask != '0 &&
+        slot_set#(SLOTS)::tag_live(
         i_slot_state, i_slot_clear, merged[lane].result.tag
     );
 
@@ -232,7 +222,7 @@ module mhj_ht_out
     logic [$clog2(WALK_DEPTH+1)-1:0] count;
     logic                            walk_queue_ready;
 
-    assign walk_push[lane] = merged_walk_valid[lane] && tag_live(
+    assign walk_push[lane] = merged_walk_valid[lane] && slot_set#(SLOTS)::tag_live(
         i_slot_state, i_slot_clear, merged_walk[lane].tag
     );
 
@@ -252,7 +242,7 @@ module mhj_ht_out
         .o_count(count)
     );
 
-    assign walk_head_live[lane] = walk_head_valid[lane] && tag_live(
+    assign walk_head_live[lane] = walk_head_valid[lane] && slot_set#(SLOTS)::tag_live(
         i_slot_state, i_slot_clear, walk_head[lane].tag
     );
 
@@ -316,7 +306,9 @@ module mhj_ht_out
   assign unused_chain_count = ^chain_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chain_head_live = chain_head_valid && tag_live(i_slot_state, i_slot_clear, chain_head.tag);
+  assign chain_head_live = chain_head_valid && slot_set#(SLOTS)::tag_live(
+      i_slot_state, i_slot_clear, chain_head.tag
+  );
 
   // ===========================================================================
   // Beat forming
@@ -336,7 +328,8 @@ module mhj_ht_out
   // lane queues cannot starve it. It takes the lowest lane left empty.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      head_live[lane] = head_valid[lane] && tag_live(i_slot_state, i_slot_clear, head[lane].tag);
+      head_live[lane] = head_valid[lane] &&
+          slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, head[lane].tag);
     end
 
     lead_valid = 1'b0;

@@ -4,6 +4,7 @@
 
 module mhj_ht_scan
   import mhj_ht_pkg::*;
+  import mhj_pkg::slot_set;
 #(
     parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
     localparam int              LANES = mhj_pkg::num_lanes(BUILD),
@@ -33,18 +34,6 @@ module mhj_ht_scan
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   typedef logic [INDEX_W-1:0] index_t;
-
-  function automatic logic tag_live(mhj_pkg::slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    mhj_pkg::job_tag_t tag);
-    logic live;
-    live = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
-        live = mhj_pkg::beat_live(state[slot], tag.epoch) && !clear[slot];
-      end
-    end
-    return live;
-  endfunction
 
   // ===========================================================================
   // Start requests
@@ -98,7 +87,7 @@ module mhj_ht_scan
   logic   scan_live;
 
   assign group_mask = (index_t'(1) << log2_r) - 1'b1;
-  assign scan_live  = tag_live(i_slot_state, i_slot_clear, tag_r);
+  assign scan_live  = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, tag_r);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

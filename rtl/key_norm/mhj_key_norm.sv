@@ -57,10 +57,6 @@ module mhj_key_norm
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic beat_alive(job_tag_t tag, slot_state_t state[SLOTS]);
-    return beat_live(state[slot_index(tag.slot)], tag.epoch);
-  endfunction
-
   function automatic logic kind_routed(stream_kind_e kind);
     return (kind == KIND_BUILD) || (kind == KIND_PROBE) || (kind == KIND_SORT) ||
         (kind == KIND_PART_BUILD) || (kind == KIND_PART_PROBE);
@@ -140,11 +136,11 @@ module mhj_key_norm
   always_comb begin
     stage_load[ST_PLAN] = head_pop;
     stage_take[ST_PLAN] = head_valid && kind_routed(head_hdr.kind) &&
-        beat_alive(head_hdr.tag, i_slot_state);
+        slot_set#(SLOTS)::tag_live(i_slot_state, '0, head_hdr.tag);
     for (int stage = 1; stage < STAGES; stage++) begin
       stage_load[stage] = stage_ready[stage] && stage_valid_r[stage-1];
       stage_take[stage] = stage_valid_r[stage-1] &&
-          beat_alive(stage_hdr_r[stage-1].tag, i_slot_state);
+          slot_set#(SLOTS)::tag_live(i_slot_state, '0, stage_hdr_r[stage-1].tag);
     end
   end
 

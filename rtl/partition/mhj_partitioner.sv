@@ -87,16 +87,6 @@ module mhj_partitioner
     in_lane_t [LANES-1:0] lanes;
   } in_beat_t;
 
-  function automatic logic tag_live(slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    job_tag_t tag);
-    logic alive;
-    alive = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == slot_t'(slot)) alive = beat_live(state[slot], tag.epoch) && !clear[slot];
-    end
-    return alive;
-  endfunction
-
   // ===========================================================================
   // Side state
   // ===========================================================================
@@ -119,7 +109,7 @@ module mhj_partitioner
   logic           buf_idle;
   logic           wr_quiet;
 
-  assign live        = tag_live(i_slot_state, i_slot_clear, tag_r);
+  assign live        = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, tag_r);
   assign kill        = active_r && !live;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
@@ -150,7 +140,7 @@ module mhj_partitioner
   logic     [$clog2(IN_DEPTH + 1)-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign beat_drop = !tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
+  assign beat_drop = !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
   assign beat_ours = active_r && !kill && !in_end_r && i_beat_hdr.tag == tag_r;
   assign o_beat_ready = i_rst_n && (beat_drop || (beat_ours && in_ready));
   assign in_push = i_beat_valid && o_beat_ready && !beat_drop;

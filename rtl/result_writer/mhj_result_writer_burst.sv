@@ -86,15 +86,6 @@ module mhj_result_writer_burst
     slot_t              slot;
   } req_entry_t;
 
-  function automatic logic slot_live(slot_state_t state[SLOTS], slot_t slot, epoch_t epoch);
-    logic live;
-    live = 1'b0;
-    for (int index = 0; index < SLOTS; index++) begin
-      if (slot == slot_t'(index)) live = beat_live(state[index], epoch);
-    end
-    return live;
-  endfunction
-
   // ===========================================================================
   // Open segment per slot
   // ===========================================================================
@@ -125,7 +116,7 @@ module mhj_result_writer_burst
   logic    [SLOT_INDEX_W-1:0]                 beat_index;
 
   assign beat_index    = i_beat_slot[SLOT_INDEX_W-1:0];
-  assign beat_live_now = slot_live(i_slot_state, i_beat_slot, i_beat_epoch);
+  assign beat_live_now = slot_set#(SLOTS)::tag_live(i_slot_state, '0, {i_beat_slot, i_beat_epoch});
   assign beat_open     = open_valid_r[beat_index];
   assign beat_offset   = i_beat_addr[BEAT_LSB+:OFFSET_W];
   assign free_any      = |free_r;
@@ -258,8 +249,8 @@ module mhj_result_writer_burst
     end
   end
 
-  assign head_drop = head_valid && read_beat_r == '0 && !slot_live(
-      i_slot_state, head.slot, head.epoch
+  assign head_drop = head_valid && read_beat_r == '0 && !slot_set#(SLOTS)::tag_live(
+      i_slot_state, '0, {head.slot, head.epoch}
   );
   assign w_room = (w_count + credit_t'(read_valid_r)) < credit_t'(W_DEPTH);
   assign req_room = (req_count + credit_t'(read_valid_r && read_first_r)) < credit_t'(REQ_DEPTH);

@@ -63,15 +63,6 @@ module mhj_result_writer_pack
     unit_t [UNITS_IN-1:0] unit_data;
   } in_entry_t;
 
-  function automatic logic slot_live(slot_state_t state[SLOTS], slot_t slot, epoch_t epoch);
-    logic live;
-    live = 1'b0;
-    for (int index = 0; index < SLOTS; index++) begin
-      if (slot == slot_t'(index)) live = beat_live(state[index], epoch);
-    end
-    return live;
-  endfunction
-
   // ===========================================================================
   // Input queue
   // ===========================================================================
@@ -86,7 +77,7 @@ module mhj_result_writer_pack
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    in_entry.counted = slot_live(i_slot_state, i_res_hdr.tag.slot, i_res_hdr.tag.epoch);
+    in_entry.counted = slot_set#(SLOTS)::tag_live(i_slot_state, '0, i_res_hdr.tag);
     in_entry.slot = i_res_hdr.tag.slot;
     in_entry.epoch = i_res_hdr.tag.epoch;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -302,7 +293,7 @@ module mhj_result_writer_pack
   end
 
   assign piece_index = piece_slot_r[SLOT_INDEX_W-1:0];
-  assign piece_live = slot_live(i_slot_state, piece_slot_r, piece_epoch_r);
+  assign piece_live = slot_set#(SLOTS)::tag_live(i_slot_state, '0, {piece_slot_r, piece_epoch_r});
   assign piece_started = started_r[piece_index];
   assign piece_drop = !piece_live || overflow_r[piece_index];
   assign piece_room = piece_started ? room_r[piece_index] : 64'(piece_out_size >> UNIT_BYTES_LOG2);

@@ -113,16 +113,6 @@ module mhj_run_gen
     return out;
   endfunction
 
-  function automatic logic tag_live(slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    job_tag_t tag);
-    logic alive;
-    alive = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == slot_t'(slot)) alive = beat_live(state[slot], tag.epoch) && !clear[slot];
-    end
-    return alive;
-  endfunction
-
   // ===========================================================================
   // Lane compaction
   // ===========================================================================
@@ -147,7 +137,7 @@ module mhj_run_gen
     end
   end
 
-  assign beat_live_now = tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
+  assign beat_live_now = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
   assign beat_drop     = !beat_live_now || i_beat_hdr.kind != KIND_SORT;
 
   // ===========================================================================
@@ -192,7 +182,7 @@ module mhj_run_gen
   group_info_t             launch_info;
 
   assign asm_held = asm_full_r || asm_count_r != '0;
-  assign asm_dead = asm_held && !tag_live(i_slot_state, i_slot_clear, asm_tag_r);
+  assign asm_dead = asm_held && !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, asm_tag_r);
   assign launch   = asm_full_r && !asm_dead && !reg_valid_r[0];
 
   // A full group waits for the network; a carried last group also blocks the
@@ -376,7 +366,7 @@ module mhj_run_gen
 
   assign out_rec    = reg_rec_r[REGS-1];
   assign out_info   = reg_info_r[REGS-1];
-  assign out_live   = tag_live(i_slot_state, i_slot_clear, out_info.tag);
+  assign out_live   = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, out_info.tag);
   assign beat_first = count_t'(beat_r) * count_t'(LANES);
   assign out_final  = beat_first + count_t'(LANES) >= out_info.count;
 

@@ -70,16 +70,6 @@ module mhj_run_writer
   typedef logic [ORD_W-1:0] ord_t;
   typedef logic [PAGE_UNIT_W:0] in_page_t;
 
-  function automatic logic tag_live(slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    job_tag_t tag);
-    logic alive;
-    alive = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == slot_t'(slot)) alive = beat_live(state[slot], tag.epoch) && !clear[slot];
-    end
-    return alive;
-  endfunction
-
   // ===========================================================================
   // Generation state
   // ===========================================================================
@@ -95,7 +85,7 @@ module mhj_run_writer
   logic     gen_reset;
   logic     done;
 
-  assign live      = tag_live(i_slot_state, i_slot_clear, tag_r);
+  assign live      = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, tag_r);
   assign kill      = active_r && !live;
   assign cmd_take  = i_cmd_valid && o_cmd_ready;
   assign gen_reset = kill || cmd_take;
@@ -193,7 +183,7 @@ module mhj_run_writer
   assign rec_new_page = rec_count != '0 &&
       (pos_r[PAGE_UNIT_W-1:0] == '0 || in_page_end > in_page_t'(1 << PAGE_UNIT_W));
   assign rec_ends_run = i_rec_hdr.run_last || i_rec_hdr.last;
-  assign rec_drop = !tag_live(i_slot_state, i_slot_clear, i_rec_hdr.tag);
+  assign rec_drop = !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_rec_hdr.tag);
 
   always_comb begin
     if (!i_rst_n) o_rec_ready = 1'b0;

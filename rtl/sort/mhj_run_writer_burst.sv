@@ -88,16 +88,6 @@ module mhj_run_writer_burst
     slot_t             slot;
   } w_entry_t;
 
-  function automatic logic tag_live(slot_state_t state[SLOTS], logic [SLOTS-1:0] clear,
-                                    job_tag_t tag);
-    logic alive;
-    alive = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (tag.slot == slot_t'(slot)) alive = beat_live(state[slot], tag.epoch) && !clear[slot];
-    end
-    return alive;
-  endfunction
-
   // ===========================================================================
   // Open segment per stream
   // ===========================================================================
@@ -130,7 +120,7 @@ module mhj_run_writer_burst
   logic                     item_page_known;
   page_idx_t                item_page_now;
 
-  assign item_live   = tag_live(i_slot_state, i_slot_clear, i_item_tag);
+  assign item_live   = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_item_tag);
   assign item_open   = open_valid_r[i_item_stream] && !open_release[i_item_stream];
   assign item_offset = i_item_beat[OFFSET_W-1:0];
   assign free_any    = |free_r;
@@ -258,7 +248,7 @@ module mhj_run_writer_burst
 
   assign head_page_valid = seg_page_valid_r[head.seg];
   assign head_page = seg_page_r[head.seg];
-  assign head_drop = head_valid && read_beat_r == '0 && !tag_live(
+  assign head_drop = head_valid && read_beat_r == '0 && !slot_set#(SLOTS)::tag_live(
       i_slot_state, i_slot_clear, head.tag
   );
   assign w_room = (w_count + credit_t'(read_valid_r)) < credit_t'(W_DEPTH);
@@ -387,7 +377,7 @@ module mhj_run_writer_burst
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       open_release[stream] = open_valid_r[stream] &&
-          !tag_live(i_slot_state, i_slot_clear, open_tag_r[stream]);
+          !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, open_tag_r[stream]);
     end
   end
 

@@ -209,11 +209,11 @@ module mhj_host_if_axil
   a_ar_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_ready_r |-> ar_room);
 
-  // low in reset and in the first cycle after it
+  // low in reset and in the first cycle after it; the antecedent samples the
+  // reset itself because $past has no defined value before the first edge
   a_quiet_after_reset :
-  assert property (@(posedge i_clk) !$past(
-      i_rst_n
-  ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
+  assert property (@(posedge i_clk) !i_rst_n |=>
+      !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
 
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

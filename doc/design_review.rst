@@ -232,6 +232,46 @@ findings are listed below.
      - Severity
      - Fix
      - Covered by
+   * - R4-1
+     - A context whose completion ring is full and whose host has stopped
+       has two jobs end into pending entries, a third is granted because
+       one entry looked free, and it must then hold its slot or drop its
+       completion
+     - High
+     - A pending entry is reserved at the grant and freed by the
+       completion write's response, a context is granted only with a free
+       entry, and STATUS.BUSY stays set while an entry is held (interface
+       specification, sections 5.2 and 12.1). The RTL does not implement
+       it yet
+     - ``cq_pending`` (``make regress``, not yet passing)
+   * - R4-2
+     - Credits sized for the normalizer alone give about 7 beats against a
+       loop of at least 10 cycles, capping probes near 2.8 a cycle
+     - High
+     - Each destination's credits cover the whole loop from the column
+       reader's pick back to the pick (architecture, section 6). Beats of a
+       killed slot reach their destination, are dropped and return their
+       credits. The RTL does not implement it yet
+     - ``hold_spill``, ``hold_sort``, ``kill_then_each`` (``make
+       regress``, not yet passing)
+   * - R4-3
+     - The clear copied a level a cycle lets a sentinel from a level still
+       clearing enter a cleared cell, and the next group loses the runs
+       under that input
+     - High
+     - A clearing flag travels with the clear and closes every cell's
+       handshakes while any level clears, and the leaf feed starts the next
+       group only after the last level has cleared
+     - Merge tree ``two_groups``, top ``sort_two_pass``
+   * - R4-4
+     - An abort holds another slot's pick for 30 cycles and its fence holds
+       the hash window for 30 more, so each stage meets its bound and the
+       stream stops for 66 cycles
+     - Medium
+     - The bound of 32 cycles applies to the sum of one event's holds
+       along a stream's path. Not yet built: the hold signals and their
+       checker do not exist
+     - None yet
    * - R4-5
      - A CI run of 30 minutes on 8 cores is 240 core-minutes, the whole
        two-hour CI limit on a 2-core machine before the mutant equivalence

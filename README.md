@@ -113,21 +113,13 @@ whole suite.
 
 The CI list was chosen from the test plan's coverage of each feature and
 from the tests that carry a wall-clock limit above the default, not from
-measured run times, because no unloaded full run of the suite was available.
-The phase times measured so far are listed in the following table. The
-two-job run was made on a clean clone with an empty `HOME`, pinned with
-`taskset -c 6,7` to two cores of a shared 8-core machine whose load average
-stood between 60 and 80 throughout, so its figures are many times those of
-an idle machine.
-
-| Phase | 2 jobs, pinned to two cores of a shared machine | 8 jobs |
-|---|---|---|
-| lint | 32 min 26 s, passed | not measured |
-| test | stopped unfinished | not measured |
-| elab, coverage, formal, mutants | not reached | not measured |
-
-The aims of 20 minutes with 8 jobs and 90 minutes with 2 jobs are therefore
-not yet shown.
+measured run times, because no run of the whole suite on an idle machine was
+available. `.ci/run` has not yet been timed to its end on this revision, so
+the aims of 20 minutes with 8 jobs and under 90 minutes with 2 jobs are not
+shown. A two-job run pinned to two cores of a machine whose load average
+stood between 60 and 80 passed lint in 32 minutes and was stopped in the test
+phase. `make coverage` is not called by `.ci/run` yet, because it has not
+been run on the CI list and its figures are unknown.
 
 ## Measured results
 
@@ -344,7 +336,14 @@ test runner reports without failing the run.
   `rate_port_equal`, `rate_port_presorted`), but 60 credits did not raise the
   top-level figure. The tests report about 9 output writes outstanding (peak
   10) over the final pass, so the output path is the next suspect; the stall
-  counters of `+sort_stats` have not been run.
+  counters of `+sort_stats` have not been run. A reading of the result
+  writer points at its burst request, which is raised only when the burst's
+  first beat is read out, so W idles about four cycles a 1 KiB burst (about
+  80% of cycles, near 3.2 records a cycle). Raising the request ahead of the
+  data was tried in the writer's own testbench (0.95 W beats a cycle against
+  a modelled seven-cycle request path) but broke its check that W stays valid
+  while a taken request waits for data, and was not kept. The sort tests now
+  print the read and write channel beats a cycle over the final pass.
 - Partitioned joins run end to end. The partitioner's page sequencer takes one
   full buffer at a time (three
   cycles without a draw). The
@@ -385,11 +384,20 @@ test runner reports without failing the run.
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
-- The job-end controller waits for four cycles of continuous quiet as a guard
-  for a unit whose idle may lag, and takes an end only while the completion
-  queue has room, so a host that stalls completions can hold a job's resources
-  past 512 cycles. The pool assertions do not cover the partition buffers or
-  the chain log buffer.
+- The interface specification and the architecture describe three changes
+  whose RTL is not built yet: pending completion entries reserved at the
+  grant, with job end no longer waiting for completion ring room or for four
+  cycles of quiet (interface specification, sections 5.2, 12.1 and 15.5);
+  read and write ID floors and caps (section 14.2); and destination credits
+  at the key normalizer's output (architecture, section 6). The RTL still
+  takes an end only while the completion queue has room, after four cycles
+  of quiet, so a host that stalls completions can hold a job's resources past
+  512 cycles; the chain engine's 52 and the merge tree's 60 read credits can
+  still hold nearly all 64 read IDs; and a held partitioner or run generator
+  still stops the shared key normalizer. The top-level tests of these
+  changes (`cq_pending`, `hold_spill`, `hold_sort`, `kill_then_each`,
+  `id_floors`) are in `make regress` only and listed as known failures, and
+  none has been run to its end.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge
@@ -423,10 +431,9 @@ test runner reports without failing the run.
   shows that a planted starvation fires it in the small build's `multi_ctx`
   test. The round robin cannot see the doorbells themselves, and its ports
   were left as they are.
-- A weight written during a context's turn takes effect at its next turn,
-  because the turn's length is fixed at its first grant. The interface
-  specification says later grant decisions use the new weight, without
-  saying whether a turn under way is cut short.
+- A weight written during a context's turn applies from its next turn
+  (interface specification, section 12.2), because the turn's length is fixed
+  at its first grant. No test checks it yet.
 - The column reader keeps 17,033 flip-flops, of which the assembler holds
   4,034 (synthesis of the unit). The validity bitmaps are read from their RAM
   in 32-bit chunks, but 4,096 flip-flops of kept beats and about 2,600 of
@@ -457,12 +464,14 @@ test runner reports without failing the run.
   registered to keep the grant path short.
 - After a kill the result writer still writes the burst it is reading out, and
   counts its rows (interface specification, section 15.4).
-- The host interface gates its AXI4-Lite ready and valid outputs with `i_rst_n`
-  directly, a combinational path from the reset pin that the constraints must allow.
+- The AXI4-Lite ready and valid outputs are registered and low in reset and
+  in the first cycle after it (host interface unit tests `reset_traffic` and
+  `reset_mid`). The top-level test `axil_reset` checks the same at the top.
 - `make coverage` has not been run on the coverage list, so the coverage
-  target is unmeasured. Only the key normalizer's small-build suite has
-  data (lines 86.9%, branches 100%), and the cover points have not yet been
-  counted in any top-level run. The layout (`make pnr`) is not run.
+  target is unmeasured and `.ci/run` does not call it. Only the key
+  normalizer's small-build suite has data (lines 86.9%, branches 100%), and
+  the cover points have not yet been counted in any top-level run. The layout
+  (`make pnr`) is not run.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.

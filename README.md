@@ -417,6 +417,8 @@ test runner reports without failing the run.
   failing endpoints, but the whole design has not been timed with it yet.
 - The merge network holds 196,182 flops on the large build (24 records of 129
   bits a cell, 63 cells), more than the rest of the design together.
+- Three RTL files hold more than about 600 lines of logic and are not yet
+  split: `mhj_ht_log.sv`, `mhj_sched.sv` and `mhj_page_alloc.sv`.
 - Two proofs are left out of `make formal` because they do not finish. The
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant
@@ -502,7 +504,7 @@ test runner reports without failing the run.
   and did not finish within an hour on the large one. No legal input shows
   M46, because the next command clears the sweep in the same cycle and every
   fill is zero after the pass. A killed-mutant control (M09, M45) run through
-  the same ABC flow is reported not equivalent. The liveness function of M39 is repeated in ten units and could move to
-  the package. Row M35 was removed because its line is
+  the same ABC flow is reported not equivalent. The liveness function of M39 is now one
+  function in `mhj_pkg` shared by every unit, so the row mutates all of them. Row M35 was removed because its line is
   gone from the merge tree's leaf feed. The sort rows were drawn with the unit
   name `sort` and their suite set by hand to the merge tree's suite.

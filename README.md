@@ -479,9 +479,9 @@ test runner reports without failing the run.
   that way) show as missed although tests reach them.
 - The CI list and `.ci/run` have not been timed to the end on this revision,
   and the aims of 20 minutes with 8 jobs and 90 minutes with 2 are not yet
-  shown. No row of `dv/mutants/proved.tsv` has been recorded yet, because the
-  proofs did not finish on the loaded machine, so CI proves M10, M14, M32 and
-  M36 again on every run until `dv/mutants/record_proofs.sh` is run. Only M07,
+  shown. `dv/mutants/proved.tsv` records the proofs of M10, M14 and M36 (ABC,
+  107, 350 and 438 s) and M32 (eqy, 48 s) on this revision's RTL, so CI runs
+  them again only when their files or rows change. Only M07,
   M08 and M44 name their killing tests so far; the other rows run against
   their whole suite until `run_mutants.sh --find` has named theirs. `make grant_plant`
   has not yet been run to its end.

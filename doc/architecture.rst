@@ -435,6 +435,13 @@ rows. The bank owner table gives each bank to at most one slot. A bank
 returns to the free pool only after the fence shows that no access of its old
 owner remains in the bank pipeline.
 
+A bump that takes a bank from the last generation back to the first starts
+its sweep of 256 cycles, at a group grant or at a partition restart. The
+owning job's sequencer therefore sends its build command, or the partition's
+read commands, only once every bank of its group reports swept. Its lookups
+then never wait in the dispatch window on a sweep, where they would take the
+places that the lookups of other slots need (section 13.5).
+
 8.2 Dispatch window
 -------------------
 
@@ -741,7 +748,347 @@ reused while a response can still arrive, and when the slot is released it
 commits and ends at once without running. Both completions are written in
 ring order with the aborted status.
 
-13 Budgets
+13 Isolation
+============
+
+An event of one slot may hold a shared stage for a few cycles, and a stream
+of another slot that needs the stage in those cycles loses them. Every such
+hold is listed in this section with its bound. The limit of 32 cycles in the
+interface specification, section 19.1, applies to the sum of the holds of one
+event along the path of any other slot's stream, with the transit between
+stages included. Waits for a resource before a job starts are not holds
+(section 13.4).
+
+13.1 Events
+-----------
+
+The events of a slot s are listed below. An event starts and ends as the
+table gives, and every hold that the slot's stages raise in that time belongs
+to it. An abort of a context with an active and a shadow job is one job end
+event, which covers both releases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Event
+     - Starts
+     - Ends
+   * - Job end
+     - End request or kill of the active job of s
+     - First column command, or end, of the next job committed in s. The
+       fence, slot clear, page release, completion write, commit checks,
+       reservation and bank grant fall inside it
+   * - Shadow load
+     - Grant of a job into the shadow of s
+     - Last response to its descriptor, plan and chunk table reads
+   * - Partition restart
+     - Clear of the table between two partitions of s
+     - Read commands of the next partition
+   * - Merge pass end
+     - List return after a merge pass of s
+     - The allocator's done pulse for the list
+   * - Window or weight change
+     - Register write of a context that has a job in s
+     - Same cycle. It holds no stage
+
+13.2 Holds
+----------
+
+The holds found in the RTL are listed below, with their bounds once the
+changes of section 13.5 are made. A hold counts only in cycles in which work
+of another slot waits on the stage because of the cause. The bound is the
+longest such run for one cause of one event, in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 9 9 42
+
+   * - Stage
+     - Cause
+     - Bit
+     - Bound
+     - Why
+   * - Column command port (``mhj_sched`` command arbiter, ``mhj_col_reader``
+       intake)
+     - Column command of s
+     - cmd
+     - 4
+     - The intake takes a command every two cycles. A command of a killed job
+       already in the port waits two more cycles, until the slot's streams
+       are reset and its unit reports idle
+   * - Column reader issue stage (``mhj_col_reader_assembler``)
+     - Kill of s
+     - kill
+     - 1
+     - The group picked in the kill cycle leaves the issue stage in the next
+       cycle and is dropped downstream
+   * - Key normalizer output (``mhj_key_norm``, destination select in
+       ``mhj_top``)
+     - Beat of s waiting for its destination
+     - dest
+     - 0
+     - With destination credits (section 6) no beat waits at the output.
+       The RTL as built has no bound (section 13.5)
+   * - Dispatch window room (``mhj_ht_window``)
+     - Kill of s
+     - kill
+     - 2
+     - Dead entries leave at once, but the registered liveness and room
+       count still include them for two cycles
+   * - Dispatch window room
+     - Sweep of a bank of s
+     - sweep
+     - 0
+     - The owner sends no lookup before its banks are swept (section 8.1).
+       The RTL as built holds up to 256 cycles (section 13.5)
+   * - Page allocator list sequencer (``mhj_page_alloc``)
+     - Page release of s
+     - release
+     - 5
+     - Pick, three list splices and the finish. Draws wait for the whole
+       operation and next-page lookups for the three splices
+   * - Page allocator list sequencer
+     - List return of s (partition restart, merge pass end)
+     - list
+     - 3
+     - Pick, one splice and the finish
+   * - Result writer output stage (``mhj_result_writer_pack``)
+     - Flush of s at its job end
+     - flush
+     - 1
+     - A flush takes the output stage for one cycle ahead of waiting pieces
+   * - Memory port read arbiter and delivery (``mhj_mem_port``)
+     - Shadow load of s
+     - load
+     - 8
+     - Descriptor, plan and two chunk table reads of 64 bytes, one
+       arbitration turn a request and one delivery pick a beat. The small
+       build's 256-bit beats make it 12
+   * - Memory port write arbiter and W channel
+     - Completion write of a job of s
+     - cpl
+     - 2
+     - One request and one beat
+
+The stages below were read and hold nothing of another slot:
+
+* The grant, the fence and the release order serve job ends and grants only,
+  and never a beat.
+* The beat arbiter in front of the hash table alternates beat by beat, and
+  the result mux alternates its two sources.
+* The banks of a group are touched only by their owner, and a generation bump
+  or a slot clear changes nothing of another slot.
+* A killed walk frees its chain engine entry at once, or when its read
+  returns, which is never later than a live walk would.
+* Dead chain log nodes leave the shared log buffer at one a cycle, faster than
+  they would drain. A restart waits in the sequencer for the slot's own log to
+  be acknowledged and holds only the slot's own page draws.
+* Match bits, fill tables and partition state words of a slot are cleared in
+  flops in one cycle.
+* Dead results, dead burst requests and dead reorder buffer deliveries leave
+  their queues one a cycle, no slower than live ones, and a discarded
+  response takes the same R or B beat that a live one would.
+* Window copies and weights are flops written at the grant, so a window or
+  weight write holds no stage.
+* The partitioner, partition reader, run generator, run writer and merge tree
+  serve only the job that holds their lock. The cycles they lose to the page
+  allocator are the allocator's holds.
+
+13.3 Paths
+----------
+
+A hold upstream reaches the end of a path as a gap of its own length one
+transit later, and the holds of one event add, so their sum bounds the gap
+that the event leaves in another slot's stream. The worst event is the job
+end of an abort with a shadow job: a dead command (4), the kill at the issue
+stage (1) and in the window (2), two page releases (10) and two completion
+writes (4). A normal end with the next commit gives at most 10 (flush,
+release, completion write and the new command), and a shadow load 8 on the
+large build and 12 on the small. The sums of the worst event along each
+stream's path are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 14 28
+
+   * - Stream
+     - Holds on the path
+     - Sum
+     - RTL as built
+   * - On-chip join
+     - cmd, kill (issue, window), sweep, release, list (own chain log draws,
+       and draws of a slot whose inserts fill the window), flush, cpl
+     - 21
+     - Unbounded (dest), about 180 at a wrapping grant bump (sweep)
+   * - Partitioned join, sides
+     - cmd, kill (issue), release and list (partitioner draws), cpl
+     - 19
+     - Unbounded (dest)
+   * - Partitioned join, read-back
+     - kill (window), sweep, release and list (chain log draws), flush, cpl
+     - 16
+     - About 125 at a wrapping restart bump (sweep)
+   * - Sort, run generation
+     - cmd, kill (issue), release and list (run writer draws), cpl
+     - 19
+     - Unbounded (dest)
+   * - Sort, merge pass
+     - release and list (next-page lookups, three cycles a release), flush,
+       cpl
+     - 10
+     - 10
+   * - Chain walk
+     - kill (window), cpl
+     - 6
+     - Unbounded (dest), about 180 (sweep), both through the window once
+       the walks in flight have ended
+
+13.4 Waits before a job starts
+------------------------------
+
+A job can wait at admission behind the jobs of other slots. Page
+reservations and bank groups are served oldest first (interface
+specification, section 13.3), the sort path and the partition units serve
+one job at a time, and shadow loads share the descriptor fetch. These waits
+delay the first beat of a job and never a beat of a running stream, and their
+length is set by the jobs ahead, not by a count of cycles, so they are not
+holds and the checker does not count them. In the RTL as built the job end
+controller accepts an end only while the shared completion queue has room, so
+one context whose completion ring stays full stops the job ends, releases and
+commits of every other slot without bound. Pending completion entries
+(section 5) remove that wait.
+
+The read and write IDs are shared by the traffic of every job, which is not a
+hold either. The floors of section 7 bound the wait of a client below its
+floor to 8 cycles. In the RTL as built there are no floors, and the chain
+engine's 52 and the merge tree's 60 read credits can between them hold every
+read ID.
+
+13.5 Faults of the RTL as built
+-------------------------------
+
+The cases below exceed the bound of 32 cycles. Each is fixed by a change the
+specification already describes or by the change named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Fault
+     - Case
+     - Change
+   * - Sweep hold
+     - A bank sweeps for 256 cycles from a bump at its last generation
+       (``mhj_ht_bank``, ``sweeping_r``), and the held bank blocks the
+       owner's lookups in the window (``bank_block``). They collect until
+       they fill its 12 places, and room then stops the input of every
+       slot. A partitioned join of fan-out 256 with no empty partition bumps
+       its group 256 times, so one restart always wraps. At 50 cycles of
+       memory latency its index and record page reads bring the first
+       read-back beat about 130 cycles after the bump, and another slot's
+       probe stream moves no lookup for about 125 cycles. The 255th bump of
+       one bank can also be a grant. At 50 cycles of latency the build's
+       first column beat reaches the window about 78 cycles after it, and
+       the hold is about 180 cycles. At a fixed 200-cycle latency the grant
+       case holds about 30 cycles and the restart case none
+     - The sequencer waits for its group to be swept (section 8.1)
+   * - Destination hold
+     - The normalizer's ready is its head beat's destination ready, so a
+       held partitioner or run generator stops the column streams of every
+       slot. A partitioned join whose spill writes get no response for
+       8,000 cycles (test ``hold_spill``) stops another slot's on-chip join
+       for as long as the writes are held, and the page draws of the
+       partitioner and the run writer carry the allocator's holds to every
+       slot
+     - Destination credits (section 6)
+   * - Completion room
+     - Section 13.4
+     - Pending completion entries (section 5)
+
+13.6 Hold signals and checker
+-----------------------------
+
+Each shared stage drives one hold vector a slot, ``o_hold[s]`` of type
+``mhj_pkg::hold_t``, in which each bit names a cause of the event of slot s.
+A bit is raised only while work of another slot waits on the stage because
+of that cause. The bits are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Bit
+     - Driven by
+     - Raised while
+   * - cmd
+     - ``mhj_sched``, ``mhj_col_reader``
+     - The command port holds a command of s and a command of another slot
+       waits for the port
+   * - kill
+     - ``mhj_col_reader``, ``mhj_hash_table``
+     - A dead group of s occupies the issue stage while a group of another
+       slot is ready, or the window lacks room while it counts dead entries
+       of s and a beat of another slot waits at its input
+   * - sweep
+     - ``mhj_hash_table``
+     - The window lacks room while it holds entries of s blocked by a sweep
+       of their bank and a beat of another slot waits at its input
+   * - dest
+     - ``mhj_key_norm``
+     - A beat of s at the normalizer output waits for its destination while
+       a beat of another slot is behind it
+   * - release, list
+     - ``mhj_page_alloc``
+     - The list sequencer runs a release or a list return of s while a draw
+       or next-page lookup of another slot waits
+   * - flush
+     - ``mhj_result_writer``
+     - A flush of s takes the output stage while a piece of another slot
+       waits
+   * - load, cpl
+     - ``mhj_mem_port``
+     - A descriptor, plan or chunk table read of s is granted or delivered,
+       or a completion write of a job of s is granted or sends its beat,
+       while a request or beat of another client waits
+
+Every stage asserts that none of its bits stays raised for more than 32
+cycles in a row. The top level checks the sum. For each event of a slot s and
+each other slot t it counts the cycles, from the start of the event to 16
+cycles after its end, in which a bit of any ``o_hold[s]`` has been raised in
+the last 16 cycles, t is ready and t moves no beat at the end of its path.
+The 16 cycles cover the transit of the longest path from its first shared
+stage to its end. The count starts again at every event of s, and the
+assertion ``a_iso_hold`` fails the run when a count exceeds 32.
+
+A slot t is ready when its job is in a phase of the table below and a beat of
+t is valid and not taken at any stage boundary of its path, an entry of t
+waits in the dispatch window or the chain engine, or the column reader holds
+rows of t that its pick could take. The end of each path is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Phase of t
+     - End of path
+   * - Build, probe, partition read-back
+     - A beat of t taken at the hash table input
+   * - Outer scan, chain walk
+     - A result of t taken by the result mux from the hash table
+   * - Partition side
+     - A beat of t taken at the partitioner input
+   * - Run generation
+     - A beat of t taken at the run generator input
+   * - Merge pass
+     - A beat of t taken from the merge tree
+
+The isolation tests print, for every event type and other context, the
+largest count and the longest hold of each stage, and a stage hold above its
+bound in section 13.2 fails the test. The hold vectors and the checker are
+not yet built.
+
+14 Budgets
 ==========
 
 The targets and the way the design meets them are listed below.
@@ -780,12 +1127,13 @@ The targets and the way the design meets them are listed below.
      - Fixed 256-byte bursts. 32 writes of 256 B over about 205 cycles give
        about 40 B a cycle, 1.25 records a cycle. No target is set
    * - Commit or abort stalls another context at most 32 cycles
-     - Discard by slot and epoch, with no flush of a shared pipeline
+     - Discard by slot and epoch, with no flush of a shared pipeline. The
+       holds of one event sum to at most 21 cycles on any path (section 13)
    * - Resources free within 512 cycles of the last response
      - List splice, generation bump and slot state clear each take constant
        time
 
-14 RAMs
+15 RAMs
 =======
 
 The large build's RAMs are listed below.
@@ -836,7 +1184,7 @@ The large build's RAMs are listed below.
      - 16,384 pages
      - 8 × fakeram7_2048x39
 
-15 Verification
+16 Verification
 ===============
 
 The testbench is module-based SystemVerilog, with an AXI4-Lite BFM for the

@@ -1452,7 +1452,7 @@ Descriptors still in the ring (between SQ_HEAD and SQ_TAIL) are not touched.
 They run when the context is enabled again, unless software writes
 RING_LOG2 first. An abort of a context with no granted job only clears
 ENABLE. An abort of one context never changes another context's output and
-stalls no other context's stream for more than 32 cycles.
+stalls no other context's stream for more than 32 cycles (section 19.1).
 
 15.3 Abort against a normal end
 -------------------------------
@@ -1644,6 +1644,52 @@ latency of 200 cycles and no output backpressure unless stated.
      - Merging 64 runs, with random keys, with all keys equal and with
        presorted keys
    * - At most 32 cycles of stall
-     - On any other context's stream, caused by a commit or abort
+     - On any other context's stream, caused by one event of a context
+       (section 19.1)
    * - All resources free within 512 cycles
      - After an aborted job's last AXI response
+
+19.1 Isolation
+--------------
+
+An event of a context is a commit of one of its jobs with the end of the job
+before it in the slot, the shadow load of one of its jobs, an abort or error
+that ends its jobs, a restart between two partitions of its partitioned join,
+the end of a merge pass of its sort, or a write of its window or weight. The
+stall that one event causes on another context's stream is the number of
+cycles in which that stream has work waiting inside the engine and moves no
+beat past the last shared stage of its path while a shared stage is held by
+the event or the delay is still in transit. The engine's hold signals give
+these cycles (architecture, section 13), and the figure must not exceed 32
+cycles for any event and any other context.
+
+The isolation tests raise the events listed below while other contexts
+stream on-chip joins, partitioned joins, sorts and chain walks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Raised as
+   * - Commit
+     - Jobs of every kind and join type committed back to back, jobs of zero
+       rows, and doorbells timed to race the commit of the job ahead
+   * - Shadow load
+     - Grants into a slot whose active job streams
+   * - Abort
+     - Aborts of an active job alone and with a shadow job, in build, probe,
+       chain walk, outer scan, partition spill, partition read-back, run
+       generation and merge pass
+   * - Error end
+     - A window violation, an SLVERR on a column read and on an output
+       write, a null key, an output overflow and failed commit checks
+       (plan invalid, quota)
+   * - Partition restart
+     - A partitioned join of fan-out 256 with no empty partition, so that
+       the generation of every bank of its group wraps once
+   * - Merge pass end
+     - Sorts of two and three passes
+   * - Window or weight change
+     - WIN and WEIGHT writes of a context while its job and other contexts
+       stream

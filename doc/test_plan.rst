@@ -247,9 +247,48 @@ scratch address is formed by the engine, so the host has no way to cause one.
 3 Isolation measure
 ===================
 
+3.1 Hold checker
+----------------
+
+The isolation tests are judged by the hold checker of the architecture,
+section 13.6. Every shared stage drives a hold vector a slot whose bits name
+the causes of that slot's events, and the top level counts, for each event
+and each other slot, the cycles in which the other slot has work waiting,
+moves no beat at the end of its path and a hold of the event has been raised
+in the last 16 cycles. The assertion ``a_iso_hold`` fails the run when one
+count exceeds 32, and each stage's ``a_hold_bound`` fails it when one of its
+bits stays raised for more than 32 cycles in a row. Both are on in every
+top-level test, so every test that runs two contexts checks isolation too.
+
+The results printed by each isolation test are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Result
+     - Meaning
+   * - ``hold_max``
+     - Largest count of one event on one other context, for each event type
+       and each other context. It must not exceed 32
+   * - ``stage_hold``
+     - Longest hold of each stage and cause for each event type. A hold
+       above its bound in the architecture, section 13.2, fails the test
+   * - ``hold_events``
+     - Events of each type raised while another slot was ready. The test
+       fails when a type it raises has none
+
+3.2 Bus measures
+----------------
+
+The bus measures below come from the AXI4 port alone and are printed beside
+the checker's results for comparison. Until the hold checker is built they
+are the judged measure, and the tests that miss them are known failures.
+
 A stall of the shared path stops every context at once, while the pacing gaps
-of different streams do not line up. The isolation tests therefore judge the
-other contexts together from the AXI4 port alone. A cycle is idle when no
+of different streams do not line up, so the bus measures take the other
+contexts together. A cycle is idle when no
 handshake moves on any of the five channels for a request addressed to another
 context. A request belongs to the context whose memory region holds its
 address. Scratch requests belong to the other contexts, except in
@@ -282,9 +321,38 @@ The results printed by each test are listed in the following table.
      - The longest gap of one stream near an event less its longest gap away
        from events. It counts the stream's own pacing and is not judged
 
+3.3 Planted holds
+-----------------
+
 The plusarg ``+iso_plant_stall`` holds every channel of the memory model for
 64 cycles from the third event after the streams are steady. The test must
 then fail. The run is made by hand and is not part of the suite.
+
+The planted hold of two stages checks that the checker adds the holds of
+one event along a path. It is a deliberate test bug in two places, applied
+to a copy of ``rtl/`` in the mutant table's format, kept apart from the
+mutant table and never counted as a mutant. In the copy the column reader
+picks nothing for 20 cycles after a kill, and the hash table takes no input
+beat for 20 cycles from 40 cycles after the kill, each with the killed slot's
+``kill`` bit raised while another slot waits. Each stage stays within its
+own 32 cycles. The test ``iso_split_plant`` runs ``iso_abort`` on the copy
+and passes only when the copy stops on ``a_iso_hold`` with a count of 33
+charged to an abort and no ``a_hold_bound`` fails, and the same test on the
+product RTL passes.
+
+3.4 Tests still to write
+------------------------
+
+The hold vectors and the checker are specified but not built, and the tests
+below are not yet written. ``iso_split_plant`` is the test of section 3.3.
+``iso_sweep`` runs a partitioned join of fan-out 256 with no empty partition,
+and then 255 one-bank joins on one context, beside an on-chip probe stream of
+another context at a fixed 50-cycle latency. It shows the sweep hold of the
+architecture, section 13.5, which it must charge at 0 once the owner waits
+for its sweep.
+
+3.5 Sizes
+---------
 
 The isolation tests use the sizes in the following table. Rows are build and
 probe rows of one job.

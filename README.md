@@ -376,6 +376,17 @@ test runner reports without failing the run.
   build, 64 on the small, against 6 and 2 without it). Before the outer scan
   change, zero-row right and full outer joins were charged about 260 to 330
   cycles each, because their scan covered the whole bank group with no rows.
+- The holds that an event of one slot can put on a shared stage are listed
+  with their bounds in the architecture, section 13, together with the hold
+  vectors each shared stage is to drive and the top-level checker that adds
+  one event's holds along a stream's path. Neither is built yet, and the
+  tests that need them (`iso_split_plant`, `iso_sweep`) are not written. The
+  same reading of the RTL found a fault that those tests will show: a bump
+  that wraps a bank's generation starts a 256-cycle sweep while the owner's
+  lookups can already reach the dispatch window, where they fill its places
+  and stop every slot's input for up to about 180 cycles at 50 cycles of
+  memory latency. The specified change is that the owner sends no lookup
+  before its group is swept (architecture, section 8.1).
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Every abort reclaims

@@ -285,3 +285,13 @@ findings are listed below.
        mutant runs against the tests that kill it, and a recorded
        equivalence proof is run again only when its file or row changes
      - ``.ci/run`` timed on a clean clone with 8 and with 2 jobs (README)
+   * - R4-6
+     - A generation bump that wraps a bank starts a sweep of 256 cycles
+       while the owner's lookups still enter the dispatch window. They fill
+       its 12 places on the held bank, and another slot cannot enter for
+       about 180 cycles (the 255th grant of one bank at 50-cycle latency)
+     - High
+     - A job's sequencer waits for its bank group to finish sweeping before
+       it sends the build or the partition read commands (architecture,
+       sections 8.1 and 13). Not yet built
+     - ``iso_sweep`` (not yet written)

@@ -9,8 +9,11 @@
 # A test line that ends in the word "regress" runs only with REGRESS=1 (make
 # regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
 # names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
-# quicker local turnaround. COVERAGE=1 builds with line, branch and cover-point
-# coverage and writes each test's <test>.dat beside its log, for make coverage.
+# quicker local turnaround, FAST_BUILD=units does so for the unit suites
+# only, whose tests are short next to their builds, and FAST_BUILD=2 compiles
+# the C++ without optimization, for a single short test. COVERAGE=1 builds with
+# line, branch and cover-point coverage and writes each test's <test>.dat
+# beside its log, for make coverage.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -83,7 +86,10 @@ build_one() {
   # shellcheck disable=SC2086
   case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
   local opt=(-O2) start=$SECONDS
-  [ "$fast" = 1 ] && opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+  case "$fast:$variant" in
+    1:* | units:unit-*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
+    2:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
+  esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
   if verilator --binary --timing --assert -j 2 "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -152,10 +158,12 @@ done | xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r v n a <<
 passed=0; failed=0; known=0
 for entry in "${variants[@]}"; do
   list=${entry%%:*}; variant=${entry##*:}
+  echo "BUILD $variant $(cat "$build/$variant/build.status" 2>/dev/null || echo missing) in $(cat "$build/$variant/build.seconds" 2>/dev/null || echo "?") s"
   while IFS=$'\t' read -r name _; do
     result=$(cat "$build/$variant/$name.result" 2>/dev/null || echo "FAIL $variant/$name (no result)")
+    took=$(cat "$build/$variant/$name.seconds" 2>/dev/null || echo "?")
     case "$result" in
-      PASS*) passed=$((passed + 1)); echo "$result" ;;
+      PASS*) passed=$((passed + 1)); echo "$result in $took s" ;;
       *)
         if grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt 2>/dev/null; then
           known=$((known + 1)); echo "KNOWN ${result#FAIL }"

@@ -4,16 +4,18 @@
 # =============================================================================
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
 # Each row runs against the tests named in its last column, building only
-# their variants, or against its whole suite when the column is empty. Those
+# their variants (built with FAST_BUILD=2, since a killing test is short), or
+# against its whole suite when the column is empty. Those
 # tests must pass on the unmodified tree, and a missing result is made first.
 # A row whose named tests no longer kill it runs against its whole suite. A
 # row named "-" survives its suite and must be waived in waivers.tsv or proved
 # equivalent: a proof recorded in proved.tsv for the same file and row hashes
 # stands, otherwise equiv.sh proves it again. --suite runs every row against
-# its whole suite, and --find reports the first test of the CI list, shortest
-# first, that kills each row. The faults are deliberate test bugs applied to
-# copies; the product is untouched. A build error or a wall-clock time-out is
-# not a kill.
+# its whole suite, and --find runs each row's suite a variant at a time,
+# cheapest build first, and reports the killing test of the shortest run
+# among those that pass on the unmodified tree. The faults are deliberate test
+# bugs applied to copies; the product is untouched. A build error or a
+# wall-clock time-out is not a kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -71,7 +73,7 @@ PY
 # run tests in the copy: KILLED, NOBUILD or SURVIVED
 run_in_copy() {
   local copy=$1 variants=$2 tests=$3 out
-  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 \
+  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=2 COVERAGE=0 \
     BUILD_DIR=build/test dv/run_tests.sh 2>&1)
   if grep -q '(build failed' <<<"$out"; then echo NOBUILD
   elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo KILLED
@@ -102,15 +104,17 @@ run_row() {
   if ! make_copy "$id" "$file" "$line" "$old" "$new"; then echo "$id GONE"; return; fi
 
   if [ "$mode" = find ]; then
-    local variant test
-    for variant in $variants; do
-      for test in $(ordered_tests "$variant"); do
-        verdict=$(run_in_copy "$copy" "$variant" "$test")
-        if [ "$verdict" != SURVIVED ]; then
-          [ "$verdict" = KILLED ] && echo "$id FOUND $variant/$test" || echo "$id $verdict"
-          rm -rf "$copy"; return
-        fi
-      done
+    local variant out best
+    for variant in $(cheapest_first $variants); do
+      out=$(cd "$copy" && VARIANTS="$variant" JOBS=2 FAST_BUILD=2 COVERAGE=0 BUILD_DIR=build/test \
+        dv/run_tests.sh 2>&1)
+      if grep -q '(build failed' <<<"$out"; then echo "$id NOBUILD"; rm -rf "$copy"; return; fi
+      best=$(grep -E '^FAIL ' <<<"$out" | grep -v 'wall-clock time-out' | awk '{print $2}' |
+        while read -r entry; do
+          grep -q '^PASS' "build/test/$entry.result" 2>/dev/null || continue
+          printf '%s %s\n' "$(cat "build/test/$entry.seconds" 2>/dev/null || echo 9999)" "$entry"
+        done | sort -n | head -n 1 | cut -d' ' -f2)
+      if [ -n "$best" ]; then echo "$id FOUND $best"; rm -rf "$copy"; return; fi
     done
     echo "$id NONE"; rm -rf "$copy"; return
   fi
@@ -148,12 +152,12 @@ ci_tests() {
   done
 }
 
-# a variant's tests, shortest recorded run first
-ordered_tests() {
-  local variant=$1 seconds=${MUTANT_SECONDS:-build/test} name
-  for name in $(ci_tests "$variant"); do
-    printf '%s %s\n' "$(cat "$seconds/$variant/$name.seconds" 2>/dev/null || echo 9999)" "$name"
-  done | sort -n -s -k1,1 | cut -d' ' -f2
+# variants in order of their recorded build time, cheapest first
+cheapest_first() {
+  local variant
+  for variant in "$@"; do
+    printf '%s %s\n' "$(cat "build/test/$variant/build.seconds" 2>/dev/null || echo 9999)" "$variant"
+  done | sort -n | cut -d' ' -f2
 }
 
 # the first test of the unmodified tree without a passing result, if any
@@ -167,7 +171,7 @@ reference_gap() {
     done
   done
 }
-export -f suite_variants make_copy run_in_copy survivor run_row ci_tests ordered_tests reference_gap
+export -f suite_variants make_copy run_in_copy survivor run_row ci_tests reference_gap cheapest_first
 export root work mode
 
 # ----------------------------------------------------------------------------

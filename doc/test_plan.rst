@@ -52,6 +52,11 @@ named in each unit's ``tests.txt``.
        active job while its shadow loads another context's job
    * - ``out_overflow``, ``cq_full``
      - Output buffer overflow, completion ring full then drained
+   * - ``cpl_pending``
+     - A full completion ring with an active and a shadow job and an abort of
+       the active one: slot, pages and memory tags free within 512 cycles of
+       the last response, the slot granted to another context, both
+       completions written in ring order once the host makes room (R4-1)
    * - ``reset_mid``
      - Reset in mid-traffic, a register access in the first cycle after reset,
        then a clean job

@@ -31,8 +31,9 @@ module mhj_bank_owner_fv #(
 
   import mhj_pkg::*;
 
-  // quiet cycles the specification asks for before the fence
-  localparam int FENCE_HOLD = 4;
+  // quiet cycles the specification asks for before the fence, one because
+  // quiet is exact
+  localparam int FENCE_HOLD = 1;
   localparam int RUN_W = $clog2(FENCE_HOLD + 1);
   localparam int BANKS_LOG2 = $clog2(BANKS);
 

@@ -1742,6 +1742,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_isodiff.svh"
 `include "tb_mhj_top_host.svh"
 `include "tb_mhj_top_credits.svh"
+`include "tb_mhj_top_pending.svh"
 
   // ===========================================================================
   // Test selection
@@ -1814,6 +1815,7 @@ module tb_mhj_top;
   `MHJ_TEST("abort_dr1", test_abort_dr1)
   `MHJ_TEST("out_overflow", test_out_overflow)
   `MHJ_TEST("cq_full", test_cq_full)
+  `MHJ_TEST("cpl_pending", test_cpl_pending)
   `MHJ_TEST("reset_mid", test_reset_mid)
   `MHJ_TEST("regs", test_regs)
   `MHJ_TEST("irq", test_irq)

@@ -41,6 +41,8 @@ module mhj_host_if
     output window_t                o_ctx_win    [CTXS],
     output logic    [ QUOTA_W-1:0] o_ctx_quota  [CTXS],
     output logic    [    CTXS-1:0] o_ctx_abort,
+    input  logic                   i_grant_valid,
+    input  ctx_t                   i_grant_ctx,
     input  logic    [    CTXS-1:0] i_ctx_busy,
     input  logic    [   SLOTS-1:0] i_slot_active,
     input  logic    [   SLOTS-1:0] i_slot_shadow,
@@ -164,7 +166,9 @@ module mhj_host_if
   logic      [     CTXS-1:0] fetch_fault;
   logic      [     CTXS-1:0] cpl_fault;
   logic      [     CTXS-1:0] cpl_wait;
-  logic      [     CTXS-1:0] queue_empty;
+  logic      [     CTXS-1:0] entry_free;
+  logic      [     CTXS-1:0] entry_held;
+  logic      [     CTXS-1:0] busy;
   logic      [     CTXS-1:0] fetch_pending;
 
   mhj_host_if_regs #(
@@ -180,7 +184,7 @@ module mhj_host_if
       .i_rd_addr      (reg_rd_addr),
       .o_rd_data      (reg_rd_data),
       .o_rd_err       (reg_rd_err),
-      .i_ctx_busy     (i_ctx_busy),
+      .i_ctx_busy     (busy),
       .i_slot_active  (i_slot_active),
       .i_slot_shadow  (i_slot_shadow),
       .i_sq_advance   (sq_advance),
@@ -254,42 +258,49 @@ module mhj_host_if
   mhj_host_if_cpl #(
       .BUILD(BUILD)
   ) u_cpl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cpl_valid    (i_cpl_valid),
-      .o_cpl_ready    (o_cpl_ready),
-      .i_cpl          (i_cpl),
-      .i_fault        (fault),
-      .i_ring_log2    (ring_log2),
-      .i_cq_base      (cq_base),
-      .i_cq_tail      (cq_tail),
-      .i_cq_head      (cq_head),
-      .o_cq_advance   (cq_advance),
-      .o_cpl_error    (cpl_error),
-      .o_ring_fault   (cpl_fault),
-      .o_cpl_wait     (cpl_wait),
-      .o_queue_empty  (queue_empty),
-      .o_wr_req_valid (o_wr_req_valid),
-      .i_wr_req_ready (i_wr_req_ready),
-      .o_wr_req       (o_wr_req),
-      .o_wr_data_valid(o_wr_data_valid),
-      .i_wr_data_ready(i_wr_data_ready),
-      .o_wr_data      (o_wr_data),
-      .o_wr_strb      (o_wr_strb),
-      .i_wr_resp_valid(i_wr_resp_valid),
-      .i_wr_resp_err  (i_wr_resp_err),
-      .i_wr_resp_user (i_wr_resp_user)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_grant_valid   (i_grant_valid),
+      .i_grant_ctx     (i_grant_ctx),
+      .i_fetch_void    (o_desc_valid && o_desc_err),
+      .i_fetch_void_ctx(o_desc_ctx),
+      .i_cpl_valid     (i_cpl_valid),
+      .o_cpl_ready     (o_cpl_ready),
+      .i_cpl           (i_cpl),
+      .i_fault         (fault),
+      .i_ring_log2     (ring_log2),
+      .i_cq_base       (cq_base),
+      .i_cq_tail       (cq_tail),
+      .i_cq_head       (cq_head),
+      .o_cq_advance    (cq_advance),
+      .o_cpl_error     (cpl_error),
+      .o_ring_fault    (cpl_fault),
+      .o_cpl_wait      (cpl_wait),
+      .o_entry_free    (entry_free),
+      .o_entry_held    (entry_held),
+      .o_wr_req_valid  (o_wr_req_valid),
+      .i_wr_req_ready  (i_wr_req_ready),
+      .o_wr_req        (o_wr_req),
+      .o_wr_data_valid (o_wr_data_valid),
+      .i_wr_data_ready (i_wr_data_ready),
+      .o_wr_data       (o_wr_data),
+      .o_wr_strb       (o_wr_strb),
+      .i_wr_resp_valid (i_wr_resp_valid),
+      .i_wr_resp_err   (i_wr_resp_err),
+      .i_wr_resp_user  (i_wr_resp_user)
   );
 
   // ===========================================================================
   // Scheduler view
   // ===========================================================================
 
-  // A context is held back while any of its completions is queued, which
-  // bounds its queued and running jobs to the queue depth.
+  // A context is granted only while it has a free completion entry. The
+  // scheduler's own view keeps BUSY set over the cycles in which a job whose
+  // fetch failed leaves its shadow after its entry is given back.
   for (genvar c = 0; c < CTXS; c++) begin : g_ctx
     assign o_ctx_ready[c]  = enable[c] && !fault[c] && (sq_head[c] != sq_tail[c]) &&
-        queue_empty[c] && !fetch_pending[c];
+        entry_free[c] && !fetch_pending[c];
+    assign busy[c] = entry_held[c] || i_ctx_busy[c];
     assign o_ctx_weight[c] = (weight[c] == '0) ? WEIGHT_W'(1) : weight[c];
   end
 

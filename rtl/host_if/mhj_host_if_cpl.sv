@@ -14,6 +14,12 @@ module mhj_host_if_cpl
     input logic i_clk,
     input logic i_rst_n,
 
+    // entries reserved at the grant, given back by a failed fetch
+    input logic i_grant_valid,
+    input ctx_t i_grant_ctx,
+    input logic i_fetch_void,
+    input ctx_t i_fetch_void_ctx,
+
     // completions from the job end controller
     input  logic i_cpl_valid,
     output logic o_cpl_ready,
@@ -31,7 +37,8 @@ module mhj_host_if_cpl
     output logic [CTXS-1:0] o_cpl_error,
     output logic [CTXS-1:0] o_ring_fault,
     output logic [CTXS-1:0] o_cpl_wait,
-    output logic [CTXS-1:0] o_queue_empty,
+    output logic [CTXS-1:0] o_entry_free,
+    output logic [CTXS-1:0] o_entry_held,
 
     // memory port write client
     output logic                      o_wr_req_valid,
@@ -48,7 +55,8 @@ module mhj_host_if_cpl
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int DEPTH = 4;
+  // one entry for the active and one for the shadow job of a context
+  localparam int DEPTH = 2;
   localparam int PTR_W = $clog2(DEPTH) + 1;
   localparam int CIDX_W = $clog2(CTXS);
   localparam int CREDITS = 4;
@@ -68,48 +76,68 @@ module mhj_host_if_cpl
   } entry_t;
 
   // ===========================================================================
-  // Per-context queues
+  // Pending entries
   // ===========================================================================
 
-  logic   [ PTR_W-1:0] wr_ptr_r    [CTXS];
-  logic   [ PTR_W-1:0] rd_ptr_r    [CTXS];
+  // Each context keeps its entries as a queue in grant order. The reserve
+  // pointer moves at the grant, the fill pointer when the job's completion
+  // arrives and the read pointer when its write response returns. A failed
+  // fetch takes back the youngest reservation, which is never filled.
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  ptr_t                resv_ptr_r  [CTXS];
+  ptr_t                fill_ptr_r  [CTXS];
+  ptr_t                rd_ptr_r    [CTXS];
   entry_t              head_entry  [CTXS];
-  logic   [  CTXS-1:0] queue_full;
+  logic   [  CTXS-1:0] head_filled;
+  logic   [  CTXS-1:0] unfilled;
   /* verilator lint_off UNUSEDSIGNAL */  // the index output of the arbiter is used
   logic   [  CTXS-1:0] pick_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic   [  CTXS-1:0] reserve;
+  logic   [  CTXS-1:0] unreserve;
   logic   [  CTXS-1:0] push;
   logic   [  CTXS-1:0] pop;
   logic   [CIDX_W-1:0] cpl_idx;
   entry_t              cpl_entry;
+
+  function automatic ptr_t ptr_wrap(ptr_t ptr);
+    return {~ptr[PTR_W-1], ptr[PTR_W-2:0]};
+  endfunction
 
   assign cpl_idx          = i_cpl.ctx[CIDX_W-1:0];
   assign cpl_entry.cookie = i_cpl.cookie;
   assign cpl_entry.status = i_cpl.status;
   assign cpl_entry.rows   = i_cpl.rows;
   assign cpl_entry.index  = i_cpl.index;
-  assign o_cpl_ready      = !queue_full[cpl_idx];
+  assign o_cpl_ready      = unfilled[cpl_idx];
 
   // Each context keeps its own small array, so no array is large enough to
   // be taken for a RAM by synthesis.
   for (genvar c = 0; c < CTXS; c++) begin : g_queue
     entry_t entry_r[DEPTH];
 
-    assign push[c] = i_cpl_valid && o_cpl_ready && (int'(cpl_idx) == c);
-    assign o_queue_empty[c] = (wr_ptr_r[c] == rd_ptr_r[c]);
-    assign queue_full[c] = (wr_ptr_r[c] == {~rd_ptr_r[c][PTR_W-1], rd_ptr_r[c][PTR_W-2:0]});
-    assign head_entry[c] = entry_r[rd_ptr_r[c][PTR_W-2:0]];
+    assign reserve[c]      = i_grant_valid && (int'(i_grant_ctx) == c);
+    assign unreserve[c]    = i_fetch_void && (int'(i_fetch_void_ctx) == c);
+    assign push[c]         = i_cpl_valid && o_cpl_ready && (int'(cpl_idx) == c);
+    assign unfilled[c]     = (fill_ptr_r[c] != resv_ptr_r[c]);
+    assign head_filled[c]  = (rd_ptr_r[c] != fill_ptr_r[c]);
+    assign o_entry_held[c] = (rd_ptr_r[c] != resv_ptr_r[c]);
+    assign o_entry_free[c] = (resv_ptr_r[c] != ptr_wrap(rd_ptr_r[c]));
+    assign head_entry[c]   = entry_r[rd_ptr_r[c][PTR_W-2:0]];
 
     always_ff @(posedge i_clk) begin
-      if (push[c]) entry_r[wr_ptr_r[c][PTR_W-2:0]] <= cpl_entry;
+      if (push[c]) entry_r[fill_ptr_r[c][PTR_W-2:0]] <= cpl_entry;
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        wr_ptr_r[c] <= '0;
-        rd_ptr_r[c] <= '0;
+        resv_ptr_r[c] <= '0;
+        fill_ptr_r[c] <= '0;
+        rd_ptr_r[c]   <= '0;
       end else begin
-        if (push[c]) wr_ptr_r[c] <= wr_ptr_r[c] + 1'b1;
+        resv_ptr_r[c] <= resv_ptr_r[c] + ptr_t'(reserve[c]) - ptr_t'(unreserve[c]);
+        if (push[c]) fill_ptr_r[c] <= fill_ptr_r[c] + 1'b1;
         if (pop[c]) rd_ptr_r[c] <= rd_ptr_r[c] + 1'b1;
       end
     end
@@ -138,8 +166,8 @@ module mhj_host_if_cpl
     for (int c = 0; c < CTXS; c++) begin
       used[c]       = i_cq_tail[c] - i_cq_head[c];
       space[c]      = ({1'b0, used[c]} < (17'd1 << i_ring_log2[c]));
-      want[c]       = !o_queue_empty[c] && !inflight_r[c] && space[c] && !i_fault[c];
-      o_cpl_wait[c] = !o_queue_empty[c] && !inflight_r[c] && !space[c];
+      want[c]       = head_filled[c] && !inflight_r[c] && space[c] && !i_fault[c];
+      o_cpl_wait[c] = head_filled[c] && !inflight_r[c] && !space[c];
     end
   end
 
@@ -320,6 +348,64 @@ module mhj_host_if_cpl
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outstanding_r) <= CREDITS);
+
+  for (genvar c = 0; c < CTXS; c++) begin : g_entry_assert
+    logic      last_valid_r;
+    ring_idx_t last_index_r;
+    ptr_t      unfilled_count;
+
+    // entries waiting for their job's completion, read by the top level
+    assign unfilled_count = resv_ptr_r[c] - fill_ptr_r[c];
+
+    // no grant without a free entry
+    a_grant_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve[c] |-> o_entry_free[c]);
+
+    // a completion lands only in an entry reserved for it
+    a_push_reserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && int'(cpl_idx) == c |->
+        unfilled[c]);
+
+    a_unreserve_unfilled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserve[c] |->
+        unfilled[c] && !reserve[c]);
+
+    // an entry is held from the grant until its write response returns
+    a_entry_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve[c] |=> o_entry_held[c]);
+
+    a_entry_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        o_entry_held[c]
+    ) && $past(
+        i_rst_n
+    ) |-> $past(
+        pop[c] || unreserve[c]
+    ));
+
+    // a filled entry leaves only with its write response
+    a_pop_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[c] |-> head_filled[c] &&
+        inflight_r[c]);
+
+    a_inflight_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[c] |-> head_filled[c]);
+
+    // completions of a context leave in ring order
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !o_entry_held[c]) begin
+        last_valid_r <= 1'b0;
+      end else if (build && int'(sel_idx_r) == c) begin
+        last_valid_r <= 1'b1;
+        last_index_r <= build_entry.index;
+      end
+    end
+
+    a_ring_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        build && int'(sel_idx_r) == c && last_valid_r |->
+        (build_entry.index - last_index_r) inside {[16'd1 : 16'h7FFF]});
+  end
 
   a_cpl_ctx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> int'(i_cpl.ctx) < CTXS);

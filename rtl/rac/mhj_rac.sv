@@ -43,22 +43,15 @@ module mhj_rac #(
     input  logic                 [    SLOTS-1:0] i_page_release_done,
     // completions to the host interface
     output logic                                 o_cpl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // checked by assertion only
     input  logic                                 i_cpl_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output mhj_pkg::cpl_t                        o_cpl
 );
 
   import mhj_pkg::*;
 
-  // Idle must hold this long before the fence closes, to cover the pipeline
-  // registers between a unit's last beat and its idle flag.
-  localparam int IDLE_HOLD = 4;
-  localparam int HOLD_W = $clog2(IDLE_HOLD + 1);
-  localparam int CPL_DEPTH = 2 * SLOTS;
-  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
-  localparam int CPL_W = $bits(cpl_t);
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam logic [CPL_COUNT_W-1:0] ROOM_LIMIT = CPL_COUNT_W'(CPL_DEPTH - SLOTS);
-  localparam logic [HOLD_W-1:0] HOLD_LAST = HOLD_W'(IDLE_HOLD - 1);
 
   typedef enum logic [2:0] {
     END_IDLE,
@@ -95,41 +88,20 @@ module mhj_rac #(
   );
 
   // ===========================================================================
-  // Completion queue
+  // Completion hand-over
   // ===========================================================================
 
-  // Room for a completion is reserved when the end is accepted, so a slot
-  // that has been released never waits for the queue.
-  logic                   cpl_push;
-  logic                   cpl_push_ready;
-  cpl_t                   cpl_push_data;
-  logic [CPL_COUNT_W-1:0] cpl_count;
-  logic [CPL_COUNT_W-1:0] in_flight;
-  logic                   room;
-
-  mhj_fifo #(
-      .WIDTH(CPL_W),
-      .DEPTH(CPL_DEPTH)
-  ) u_cpl_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(cpl_push),
-      .o_ready(cpl_push_ready),
-      .i_data (cpl_push_data),
-      .o_valid(o_cpl_valid),
-      .i_ready(i_cpl_ready),
-      .o_data (o_cpl),
-      .o_count(cpl_count)
-  );
+  // The host interface reserved an entry for the job at its grant, so it
+  // takes the completion in the cycle it is offered and nothing waits here.
+  logic                        cpl_push;
+  cpl_t                        cpl_push_data;
 
   // ===========================================================================
   // End sequence per slot
   // ===========================================================================
 
-  end_state_e                  state_r      [SLOTS];
-  cpl_t                        cpl_r        [SLOTS];
-  logic       [    HOLD_W-1:0] hold_r       [SLOTS];
+  end_state_e                  state_r       [SLOTS];
+  cpl_t                        cpl_r         [SLOTS];
   logic       [     SLOTS-1:0] quiet;
   logic       [     SLOTS-1:0] fence_req;
   logic       [     SLOTS-1:0] fence_grant;
@@ -139,15 +111,6 @@ module mhj_rac #(
   logic       [     SLOTS-1:0] pages_back_r;
   logic       [     SLOTS-1:0] pages_ready;
   logic       [     SLOTS-1:0] release_pick;
-
-  always_comb begin
-    in_flight = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      in_flight = in_flight + CPL_COUNT_W'(state_r[slot] != END_IDLE);
-    end
-  end
-
-  assign room = (cpl_count + in_flight) <= ROOM_LIMIT;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_end
     // The epoch stays put from the end request to the release, because the
@@ -162,7 +125,7 @@ module mhj_rac #(
       else o_slot_quiet[slot] <= quiet[slot];
     end
 
-    assign o_end_ready[slot] = (state_r[slot] == END_IDLE) && room && i_rst_n;
+    assign o_end_ready[slot] = (state_r[slot] == END_IDLE) && i_rst_n;
     assign fence_req[slot] = (state_r[slot] == END_FENCE);
     assign bank_free[slot] = (state_r[slot] == END_CLEAR);
     assign o_slot_clear[slot] = (state_r[slot] == END_CLEAR);
@@ -186,24 +149,16 @@ module mhj_rac #(
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[slot] <= END_IDLE;
-        hold_r[slot]  <= '0;
       end else begin
         case (state_r[slot])
           END_IDLE: begin
-            if (i_end_valid[slot] && o_end_ready[slot]) begin
-              state_r[slot] <= END_QUIESCE;
-              hold_r[slot]  <= '0;
-            end
+            if (i_end_valid[slot] && o_end_ready[slot]) state_r[slot] <= END_QUIESCE;
           end
 
+          // Quiet is exact, so one quiet cycle is enough. It is checked
+          // again here because the end request follows a registered quiet.
           END_QUIESCE: begin
-            if (!quiet[slot]) begin
-              hold_r[slot] <= '0;
-            end else if (hold_r[slot] == HOLD_LAST) begin
-              state_r[slot] <= END_FENCE;
-            end else begin
-              hold_r[slot] <= hold_r[slot] + 1'b1;
-            end
+            if (quiet[slot]) state_r[slot] <= END_FENCE;
           end
 
           END_FENCE: begin
@@ -254,6 +209,15 @@ module mhj_rac #(
   end
 
   assign cpl_push = |pushing;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_cpl_valid <= 1'b0;
+    else o_cpl_valid <= cpl_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_push) o_cpl <= cpl_push_data;
+  end
 
   always_comb begin
     cpl_push_data = cpl_r[0];
@@ -321,8 +285,9 @@ module mhj_rac #(
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pushing));
 
-  a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_push_ready);
+  // the host interface holds an entry for every job that ends
+  a_cpl_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |-> i_cpl_ready);
 
   a_fence_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_valid |-> int'(fence_idx) < SLOTS);

@@ -9,111 +9,113 @@ module mhj_sched #(
     localparam int AXI_DW = mhj_pkg::axi_data_w(BUILD),
     localparam int NUM_ERR = 4
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
     // host interface
-    input  logic                  [  CTXS-1:0] i_ctx_ready,
-    input  logic                  [       3:0] i_ctx_weight    [   CTXS],
-    input  mhj_pkg::window_t                   i_ctx_win       [   CTXS],
-    input  logic                  [      15:0] i_ctx_quota     [   CTXS],
-    input  mhj_pkg::page_cnt_t                 i_scratch_pages,
-    input  logic                  [  CTXS-1:0] i_ctx_abort,
-    output logic                  [  CTXS-1:0] o_ctx_busy,
-    output logic                  [ SLOTS-1:0] o_slot_active,
-    output logic                  [ SLOTS-1:0] o_slot_shadow,
-    output logic                               o_fetch_valid,
-    input  logic                               i_fetch_ready,
-    output mhj_pkg::ctx_t                      o_fetch_ctx,
-    output mhj_pkg::job_tag_t                  o_fetch_tag,
-    input  logic                               i_desc_valid,
-    input  mhj_pkg::ctx_t                      i_desc_ctx,
-    input  mhj_pkg::job_tag_t                  i_desc_tag,
-    input  logic                  [     511:0] i_desc_data,
-    input  mhj_pkg::ring_idx_t                 i_desc_index,
-    input  logic                               i_desc_err,
+    input  logic                         [  CTXS-1:0] i_ctx_ready,
+    input  logic                         [       3:0] i_ctx_weight      [   CTXS],
+    input  mhj_pkg::window_t                          i_ctx_win         [   CTXS],
+    input  logic                         [      15:0] i_ctx_quota       [   CTXS],
+    input  mhj_pkg::page_cnt_t                        i_scratch_pages,
+    input  logic                         [  CTXS-1:0] i_ctx_abort,
+    output logic                         [  CTXS-1:0] o_ctx_busy,
+    output logic                                      o_grant_valid,
+    output mhj_pkg::ctx_t                             o_grant_ctx,
+    output logic                         [ SLOTS-1:0] o_slot_active,
+    output logic                         [ SLOTS-1:0] o_slot_shadow,
+    output logic                                      o_fetch_valid,
+    input  logic                                      i_fetch_ready,
+    output mhj_pkg::ctx_t                             o_fetch_ctx,
+    output mhj_pkg::job_tag_t                         o_fetch_tag,
+    input  logic                                      i_desc_valid,
+    input  mhj_pkg::ctx_t                             i_desc_ctx,
+    input  mhj_pkg::job_tag_t                         i_desc_tag,
+    input  logic                         [     511:0] i_desc_data,
+    input  mhj_pkg::ring_idx_t                        i_desc_index,
+    input  logic                                      i_desc_err,
     // memory port, read client RD_SCHED
-    output logic                               o_rd_req_valid,
-    input  logic                               i_rd_req_ready,
-    output mhj_pkg::mem_req_t                  o_rd_req,
-    input  logic                               i_rd_valid,
-    input  logic                  [AXI_DW-1:0] i_rd_data,
-    input  logic                               i_rd_err,
-    input  logic                               i_rd_last,
+    output logic                                      o_rd_req_valid,
+    input  logic                                      i_rd_req_ready,
+    output mhj_pkg::mem_req_t                         o_rd_req,
+    input  logic                                      i_rd_valid,
+    input  logic                         [AXI_DW-1:0] i_rd_data,
+    input  logic                                      i_rd_err,
+    input  logic                                      i_rd_last,
     /* verilator lint_off UNUSEDSIGNAL */  // only the slot and table bits are set by this client
-    input  logic                  [      15:0] i_rd_user,
+    input  logic                         [      15:0] i_rd_user,
     /* verilator lint_on UNUSEDSIGNAL */
     // window copies
-    output logic                               o_win_wr_valid,
-    output mhj_pkg::slot_t                     o_win_wr_slot,
-    output logic                               o_win_wr_parity,
-    output mhj_pkg::ctx_t                      o_win_wr_ctx,
-    output mhj_pkg::window_t                   o_win_wr_win,
+    output logic                                      o_win_wr_valid,
+    output mhj_pkg::slot_t                            o_win_wr_slot,
+    output logic                                      o_win_wr_parity,
+    output mhj_pkg::ctx_t                             o_win_wr_ctx,
+    output mhj_pkg::window_t                          o_win_wr_win,
     // broadcast
-    output mhj_pkg::slot_state_t               o_slot_state    [  SLOTS],
-    output mhj_pkg::slot_job_t                 o_slot_job      [  SLOTS],
+    output mhj_pkg::slot_state_t                      o_slot_state      [  SLOTS],
+    output mhj_pkg::slot_job_t                        o_slot_job        [  SLOTS],
     // column reader
-    output logic                               o_col_cmd_valid,
-    input  logic                               i_col_cmd_ready,
-    output mhj_pkg::col_cmd_t                  o_col_cmd,
-    input  logic                               i_col_done_valid,
-    input  mhj_pkg::job_tag_t                  i_col_done_tag,
+    output logic                                      o_col_cmd_valid,
+    input  logic                                      i_col_cmd_ready,
+    output mhj_pkg::col_cmd_t                         o_col_cmd,
+    input  logic                                      i_col_done_valid,
+    input  mhj_pkg::job_tag_t                         i_col_done_tag,
     // hash table
-    output logic                  [ SLOTS-1:0] o_scan_start,
-    input  logic                               i_ht_done_valid,
-    input  mhj_pkg::job_tag_t                  i_ht_done_tag,
-    input  mhj_pkg::stream_kind_e              i_ht_done_kind,
+    output logic                         [ SLOTS-1:0] o_scan_start,
+    input  logic                                      i_ht_done_valid,
+    input  mhj_pkg::job_tag_t                         i_ht_done_tag,
+    input  mhj_pkg::stream_kind_e                     i_ht_done_kind,
     // result writer
-    output logic                  [ SLOTS-1:0] o_flush,
-    input  logic                  [ SLOTS-1:0] i_flush_done,
-    input  logic                  [      63:0] i_rows_written  [  SLOTS],
+    output logic                         [ SLOTS-1:0] o_flush,
+    input  logic                         [ SLOTS-1:0] i_flush_done,
+    input  logic                         [      63:0] i_rows_written    [  SLOTS],
     // errors: memory port, key normalizer, hash table, result writer
-    input  mhj_pkg::err_evt_t                  i_err           [NUM_ERR],
+    input  mhj_pkg::err_evt_t                         i_err             [NUM_ERR],
     // scratch pages
-    output logic                  [ SLOTS-1:0] o_resv_req,
-    output mhj_pkg::bound_t                    o_resv_pages    [  SLOTS],
-    input  logic                  [ SLOTS-1:0] i_resv_grant,
-    output logic                  [ SLOTS-1:0] o_list_free,
-    output mhj_pkg::list_t                     o_list_free_id  [  SLOTS],
-    input  logic                  [ SLOTS-1:0] i_list_free_done,
+    output logic                         [ SLOTS-1:0] o_resv_req,
+    output mhj_pkg::bound_t                           o_resv_pages      [  SLOTS],
+    input  logic                         [ SLOTS-1:0] i_resv_grant,
+    output logic                         [ SLOTS-1:0] o_list_free,
+    output mhj_pkg::list_t                            o_list_free_id    [  SLOTS],
+    input  logic                         [ SLOTS-1:0] i_list_free_done,
     // sort path
-    output logic                               o_run_cmd_valid,
-    input  logic                               i_run_cmd_ready,
-    output mhj_sort_pkg::run_cmd_t             o_run_cmd,
-    input  logic                               i_run_done_valid,
-    input  mhj_sort_pkg::run_done_t            i_run_done,
-    output logic                               o_merge_cmd_valid,
-    input  logic                               i_merge_cmd_ready,
-    output mhj_sort_pkg::merge_cmd_t           o_merge_cmd,
-    input  logic                               i_merge_done_valid,
-    input  mhj_pkg::job_tag_t                  i_merge_done_tag,
+    output logic                                      o_run_cmd_valid,
+    input  logic                                      i_run_cmd_ready,
+    output mhj_sort_pkg::run_cmd_t                    o_run_cmd,
+    input  logic                                      i_run_done_valid,
+    input  mhj_sort_pkg::run_done_t                   i_run_done,
+    output logic                                      o_merge_cmd_valid,
+    input  logic                                      i_merge_cmd_ready,
+    output mhj_sort_pkg::merge_cmd_t                  o_merge_cmd,
+    input  logic                                      i_merge_done_valid,
+    input  mhj_pkg::job_tag_t                         i_merge_done_tag,
     // partitioner and partition reader
-    output logic                               o_part_cmd_valid,
-    input  logic                               i_part_cmd_ready,
-    output mhj_part_pkg::part_cmd_t            o_part_cmd,
-    input  logic                               i_part_done_valid,
-    input  mhj_pkg::job_tag_t                  i_part_done_tag,
-    output logic                               o_part_info_valid,
-    output mhj_part_pkg::side_e                o_part_info_side,
-    output logic                  [       7:0] o_part_info_part,
-    input  logic                               i_part_info_valid,
-    input  mhj_part_pkg::part_info_t           i_part_info,
-    output logic                               o_read_cmd_valid,
-    input  logic                               i_read_cmd_ready,
-    output mhj_part_pkg::part_read_cmd_t       o_read_cmd,
+    output logic                                      o_part_cmd_valid,
+    input  logic                                      i_part_cmd_ready,
+    output mhj_part_pkg::part_cmd_t                   o_part_cmd,
+    input  logic                                      i_part_done_valid,
+    input  mhj_pkg::job_tag_t                         i_part_done_tag,
+    output logic                                      o_part_info_valid,
+    output mhj_part_pkg::side_e                       o_part_info_side,
+    output logic                         [       7:0] o_part_info_part,
+    input  logic                                      i_part_info_valid,
+    input  mhj_part_pkg::part_info_t                  i_part_info,
+    output logic                                      o_read_cmd_valid,
+    input  logic                                      i_read_cmd_ready,
+    output mhj_part_pkg::part_read_cmd_t              o_read_cmd,
     // chain log and bank generation between partitions
-    output logic                  [ SLOTS-1:0] o_log_hold,
-    output logic                  [ SLOTS-1:0] o_log_restart,
-    input  logic                  [ SLOTS-1:0] i_log_quiet,
-    output logic                  [ SLOTS-1:0] o_bank_bump,
+    output logic                         [ SLOTS-1:0] o_log_hold,
+    output logic                         [ SLOTS-1:0] o_log_restart,
+    input  logic                         [ SLOTS-1:0] i_log_quiet,
+    output logic                         [ SLOTS-1:0] o_bank_bump,
     // job end controller
-    output logic                  [ SLOTS-1:0] o_bank_req,
-    output logic                  [       2:0] o_bank_log2     [  SLOTS],
-    input  logic                  [ SLOTS-1:0] i_bank_grant,
-    output logic                  [ SLOTS-1:0] o_end_valid,
-    output mhj_pkg::cpl_t                      o_end_cpl       [  SLOTS],
-    input  logic                  [ SLOTS-1:0] i_end_ready,
-    input  logic                  [ SLOTS-1:0] i_slot_quiet,
-    input  logic                  [ SLOTS-1:0] i_slot_release
+    output logic                         [ SLOTS-1:0] o_bank_req,
+    output logic                         [       2:0] o_bank_log2       [  SLOTS],
+    input  logic                         [ SLOTS-1:0] i_bank_grant,
+    output logic                         [ SLOTS-1:0] o_end_valid,
+    output mhj_pkg::cpl_t                             o_end_cpl         [  SLOTS],
+    input  logic                         [ SLOTS-1:0] i_end_ready,
+    input  logic                         [ SLOTS-1:0] i_slot_quiet,
+    input  logic                         [ SLOTS-1:0] i_slot_release
 );
 
   import mhj_pkg::*;
@@ -123,7 +125,6 @@ module mhj_sched #(
   localparam int TABLE_BYTES = 64;
   localparam int BEATS = 8 * TABLE_BYTES / AXI_DW;
   localparam int BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam logic [MEM_LEN_W-1:0] TABLE_LEN = BEATS[MEM_LEN_W-1:0] - 1'b1;
 
   // read user field
   localparam int USER_SLOT_LSB = 0;
@@ -133,83 +134,83 @@ module mhj_sched #(
   // Per-slot signals
   // ===========================================================================
 
-  epoch_t                   epoch_r          [SLOTS];
-  epoch_t                   shadow_epoch     [SLOTS];
+  epoch_t                                   epoch_r          [SLOTS];
+  epoch_t                                   shadow_epoch     [SLOTS];
 
-  logic         [SLOTS-1:0] shadow_valid;
-  ctx_t                     shadow_ctx       [SLOTS];
-  logic         [SLOTS-1:0] shadow_cancel;
-  logic         [SLOTS-1:0] grant_slot;
-  logic         [SLOTS-1:0] fetch_req;
-  logic         [SLOTS-1:0] fetch_take;
-  logic         [SLOTS-1:0] desc_hit;
-  logic         [SLOTS-1:0] rd_req;
-  addr_t                    rd_addr          [SLOTS];
-  logic         [      1:0] rd_table         [SLOTS];
-  logic         [SLOTS-1:0] rd_take;
-  logic         [SLOTS-1:0] rd_hit;
-  logic         [SLOTS-1:0] shadow_err;
-  status_e                  shadow_err_status[SLOTS];
-  logic         [SLOTS-1:0] loaded;
-  logic         [SLOTS-1:0] commit;
-  job_desc_t                ld_desc          [SLOTS];
-  ring_idx_t                ld_index         [SLOTS];
-  plan_t                    ld_plan          [SLOTS];
-  logic         [SLOTS-1:0] ld_plan_ok;
-  logic         [SLOTS-1:0] ld_on_chip;
-  logic         [      2:0] ld_bank_log2     [SLOTS];
-  chunk_table_t             ld_build_cols    [SLOTS];
-  chunk_table_t             ld_probe_cols    [SLOTS];
-  status_e                  ld_status        [SLOTS];
-  logic         [SLOTS-1:0] ld_cancelled;
+  logic                         [SLOTS-1:0] shadow_valid;
+  ctx_t                                     shadow_ctx       [SLOTS];
+  logic                         [SLOTS-1:0] shadow_cancel;
+  logic                         [SLOTS-1:0] grant_slot;
+  logic                         [SLOTS-1:0] fetch_req;
+  logic                         [SLOTS-1:0] fetch_take;
+  logic                         [SLOTS-1:0] desc_hit;
+  logic                         [SLOTS-1:0] rd_req;
+  addr_t                                    rd_addr          [SLOTS];
+  logic                         [      1:0] rd_table         [SLOTS];
+  logic                         [SLOTS-1:0] rd_take;
+  logic                         [SLOTS-1:0] rd_hit;
+  logic                         [SLOTS-1:0] shadow_err;
+  status_e                                  shadow_err_status[SLOTS];
+  logic                         [SLOTS-1:0] loaded;
+  logic                         [SLOTS-1:0] commit;
+  job_desc_t                                ld_desc          [SLOTS];
+  ring_idx_t                                ld_index         [SLOTS];
+  plan_t                                    ld_plan          [SLOTS];
+  logic                         [SLOTS-1:0] ld_plan_ok;
+  logic                         [SLOTS-1:0] ld_on_chip;
+  logic                         [      2:0] ld_bank_log2     [SLOTS];
+  chunk_table_t                             ld_build_cols    [SLOTS];
+  chunk_table_t                             ld_probe_cols    [SLOTS];
+  status_e                                  ld_status        [SLOTS];
+  logic                         [SLOTS-1:0] ld_cancelled;
 
-  logic         [SLOTS-1:0] active;
-  ctx_t                     active_ctx       [SLOTS];
-  logic         [SLOTS-1:0] kill;
-  logic         [SLOTS-1:0] active_abort;
-  logic         [SLOTS-1:0] active_err;
-  status_e                  active_err_status[SLOTS];
-  logic         [SLOTS-1:0] col_req;
-  col_cmd_t                 col_cmd          [SLOTS];
-  logic         [SLOTS-1:0] col_take;
-  logic         [SLOTS-1:0] col_done;
-  logic         [SLOTS-1:0] probe_done;
-  logic         [SLOTS-1:0] scan_done;
-  logic         [SLOTS-1:0] sort_req;
-  logic         [SLOTS-1:0] sort_grant;
-  logic         [SLOTS-1:0] run_cmd_valid;
-  mhj_sort_pkg::run_cmd_t   run_cmd          [SLOTS];
-  logic         [SLOTS-1:0] run_cmd_take;
-  logic         [SLOTS-1:0] run_done;
-  logic         [SLOTS-1:0] merge_cmd_valid;
-  mhj_sort_pkg::merge_cmd_t merge_cmd        [SLOTS];
-  logic         [SLOTS-1:0] merge_cmd_take;
-  logic         [SLOTS-1:0] merge_done;
-  logic         [SLOTS-1:0] seq_list_free;
-  list_t                    seq_list_free_id [SLOTS];
-  logic         [SLOTS-1:0] seq_scan_start;
-  logic         [SLOTS-1:0] part_bound_valid;
-  bound_t                   part_bound       [SLOTS];
-  logic         [      2:0] part_bank_log2   [SLOTS];
-  logic         [SLOTS-1:0] part_run;
-  logic         [SLOTS-1:0] part_done;
-  logic         [SLOTS-1:0] part_col_req;
-  logic         [SLOTS-1:0] part_col_probe;
-  logic         [SLOTS-1:0] part_lock_req;
-  logic         [SLOTS-1:0] part_lock_grant;
-  logic         [SLOTS-1:0] part_cmd_valid;
-  mhj_part_pkg::part_cmd_t  part_cmd         [SLOTS];
-  logic         [SLOTS-1:0] part_cmd_take;
-  logic         [SLOTS-1:0] part_side_done;
-  logic         [SLOTS-1:0] part_info_req;
-  mhj_part_pkg::side_e      part_info_side   [SLOTS];
-  logic         [      7:0] part_info_part   [SLOTS];
-  logic         [SLOTS-1:0] part_info_resp;
-  logic         [SLOTS-1:0] read_cmd_valid;
-  mhj_part_pkg::part_read_cmd_t read_cmd     [SLOTS];
-  logic         [SLOTS-1:0] read_cmd_take;
-  logic         [SLOTS-1:0] part_scan_start;
-  logic         [SLOTS-1:0] part_list_free;
+  logic                         [SLOTS-1:0] active;
+  ctx_t                                     active_ctx       [SLOTS];
+  logic                         [SLOTS-1:0] kill;
+  logic                         [SLOTS-1:0] active_abort;
+  logic                         [SLOTS-1:0] active_err;
+  status_e                                  active_err_status[SLOTS];
+  logic                         [SLOTS-1:0] col_req;
+  col_cmd_t                                 col_cmd          [SLOTS];
+  logic                         [SLOTS-1:0] col_take;
+  logic                         [SLOTS-1:0] col_done;
+  logic                         [SLOTS-1:0] probe_done;
+  logic                         [SLOTS-1:0] scan_done;
+  logic                         [SLOTS-1:0] sort_req;
+  logic                         [SLOTS-1:0] sort_grant;
+  logic                         [SLOTS-1:0] run_cmd_valid;
+  mhj_sort_pkg::run_cmd_t                   run_cmd          [SLOTS];
+  logic                         [SLOTS-1:0] run_cmd_take;
+  logic                         [SLOTS-1:0] run_done;
+  logic                         [SLOTS-1:0] merge_cmd_valid;
+  mhj_sort_pkg::merge_cmd_t                 merge_cmd        [SLOTS];
+  logic                         [SLOTS-1:0] merge_cmd_take;
+  logic                         [SLOTS-1:0] merge_done;
+  logic                         [SLOTS-1:0] seq_list_free;
+  list_t                                    seq_list_free_id [SLOTS];
+  logic                         [SLOTS-1:0] seq_scan_start;
+  logic                         [SLOTS-1:0] part_bound_valid;
+  bound_t                                   part_bound       [SLOTS];
+  logic                         [      2:0] part_bank_log2   [SLOTS];
+  logic                         [SLOTS-1:0] part_run;
+  logic                         [SLOTS-1:0] part_done;
+  logic                         [SLOTS-1:0] part_col_req;
+  logic                         [SLOTS-1:0] part_col_probe;
+  logic                         [SLOTS-1:0] part_lock_req;
+  logic                         [SLOTS-1:0] part_lock_grant;
+  logic                         [SLOTS-1:0] part_cmd_valid;
+  mhj_part_pkg::part_cmd_t                  part_cmd         [SLOTS];
+  logic                         [SLOTS-1:0] part_cmd_take;
+  logic                         [SLOTS-1:0] part_side_done;
+  logic                         [SLOTS-1:0] part_info_req;
+  mhj_part_pkg::side_e                      part_info_side   [SLOTS];
+  logic                         [      7:0] part_info_part   [SLOTS];
+  logic                         [SLOTS-1:0] part_info_resp;
+  logic                         [SLOTS-1:0] read_cmd_valid;
+  mhj_part_pkg::part_read_cmd_t             read_cmd         [SLOTS];
+  logic                         [SLOTS-1:0] read_cmd_take;
+  logic                         [SLOTS-1:0] part_scan_start;
+  logic                         [SLOTS-1:0] part_list_free;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_epoch
     assign shadow_epoch[slot] = epoch_r[slot] + 1'b1;
@@ -221,130 +222,45 @@ module mhj_sched #(
   end
 
   // ===========================================================================
-  // Eligibility, registered
+  // Eligibility and grant
   // ===========================================================================
 
-  // A context with a job in some slot may only take that slot's shadow, and
-  // only behind its own active job. A context with no job takes the lowest
-  // idle slot, else the lowest free shadow.
-  logic  [SLOTS-1:0] slot_idle;
-  logic              any_idle;
-  logic              any_shadow_free;
-  slot_t             open_slot;
-  logic  [ CTXS-1:0] ctx_ok;
-  slot_t             ctx_target      [CTXS];
-  logic  [ CTXS-1:0] eligible_r;
-  slot_t             target_r        [CTXS];
+  logic                 grant;
+  logic [CTX_IDX_W-1:0] grant_ctx;
 
-  assign slot_idle       = ~active & ~shadow_valid;
-  assign any_idle        = |slot_idle;
-  assign any_shadow_free = |(~shadow_valid);
-
-  always_comb begin
-    open_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (!shadow_valid[slot]) open_slot = slot_t'(slot);
-    end
-    if (any_idle) begin
-      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (slot_idle[slot]) open_slot = slot_t'(slot);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int ctx = 0; ctx < CTXS; ctx++) begin
-      logic [SLOTS-1:0] active_hit;
-      logic [SLOTS-1:0] shadow_hit;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        active_hit[slot] = active[slot] && (active_ctx[slot] == ctx_t'(ctx));
-        shadow_hit[slot] = shadow_valid[slot] && (shadow_ctx[slot] == ctx_t'(ctx));
-      end
-      o_ctx_busy[ctx] = |(active_hit | shadow_hit);
-      ctx_target[ctx] = open_slot;
-      ctx_ok[ctx]     = any_shadow_free;
-      if (|shadow_hit) begin
-        ctx_ok[ctx] = 1'b0;
-      end else if (|active_hit) begin
-        ctx_ok[ctx] = |(active_hit & ~shadow_valid);
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (active_hit[slot]) ctx_target[ctx] = slot_t'(slot);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      eligible_r <= '0;
-    end else begin
-      eligible_r <= ctx_ok & i_ctx_ready & ~i_ctx_abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    target_r <= ctx_target;
-  end
-
-  // ===========================================================================
-  // Grant
-  // ===========================================================================
-
-  // Eligibility is one cycle old, so no grant follows a grant directly. The
-  // live ready and abort are applied again to drop a context that just left.
-  logic                  cooldown_r;
-  logic  [     CTXS-1:0] wrr_eligible;
-  logic                  grant;
-  logic  [CTX_IDX_W-1:0] grant_ctx;
-  slot_t                 grant_target;
-
-  assign wrr_eligible = eligible_r & i_ctx_ready & ~i_ctx_abort & {CTXS{!cooldown_r}};
-
-  mhj_sched_wrr #(
+  mhj_sched_grant #(
       .BUILD(BUILD)
-  ) u_wrr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_eligible(wrr_eligible),
-      .i_weight  (i_ctx_weight),
-      .i_take    (grant),
-      .o_valid   (grant),
-      .o_idx     (grant_ctx)
+  ) u_grant (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx_ready    (i_ctx_ready),
+      .i_ctx_weight   (i_ctx_weight),
+      .i_ctx_win      (i_ctx_win),
+      .i_ctx_abort    (i_ctx_abort),
+      .i_active       (active),
+      .i_active_ctx   (active_ctx),
+      .i_shadow_valid (shadow_valid),
+      .i_shadow_ctx   (shadow_ctx),
+      .i_shadow_epoch (shadow_epoch),
+      .o_ctx_busy     (o_ctx_busy),
+      .o_grant        (grant),
+      .o_grant_ctx    (grant_ctx),
+      .o_grant_slot   (grant_slot),
+      .o_win_wr_valid (o_win_wr_valid),
+      .o_win_wr_slot  (o_win_wr_slot),
+      .o_win_wr_parity(o_win_wr_parity),
+      .o_win_wr_ctx   (o_win_wr_ctx),
+      .o_win_wr_win   (o_win_wr_win)
   );
 
-  assign grant_target = target_r[grant_ctx];
-
-  always_comb begin
-    grant_slot = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      grant_slot[slot] = grant && (grant_target == slot_t'(slot));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cooldown_r     <= 1'b0;
-      o_win_wr_valid <= 1'b0;
-    end else begin
-      cooldown_r     <= grant;
-      o_win_wr_valid <= grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (grant) begin
-      o_win_wr_slot   <= grant_target;
-      o_win_wr_parity <= shadow_epoch[grant_target[SLOT_IDX_W-1:0]][0];
-      o_win_wr_ctx    <= ctx_t'(grant_ctx);
-      o_win_wr_win    <= i_ctx_win[grant_ctx];
-    end
-  end
+  assign o_grant_valid = grant;
+  assign o_grant_ctx   = ctx_t'(grant_ctx);
 
   // ===========================================================================
   // Shadow loaders and job sequencers
   // ===========================================================================
 
-  logic  [BEAT_W-1:0] rd_beat_r;
+  logic  [BEAT_W-1:0] rd_beat;
   logic  [       1:0] rd_user_table;
   slot_t              rd_user_slot;
 
@@ -416,7 +332,7 @@ module mhj_sched #(
         .i_rd_take     (rd_take[slot]),
         .i_rd_valid    (rd_hit[slot]),
         .i_rd_table    (rd_user_table),
-        .i_rd_beat     (rd_beat_r),
+        .i_rd_beat     (rd_beat),
         .i_rd_data     (i_rd_data),
         .i_rd_err      (i_rd_err),
         .i_rd_last     (i_rd_last),
@@ -444,73 +360,73 @@ module mhj_sched #(
         .BUILD(BUILD),
         .SLOT (slot)
     ) u_seq (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_loaded       (loaded[slot]),
-        .i_ld_ctx       (shadow_ctx[slot]),
-        .i_ld_desc      (ld_desc[slot]),
-        .i_ld_index     (ld_index[slot]),
-        .i_ld_plan      (ld_plan[slot]),
-        .i_ld_plan_ok   (ld_plan_ok[slot]),
-        .i_ld_on_chip   (ld_on_chip[slot]),
-        .i_ld_bank_log2 (ld_bank_log2[slot]),
-        .i_ld_build_cols(ld_build_cols[slot]),
-        .i_ld_probe_cols(ld_probe_cols[slot]),
-        .i_ld_status    (ld_status[slot]),
-        .i_ld_cancelled (ld_cancelled[slot]),
-        .i_ld_quota     (i_ctx_quota[shadow_ctx[slot][CTX_IDX_W-1:0]]),
-        .i_scratch_pages(i_scratch_pages),
-        .o_commit       (commit[slot]),
-        .i_epoch        (epoch_r[slot]),
-        .o_active       (active[slot]),
-        .o_ctx          (active_ctx[slot]),
-        .o_kill         (kill[slot]),
-        .o_job          (o_slot_job[slot]),
-        .i_abort        (active_abort[slot]),
-        .i_err_valid    (active_err[slot]),
-        .i_err_status   (active_err_status[slot]),
-        .o_resv_req     (o_resv_req[slot]),
-        .o_resv_pages   (o_resv_pages[slot]),
-        .i_resv_grant   (i_resv_grant[slot]),
-        .o_list_free    (seq_list_free[slot]),
-        .o_list_free_id (seq_list_free_id[slot]),
-        .i_list_free_done(i_list_free_done[slot]),
-        .o_bank_req     (o_bank_req[slot]),
-        .o_bank_log2    (o_bank_log2[slot]),
-        .i_bank_grant   (i_bank_grant[slot]),
-        .o_col_req      (col_req[slot]),
-        .o_col_cmd      (col_cmd[slot]),
-        .i_col_take     (col_take[slot]),
-        .i_col_done     (col_done[slot]),
-        .o_scan_start   (seq_scan_start[slot]),
-        .i_probe_done   (probe_done[slot]),
-        .i_scan_done    (scan_done[slot]),
-        .o_sort_req     (sort_req[slot]),
-        .i_sort_grant   (sort_grant[slot]),
-        .o_run_cmd_valid(run_cmd_valid[slot]),
-        .o_run_cmd      (run_cmd[slot]),
-        .i_run_cmd_take (run_cmd_take[slot]),
-        .i_run_done     (run_done[slot]),
-        .i_run_done_info(i_run_done),
-        .o_merge_cmd_valid(merge_cmd_valid[slot]),
-        .o_merge_cmd    (merge_cmd[slot]),
-        .i_merge_cmd_take(merge_cmd_take[slot]),
-        .i_merge_done   (merge_done[slot]),
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_loaded          (loaded[slot]),
+        .i_ld_ctx          (shadow_ctx[slot]),
+        .i_ld_desc         (ld_desc[slot]),
+        .i_ld_index        (ld_index[slot]),
+        .i_ld_plan         (ld_plan[slot]),
+        .i_ld_plan_ok      (ld_plan_ok[slot]),
+        .i_ld_on_chip      (ld_on_chip[slot]),
+        .i_ld_bank_log2    (ld_bank_log2[slot]),
+        .i_ld_build_cols   (ld_build_cols[slot]),
+        .i_ld_probe_cols   (ld_probe_cols[slot]),
+        .i_ld_status       (ld_status[slot]),
+        .i_ld_cancelled    (ld_cancelled[slot]),
+        .i_ld_quota        (i_ctx_quota[shadow_ctx[slot][CTX_IDX_W-1:0]]),
+        .i_scratch_pages   (i_scratch_pages),
+        .o_commit          (commit[slot]),
+        .i_epoch           (epoch_r[slot]),
+        .o_active          (active[slot]),
+        .o_ctx             (active_ctx[slot]),
+        .o_kill            (kill[slot]),
+        .o_job             (o_slot_job[slot]),
+        .i_abort           (active_abort[slot]),
+        .i_err_valid       (active_err[slot]),
+        .i_err_status      (active_err_status[slot]),
+        .o_resv_req        (o_resv_req[slot]),
+        .o_resv_pages      (o_resv_pages[slot]),
+        .i_resv_grant      (i_resv_grant[slot]),
+        .o_list_free       (seq_list_free[slot]),
+        .o_list_free_id    (seq_list_free_id[slot]),
+        .i_list_free_done  (i_list_free_done[slot]),
+        .o_bank_req        (o_bank_req[slot]),
+        .o_bank_log2       (o_bank_log2[slot]),
+        .i_bank_grant      (i_bank_grant[slot]),
+        .o_col_req         (col_req[slot]),
+        .o_col_cmd         (col_cmd[slot]),
+        .i_col_take        (col_take[slot]),
+        .i_col_done        (col_done[slot]),
+        .o_scan_start      (seq_scan_start[slot]),
+        .i_probe_done      (probe_done[slot]),
+        .i_scan_done       (scan_done[slot]),
+        .o_sort_req        (sort_req[slot]),
+        .i_sort_grant      (sort_grant[slot]),
+        .o_run_cmd_valid   (run_cmd_valid[slot]),
+        .o_run_cmd         (run_cmd[slot]),
+        .i_run_cmd_take    (run_cmd_take[slot]),
+        .i_run_done        (run_done[slot]),
+        .i_run_done_info   (i_run_done),
+        .o_merge_cmd_valid (merge_cmd_valid[slot]),
+        .o_merge_cmd       (merge_cmd[slot]),
+        .i_merge_cmd_take  (merge_cmd_take[slot]),
+        .i_merge_done      (merge_done[slot]),
         .i_part_bound_valid(part_bound_valid[slot]),
-        .i_part_bound   (part_bound[slot]),
-        .i_part_bank_log2(part_bank_log2[slot]),
-        .o_part_run     (part_run[slot]),
-        .i_part_done    (part_done[slot]),
-        .i_part_col_req (part_col_req[slot]),
-        .i_part_col_probe(part_col_probe[slot]),
-        .o_flush        (o_flush[slot]),
-        .i_flush_done   (i_flush_done[slot]),
-        .i_rows_written (i_rows_written[slot]),
-        .o_end_valid    (o_end_valid[slot]),
-        .o_end_cpl      (o_end_cpl[slot]),
-        .i_end_ready    (i_end_ready[slot]),
-        .i_quiet        (i_slot_quiet[slot]),
-        .i_release      (i_slot_release[slot])
+        .i_part_bound      (part_bound[slot]),
+        .i_part_bank_log2  (part_bank_log2[slot]),
+        .o_part_run        (part_run[slot]),
+        .i_part_done       (part_done[slot]),
+        .i_part_col_req    (part_col_req[slot]),
+        .i_part_col_probe  (part_col_probe[slot]),
+        .o_flush           (o_flush[slot]),
+        .i_flush_done      (i_flush_done[slot]),
+        .i_rows_written    (i_rows_written[slot]),
+        .o_end_valid       (o_end_valid[slot]),
+        .o_end_cpl         (o_end_cpl[slot]),
+        .i_end_ready       (i_end_ready[slot]),
+        .i_quiet           (i_slot_quiet[slot]),
+        .i_release         (i_slot_release[slot])
     );
 
     // -------------------------------------------------------------------------
@@ -565,9 +481,9 @@ module mhj_sched #(
     );
 
     // the sequencer and the partition phases never free a list together
-    assign o_list_free[slot]    = seq_list_free[slot] || part_list_free[slot];
+    assign o_list_free[slot] = seq_list_free[slot] || part_list_free[slot];
     assign o_list_free_id[slot] = part_list_free[slot] ? list_t'(LIST_CHAIN) : seq_list_free_id[slot];
-    assign o_scan_start[slot]   = seq_scan_start[slot] || part_scan_start[slot];
+    assign o_scan_start[slot] = seq_scan_start[slot] || part_scan_start[slot];
 
     // -------------------------------------------------------------------------
     // slot broadcast
@@ -656,173 +572,45 @@ module mhj_sched #(
   );
 
   // ===========================================================================
-  // Descriptor fetch port
+  // Descriptor fetch, table read and column command ports
   // ===========================================================================
 
-  logic [     SLOTS-1:0] fetch_arb_grant;
-  logic [SLOT_IDX_W-1:0] fetch_arb_idx;
-  logic                  fetch_arb_valid;
-  logic                  fetch_load;
-
-  mhj_rr_arb #(
-      .N(SLOTS)
-  ) u_fetch_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (fetch_req),
-      .i_advance  (fetch_load),
-      .o_grant    (fetch_arb_grant),
-      .o_grant_idx(fetch_arb_idx),
-      .o_valid    (fetch_arb_valid)
+  mhj_sched_issue #(
+      .BUILD(BUILD)
+  ) u_issue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_shadow_ctx   (shadow_ctx),
+      .i_shadow_epoch (shadow_epoch),
+      .i_fetch_req    (fetch_req),
+      .o_fetch_take   (fetch_take),
+      .o_fetch_valid  (o_fetch_valid),
+      .i_fetch_ready  (i_fetch_ready),
+      .o_fetch_ctx    (o_fetch_ctx),
+      .o_fetch_tag    (o_fetch_tag),
+      .i_rd_req       (rd_req),
+      .i_rd_addr      (rd_addr),
+      .i_rd_table     (rd_table),
+      .o_rd_take      (rd_take),
+      .o_rd_req_valid (o_rd_req_valid),
+      .i_rd_req_ready (i_rd_req_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rd_valid     (i_rd_valid),
+      .i_rd_last      (i_rd_last),
+      .o_rd_beat      (rd_beat),
+      .i_col_req      (col_req),
+      .i_col_cmd      (col_cmd),
+      .o_col_take     (col_take),
+      .o_col_cmd_valid(o_col_cmd_valid),
+      .i_col_cmd_ready(i_col_cmd_ready),
+      .o_col_cmd      (o_col_cmd)
   );
-
-  assign fetch_load = fetch_arb_valid && (!o_fetch_valid || i_fetch_ready);
-  assign fetch_take = fetch_arb_grant & {SLOTS{fetch_load}};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_fetch_valid <= 1'b0;
-    end else if (fetch_load) begin
-      o_fetch_valid <= 1'b1;
-    end else if (i_fetch_ready) begin
-      o_fetch_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_load) begin
-      o_fetch_ctx       <= shadow_ctx[fetch_arb_idx];
-      o_fetch_tag.slot  <= slot_t'(fetch_arb_idx);
-      o_fetch_tag.epoch <= shadow_epoch[fetch_arb_idx];
-    end
-  end
-
-  // ===========================================================================
-  // Plan and chunk table read port
-  // ===========================================================================
-
-  logic [     SLOTS-1:0] rd_arb_grant;
-  logic [SLOT_IDX_W-1:0] rd_arb_idx;
-  logic                  rd_arb_valid;
-  logic                  rd_load;
-
-  mhj_rr_arb #(
-      .N(SLOTS)
-  ) u_rd_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rd_req),
-      .i_advance  (rd_load),
-      .o_grant    (rd_arb_grant),
-      .o_grant_idx(rd_arb_idx),
-      .o_valid    (rd_arb_valid)
-  );
-
-  assign rd_load = rd_arb_valid && (!o_rd_req_valid || i_rd_req_ready);
-  assign rd_take = rd_arb_grant & {SLOTS{rd_load}};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rd_req_valid <= 1'b0;
-    end else if (rd_load) begin
-      o_rd_req_valid <= 1'b1;
-    end else if (i_rd_req_ready) begin
-      o_rd_req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_load) begin
-      o_rd_req.addr      <= rd_addr[rd_arb_idx];
-      o_rd_req.len       <= TABLE_LEN;
-      o_rd_req.tag.slot  <= slot_t'(rd_arb_idx);
-      o_rd_req.tag.epoch <= shadow_epoch[rd_arb_idx];
-      o_rd_req.ctx       <= shadow_ctx[rd_arb_idx];
-      o_rd_req.host      <= 1'b0;
-      o_rd_req.scratch   <= 1'b0;
-      o_rd_req.user      <= MEM_USER_W'({rd_table[rd_arb_idx], slot_t'(rd_arb_idx)});
-    end
-  end
-
-  // beats of one read arrive together, so one counter serves every slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_beat_r <= '0;
-    end else if (i_rd_valid) begin
-      rd_beat_r <= i_rd_last ? '0 : rd_beat_r + 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Column reader command port
-  // ===========================================================================
-
-  logic [     SLOTS-1:0] col_arb_grant;
-  logic [SLOT_IDX_W-1:0] col_arb_idx;
-  logic                  col_arb_valid;
-  logic                  col_load;
-
-  mhj_rr_arb #(
-      .N(SLOTS)
-  ) u_col_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (col_req),
-      .i_advance  (col_load),
-      .o_grant    (col_arb_grant),
-      .o_grant_idx(col_arb_idx),
-      .o_valid    (col_arb_valid)
-  );
-
-  assign col_load = col_arb_valid && (!o_col_cmd_valid || i_col_cmd_ready);
-  assign col_take = col_arb_grant & {SLOTS{col_load}};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_col_cmd_valid <= 1'b0;
-    end else if (col_load) begin
-      o_col_cmd_valid <= 1'b1;
-    end else if (i_col_cmd_ready) begin
-      o_col_cmd_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (col_load) o_col_cmd <= col_cmd[col_arb_idx];
-  end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_slot));
-
-  a_grant_shadow_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> !shadow_valid[grant_target[SLOT_IDX_W-1:0]]);
-
-  a_fetch_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
-      o_fetch_ctx
-  ) && $stable(
-      o_fetch_tag
-  ));
-
-  a_rd_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
-      o_rd_req
-  ));
-
-  a_col_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_cmd_valid && !i_col_cmd_ready |=> o_col_cmd_valid && $stable(
-      o_col_cmd
-  ));
-
   a_desc_routed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid |-> $onehot(desc_hit));
 

@@ -56,7 +56,7 @@ module mhj_sched_wrr #(
   assign o_valid   = arb_valid;
   assign o_idx     = keep_turn ? holder_r : arb_idx;
 
-  // weight 0 counts as 1
+  // Weight 0 counts as 1. The weight is read once, at a turn's first grant.
   assign new_limit = (i_weight[arb_idx] == '0) ? WEIGHT_W'(1) : i_weight[arb_idx];
 
   always_ff @(posedge i_clk) begin
@@ -163,6 +163,14 @@ module mhj_sched_wrr #(
   a_turn_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       holder_valid_r |-> (used_r <= limit_r) && (limit_r != '0));
+
+  // A weight written during a turn applies from the context's next turn, so
+  // the limit of the turn under way never changes.
+  a_turn_weight_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      holder_valid_r && !(i_take && !keep_turn) |=> $stable(
+      limit_r
+  ));
 
   a_arb_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arb_grant));

@@ -4,25 +4,28 @@
 
 module mhj_ht_beat_arb #(
     parameter  mhj_pkg::build_e BUILD = mhj_pkg::BUILD_LARGE,
-    localparam int              LANES = mhj_pkg::num_lanes(BUILD)
+    localparam int              LANES = mhj_pkg::num_lanes(BUILD),
+    localparam int              SLOTS = mhj_pkg::num_slots(BUILD)
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // key normalizer
-    input  logic                i_norm_valid,
-    output logic                o_norm_ready,
-    input  mhj_pkg::beat_hdr_t  i_norm_hdr,
-    input  mhj_pkg::norm_lane_t i_norm_lane [LANES],
+    input  logic                            i_norm_valid,
+    output logic                            o_norm_ready,
+    input  mhj_pkg::beat_hdr_t              i_norm_hdr,
+    input  mhj_pkg::norm_lane_t             i_norm_lane [LANES],
     // partition reader
-    input  logic                i_read_valid,
-    output logic                o_read_ready,
-    input  mhj_pkg::beat_hdr_t  i_read_hdr,
-    input  mhj_pkg::norm_lane_t i_read_lane [LANES],
+    input  logic                            i_read_valid,
+    output logic                            o_read_ready,
+    input  mhj_pkg::beat_hdr_t              i_read_hdr,
+    input  mhj_pkg::norm_lane_t             i_read_lane [LANES],
     // hash table
-    output logic                o_beat_valid,
-    input  logic                i_beat_ready,
-    output mhj_pkg::beat_hdr_t  o_beat_hdr,
-    output mhj_pkg::norm_lane_t o_beat_lane [LANES]
+    output logic                            o_beat_valid,
+    input  logic                            i_beat_ready,
+    output mhj_pkg::beat_hdr_t              o_beat_hdr,
+    output mhj_pkg::norm_lane_t             o_beat_lane [LANES],
+    // job end
+    output logic                [SLOTS-1:0] o_slot_idle
 );
 
   // ===========================================================================
@@ -58,6 +61,17 @@ module mhj_ht_beat_arb #(
     if (load) begin
       o_beat_hdr  <= pick_read ? i_read_hdr : i_norm_hdr;
       o_beat_lane <= pick_read ? i_read_lane : i_norm_lane;
+    end
+  end
+
+  // ===========================================================================
+  // Slot idle
+  // ===========================================================================
+
+  // The output beat belongs to neither neighbour until the table takes it.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_slot_idle[slot] = !(o_beat_valid && o_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot));
     end
   end
 

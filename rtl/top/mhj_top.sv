@@ -85,6 +85,8 @@ module mhj_top
   logic [15:0]         ctx_quota   [CTXS];
   logic [CTXS-1:0]     ctx_abort;
   logic [CTXS-1:0]     ctx_busy;
+  logic                grant_valid;
+  ctx_t                grant_ctx;
   logic [SLOTS-1:0]    slot_active;
   logic [SLOTS-1:0]    slot_shadow;
   page_t               scratch_base;
@@ -305,6 +307,7 @@ module mhj_top
   logic [SLOTS-1:0]    col_idle;
   logic [SLOTS-1:0]    norm_idle;
   logic [SLOTS-1:0]    ht_idle;
+  logic [SLOTS-1:0]    ht_arb_idle;
   logic [SLOTS-1:0]    rw_idle;
 
   err_evt_t            errors       [4];
@@ -343,6 +346,8 @@ module mhj_top
       .o_ctx_win       (ctx_win),
       .o_ctx_quota     (ctx_quota),
       .o_ctx_abort     (ctx_abort),
+      .i_grant_valid   (grant_valid),
+      .i_grant_ctx     (grant_ctx),
       .i_ctx_busy      (ctx_busy),
       .i_slot_active   (slot_active),
       .i_slot_shadow   (slot_shadow),
@@ -401,6 +406,8 @@ module mhj_top
       .i_scratch_pages  (scratch_usable),
       .i_ctx_abort      (ctx_abort),
       .o_ctx_busy       (ctx_busy),
+      .o_grant_valid    (grant_valid),
+      .o_grant_ctx      (grant_ctx),
       .o_slot_active    (slot_active),
       .o_slot_shadow    (slot_shadow),
       .o_fetch_valid    (fetch_valid),
@@ -509,7 +516,7 @@ module mhj_top
       .i_mem_busy        (mem_busy),
       .i_col_idle        (col_idle),
       .i_norm_idle       (norm_idle),
-      .i_ht_idle         (ht_idle),
+      .i_ht_idle         (ht_idle & ht_arb_idle),
       .i_rw_idle         (rw_idle),
       .i_sort_idle       (sort_idle),
       .i_err             (errors),
@@ -897,7 +904,8 @@ module mhj_top
       .o_beat_valid(ht_in_valid),
       .i_beat_ready(ht_in_ready),
       .o_beat_hdr  (ht_in_hdr),
-      .o_beat_lane (ht_in_lane)
+      .o_beat_lane (ht_in_lane),
+      .o_slot_idle (ht_arb_idle)
   );
 
   // ===========================================================================
@@ -1212,6 +1220,32 @@ module mhj_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       engine_idle |-> u_merge_tree.u_feed.buf_valid_r == '0 && !u_merge_tree.u_feed.s1_valid_r &&
       u_merge_tree.u_feed.inflight_r == '0);
+
+  // Every job the scheduler holds has an entry of its context still waiting
+  // for its completion, except in the few cycles a shadow whose fetch failed
+  // takes to leave after giving its entry back.
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_entry_assert
+    logic [2:0] void_recent_r;
+    int         jobs_held;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) void_recent_r <= '0;
+      else void_recent_r <= {void_recent_r[1:0], desc_valid && desc_err && int'(desc_ctx) == ctx};
+    end
+
+    always_comb begin
+      jobs_held = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (u_sched.active[slot] && int'(u_sched.active_ctx[slot]) == ctx) jobs_held++;
+        if (u_sched.shadow_valid[slot] && int'(u_sched.shadow_ctx[slot]) == ctx) jobs_held++;
+      end
+    end
+
+    a_job_has_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        void_recent_r == '0 |->
+        jobs_held <= int'(u_host_if.u_cpl.g_entry_assert[ctx].unfilled_count));
+  end
 `endif
 
 endmodule

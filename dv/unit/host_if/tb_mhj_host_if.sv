@@ -67,14 +67,16 @@ module tb_mhj_host_if;
   logic       [ QUOTA_W-1:0] ctx_quota            [CTXS];
   logic       [    CTXS-1:0] ctx_abort;
   logic       [    CTXS-1:0] ctx_busy = '0;
+  logic                      grant_valid = 1'b0;
+  ctx_t                      grant_ctx = '0;
   logic       [   SLOTS-1:0] slot_active = '0;
   logic       [   SLOTS-1:0] slot_shadow = '0;
   page_t                     scratch_base;
   logic       [        15:0] scratch_pages;
   logic                      pool_reset;
   page_cnt_t                 pool_free;
-  page_cnt_t                 ctx_resv      [CTXS];
-  page_cnt_t                 ctx_drawn     [CTXS];
+  page_cnt_t                 ctx_resv             [CTXS];
+  page_cnt_t                 ctx_drawn            [CTXS];
 
   logic                      fetch_valid = 1'b0;
   logic                      fetch_ready;
@@ -141,6 +143,8 @@ module tb_mhj_host_if;
       .o_ctx_win      (ctx_win),
       .o_ctx_quota    (ctx_quota),
       .o_ctx_abort    (ctx_abort),
+      .i_grant_valid  (grant_valid),
+      .i_grant_ctx    (grant_ctx),
       .i_ctx_busy     (ctx_busy),
       .i_slot_active  (slot_active),
       .i_slot_shadow  (slot_shadow),
@@ -367,6 +371,8 @@ module tb_mhj_host_if;
   bit   wr_inflight[MAX_CTXS];
   int   cpl_written[MAX_CTXS];
   int   cpl_faults [MAX_CTXS];
+  int   reserved   [MAX_CTXS];
+  int   cpl_index  [MAX_CTXS];
 
   task automatic reg_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic   [1:0] resp;
@@ -382,9 +388,17 @@ module tb_mhj_host_if;
     checks++;
   endtask
 
+  // Entries are reserved by grants and freed by write responses or by a
+  // failed fetch.
+  function automatic int entries_held(int c);
+    return reserved[c] + cpl_pending[c].size();
+  endfunction
+
   function automatic void update_cpl_wait();
-    for (int c = 0; c < CTXS; c++)
-    model.cpl_wait[c] = (cpl_pending[c].size() != 0) && !model.cq_has_space(c);
+    for (int c = 0; c < CTXS; c++) begin
+      model.cpl_wait[c] = (cpl_pending[c].size() != 0) && !model.cq_has_space(c);
+      model.busy[c]     = ctx_busy[c] || (entries_held(c) != 0);
+    end
   endfunction
 
   task automatic reg_check(logic [15:0] addr);
@@ -473,7 +487,7 @@ module tb_mhj_host_if;
       bit         ready;
       weight = (model.weight[c] == 0) ? 4'd1 : model.weight[c];
       ready  = model.enable[c] && !model.fault[c] && (model.sq_tail[c] != model.sq_head[c]) &&
-          (cpl_pending[c].size() == 0);
+          (entries_held(c) < 2);
       if (ctx_win[c].base !== model.win_base[c][63:12] || ctx_win[c].size !== model.win_size[c][63:12])
         $fatal(
             1,
@@ -731,6 +745,19 @@ module tb_mhj_host_if;
     end
   end
 
+  // a scheduler grant, which reserves a completion entry of the context
+  task automatic grant(int c);
+    if (entries_held(c) >= 2) $fatal(1, "context %0d: grant with both entries held", c);
+    @(negedge clk);
+    grant_valid = 1'b1;
+    grant_ctx   = ctx_t'(c);
+    @(posedge clk);
+    if (rst_n) reserved[c]++;
+    @(negedge clk);
+    grant_valid = 1'b0;
+    grant_ctx   = ctx_t'($urandom);
+  endtask
+
   task automatic fetch(input int c, input job_tag_t tag, output desc_rec_t rec, output bit lost);
     int epoch;
     epoch = reset_epoch;
@@ -753,7 +780,9 @@ module tb_mhj_host_if;
 
   int fetches = 0;
 
-  task automatic fetch_check(int c, bit expect_read, bit expect_err);
+  // A fetch that is to fail is granted first, so the entry it gives back was
+  // reserved. Fetches that succeed run without a grant unless asked.
+  task automatic fetch_check(int c, bit expect_read, bit expect_err, bit granted = 0);
     desc_rec_t    rec;
     desc_expect_t expect_entry;
     job_tag_t     tag;
@@ -761,8 +790,10 @@ module tb_mhj_host_if;
     bit           lost;
     reads = rd_log.size();
     tag   = job_tag_t'($urandom);
+    if (expect_err && !granted) grant(c);
     fetch(c, tag, rec, lost);
     if (lost) return;
+    if (rec.err) reserved[c]--;
     if (int'(rec.ctx) != c || rec.tag !== tag)
       $fatal(1, "descriptor of %0d/%h for %0d/%h", rec.ctx, rec.tag, c, tag);
     if (expect_read) begin
@@ -785,20 +816,23 @@ module tb_mhj_host_if;
     fetches++;
   endtask
 
-  // one completion; the job end controller only offers one when the queue has room
-  task automatic push_cpl(cpl_t cpl);
+  // One completion into an entry the job's grant reserved. The entry is
+  // reserved here first unless the test granted the job itself.
+  task automatic push_cpl(cpl_t cpl, bit granted = 0);
     int epoch;
     int c;
     epoch = reset_epoch;
     c     = int'(cpl.ctx);
+    if (!granted) grant(c);
     @(negedge clk);
     cpl_valid = 1'b1;
     cpl_in    = cpl;
     @(posedge clk);
-    if (!cpl_ready && cpl_pending[c].size() < 2 && rst_n)
-      $fatal(1, "context %0d: completion refused with %0d queued", c, cpl_pending[c].size());
-    while (!cpl_ready && reset_epoch == epoch) @(posedge clk);
-    if (reset_epoch == epoch) cpl_pending[c].push_back(cpl);
+    if (!cpl_ready && rst_n) $fatal(1, "context %0d: completion refused in a reserved entry", c);
+    if (reset_epoch == epoch) begin
+      reserved[c]--;
+      cpl_pending[c].push_back(cpl);
+    end
     @(negedge clk);
     cpl_valid = 1'b0;
     cpl_in    = cpl_t'({$urandom, $urandom, $urandom, $urandom});
@@ -810,7 +844,8 @@ module tb_mhj_host_if;
     cpl.cookie = $urandom;
     cpl.status = (allow_error && $urandom_range(3) == 0) ? status_e'($urandom_range(10, 1)) : ST_OK;
     cpl.rows = {$urandom, $urandom};
-    cpl.index = ring_idx_t'($urandom);
+    cpl.index = ring_idx_t'(cpl_index[c]);
+    cpl_index[c]++;
     return cpl;
   endfunction
 
@@ -865,6 +900,7 @@ module tb_mhj_host_if;
     model.reset();
     for (int c = 0; c < MAX_CTXS; c++) begin
       cpl_pending[c].delete();
+      reserved[c]      = 0;
       wr_inflight[c]   = 0;
       abort_seen[c]    = 0;
       pool_resets_seen = 0;
@@ -1382,7 +1418,7 @@ module tb_mhj_host_if;
         for (int index = 0; index < total; index++) begin
           int c;
           c = $urandom_range(active - 1);
-          while (cpl_pending[c].size() >= 2) @(posedge clk);
+          while (entries_held(c) >= 2) @(posedge clk);
           push_cpl(random_cpl(c, 1));
           repeat ($urandom_range(6)) @(posedge clk);
         end
@@ -1417,20 +1453,116 @@ module tb_mhj_host_if;
     if (cpl_pending[0].size() != 1) $fatal(1, "completion written into a full ring");
     reg_check(ctx_addr(0, CREG_STATUS));
     check_outputs();
-    if (ctx_ready[0]) $fatal(1, "context with a waiting completion is ready");
+    if (!ctx_ready[0]) $fatal(1, "context with one waiting completion and a free entry not ready");
+
+    // the second entry fills too, and the context stops
+    push_cpl(random_cpl(0, 0));
+    settle(20);
+    if (ctx_ready[0]) $fatal(1, "context with both entries held is ready");
+    reg_check(ctx_addr(0, CREG_STATUS));
+    check_outputs();
     for (int index = 0; index < 6; index++) begin
       push_cpl(random_cpl(1, 1));
       wait_cpl_drained(1);
       reg_write(ctx_addr(1, CREG_CQ_HEAD), {16'd0, model.cq_tail[1]});
     end
-    if (cpl_pending[0].size() != 1) $fatal(1, "context 0 completion moved without ring space");
-    reg_write(ctx_addr(0, CREG_CQ_HEAD), 32'd1);
+    if (cpl_pending[0].size() != 2) $fatal(1, "context 0 completion moved without ring space");
+    reg_write(ctx_addr(0, CREG_CQ_HEAD), 32'd2);
     wait_cpl_drained(0);
     reg_check(ctx_addr(0, CREG_STATUS));
     reg_check(ctx_addr(0, CREG_CQ_TAIL));
     settle();
     check_outputs();
     for (int c = 0; c < CTXS; c++) checks += cpl_written[c];
+  endtask
+
+  // Entries are reserved at the grant, before any completion exists, and a
+  // context with both held is not ready. A failed fetch gives its entry back,
+  // a failed completion write frees its entry, and a completion that waits
+  // for ring space keeps its entry across a fault until the host makes room.
+  task automatic test_pending();
+    int c;
+    c          = (CTXS > 3) ? 3 : 1;
+    bready_pct = 100;
+    setup_ring(c, 1, 1);
+    setup_ring(0, 2, 1);
+    produce(c, 2);
+    settle();
+    check_outputs();
+
+    // two grants hold both entries with no completion yet
+    grant(c);
+    settle(2);
+    if (!ctx_ready[c]) $fatal(1, "context not ready with one entry free");
+    reg_check(ctx_addr(c, CREG_STATUS));
+    grant(c);
+    settle(2);
+    if (ctx_ready[c]) $fatal(1, "context ready with both entries reserved");
+    reg_check(ctx_addr(c, CREG_STATUS));
+    check_outputs();
+
+    // the first job ends and is written, which frees one entry
+    push_cpl(random_cpl(c, 1), 1);
+    wait_cpl_drained(c);
+    settle(2);
+    if (!ctx_ready[c]) $fatal(1, "entry not freed by the write response");
+    check_outputs();
+
+    // the ring fills: the second job's completion is written, a third job's
+    // waits for space and a fourth grant takes the last entry
+    grant(c);
+    push_cpl(random_cpl(c, 1), 1);
+    wait_cpl_drained(c);
+    push_cpl(random_cpl(c, 1), 1);
+    settle(50);
+    if (cpl_pending[c].size() != 1) $fatal(1, "completion written into a full ring");
+    if (!ctx_ready[c]) $fatal(1, "context not ready with a waiting completion and a free entry");
+    reg_check(ctx_addr(c, CREG_STATUS));
+    grant(c);
+    settle(2);
+    if (ctx_ready[c]) $fatal(1, "context ready with both entries held");
+
+    // the fourth job's descriptor read fails: its entry comes back, the
+    // waiting completion stays put
+    rd_err_inject = 1;
+    fetch_check(c, 1, 1, 1);
+    settle(20);
+    if (entries_held(c) != 1 || cpl_pending[c].size() != 1)
+      $fatal(1, "failed fetch left %0d entries", entries_held(c));
+    check_outputs();
+    reg_check(ctx_addr(c, CREG_STATUS));
+
+    // faulted, the waiting completion is not written even with room
+    reg_write(ctx_addr(c, CREG_CQ_HEAD), {16'd0, model.cq_tail[c]});
+    settle(50);
+    if (cpl_pending[c].size() != 1) $fatal(1, "completion written while faulted");
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    wait_cpl_drained(c);
+    settle(4);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    check_outputs();
+
+    // an error on a completion write frees its entry with the fault
+    reg_write(ctx_addr(c, CREG_CQ_HEAD), {16'd0, model.cq_tail[c]});
+    wr_err_inject[c] = 1;
+    push_cpl(random_cpl(c, 1));
+    while (cpl_faults[c] == 0) @(posedge clk);
+    settle(4);
+    if (entries_held(c) != 0) $fatal(1, "failed completion write kept its entry");
+    reg_check(ctx_addr(c, CREG_STATUS));
+    check_outputs();
+
+    // context 0 ran beside all of it
+    for (int index = 0; index < 3; index++) begin
+      while (entries_held(0) >= 2) @(posedge clk);
+      push_cpl(random_cpl(0, 1));
+    end
+    wait_cpl_drained(0);
+    settle();
+    check_outputs();
+    check_all_regs();
   endtask
 
   task automatic test_fault_desc();
@@ -1661,7 +1793,7 @@ module tb_mhj_host_if;
     while (!traffic_stop) begin
       int c;
       c = $urandom_range(active - 1);
-      if (cpl_pending[c].size() < 2) push_cpl(random_cpl(c, 1));
+      if (entries_held(c) < 2) push_cpl(random_cpl(c, 1));
       repeat ($urandom_range(10)) @(posedge clk);
     end
     traffic_threads--;
@@ -1721,9 +1853,9 @@ module tb_mhj_host_if;
       reg_check(addr);
 
       // address only, held until the port takes it
-      bfm_manual   = 1;
-      rready_pct   = 0;
-      bready_pct   = 100;
+      bfm_manual = 1;
+      rready_pct = 0;
+      bready_pct = 100;
       @(negedge clk);
       axil_awvalid = 1'b1;
       axil_awaddr  = addr;
@@ -1851,6 +1983,8 @@ module tb_mhj_host_if;
       win_pending[c]   = 0;
       cpl_written[c]   = 0;
       cpl_faults[c]    = 0;
+      reserved[c]      = 0;
+      cpl_index[c]     = 0;
     end
     traffic_threads = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1871,6 +2005,7 @@ module tb_mhj_host_if;
       "fetch":         test_fetch();
       "cpl":           test_cpl();
       "fault_desc":    test_fault_desc();
+      "pending":       test_pending();
       "fault_cpl":     test_fault_cpl();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();

@@ -12,8 +12,9 @@ module tb_mhj_rac
   localparam int BANKS = num_banks(BUILD);
   localparam int BANKS_LOG2 = $clog2(BANKS);
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int IDLE_HOLD = 4;
-  localparam int CPL_DEPTH = 2 * SLOTS;
+  // quiet is exact, so one quiet cycle closes the fence
+  localparam int IDLE_HOLD = 1;
+  localparam int CPL_DELAY = 2;
   localparam int RELEASE_BOUND = IDLE_HOLD + SLOTS + 4;
 
   logic  clk = 1'b0;
@@ -168,9 +169,9 @@ module tb_mhj_rac
 
   // completions
   cpl_t                     release_order    [    $];
+  int                       release_cycle    [    $];
   int                       next_cookie;
   int                       cpl_popped;
-  int                       cpl_stall_pct;
   logic                     end_ready_prev   [SLOTS];
 
   function automatic logic [BANKS-1:0] free_view(int now);
@@ -227,8 +228,9 @@ module tb_mhj_rac
     rw_idle    = '1;
     bank_ready = '1;
     ready_prev = '1;
-    cpl_ready  = 1'b0;
+    cpl_ready  = 1'b1;
     release_order.delete();
+    release_cycle.delete();
     missed_fit = 0;
   endtask
 
@@ -347,6 +349,7 @@ module tb_mhj_rac
           page_done_cycle[slot] >= cycle)
         $fatal(1, "slot %0d released before its pages were back", slot);
       release_order.push_back(end_cpl[slot]);
+      release_cycle.push_back(cycle);
       agent_state[slot] = AG_IDLE;
       agent_timer[slot] = $urandom_range(agent_idle_max);
       agent_jobs[slot]++;
@@ -463,7 +466,11 @@ module tb_mhj_rac
             cpl.cookie,
             release_order[0].cookie
         );
+      if (cycle - release_cycle[0] > CPL_DELAY)
+        $fatal(1, "completion %0d offered %0d cycles after its release", cpl.cookie,
+               cycle - release_cycle[0]);
       void'(release_order.pop_front());
+      void'(release_cycle.pop_front());
       cpl_popped++;
     end
   endtask
@@ -506,7 +513,9 @@ module tb_mhj_rac
 
       if ($urandom_range(9) == 0) bank_ready[$urandom_range(BANKS-1)] = 1'b0;
       if ($urandom_range(3) == 0) bank_ready = '1;
-      cpl_ready = ($urandom_range(99) >= cpl_stall_pct);
+      // The host interface reserved an entry for the job at its grant, so it
+      // takes every completion at once.
+      cpl_ready = 1'b1;
       observe_cpl();
       for (int slot = 0; slot < SLOTS; slot++) end_ready_prev[slot] = end_ready[slot];
     end
@@ -516,11 +525,10 @@ module tb_mhj_rac
   // Tests
   // ===========================================================================
 
-  task automatic start_models(int hold_max, int idle_max, int log2_max, int stall_pct);
+  task automatic start_models(int hold_max, int idle_max, int log2_max);
     agent_hold_max   = hold_max;
     agent_idle_max   = idle_max;
     request_log2_max = log2_max;
-    cpl_stall_pct    = stall_pct;
     reset_models();
     models_on = 1'b1;
   endtask
@@ -543,7 +551,6 @@ module tb_mhj_rac
   task automatic drain(int max_cycles);
     int waited = 0;
     for (int slot = 0; slot < SLOTS; slot++) agent_enable[slot] = 1'b0;
-    cpl_stall_pct = 0;
     while (waited < max_cycles) begin
       bit busy = (release_order.size() != 0);
       for (int slot = 0; slot < SLOTS; slot++) busy |= (agent_state[slot] != AG_IDLE);
@@ -564,7 +571,7 @@ module tb_mhj_rac
   task automatic test_oldest_first();
     int start;
     int small_before;
-    start_models(20, 0, 0, 10);
+    start_models(20, 0, 0);
     for (int slot = 0; slot < SLOTS; slot++) begin
       agent_enable[slot] = (slot == 1 || slot == 2);  // slot 2 exists on the large build only
       fixed_log2[slot]   = 1'b1;
@@ -592,7 +599,7 @@ module tb_mhj_rac
   endtask
 
   task automatic test_random(bit with_reset);
-    start_models(40, 30, 5, 30);
+    start_models(40, 30, 5);
     withdraw_pct = 5;
     for (int slot = 0; slot < SLOTS; slot++) begin
       agent_enable[slot] = 1'b1;
@@ -609,62 +616,45 @@ module tb_mhj_rac
              cpl_popped);
   endtask
 
-  // The host side stalls for long stretches; releases must not wait for it.
+  // Completions leave in release order, each within a fixed delay of its
+  // release, with every slot ending back to back.
   task automatic test_cpl_queue();
-    start_models(5, 2, 2, 0);
+    start_models(5, 2, 2);
     for (int slot = 0; slot < SLOTS; slot++) begin
       agent_enable[slot] = 1'b1;
       fixed_log2[slot]   = 1'b0;
     end
-    for (int phase = 0; phase < 10; phase++) begin
-      cpl_stall_pct = 100;
-      repeat (300) @(negedge clk);
-      if (release_order.size() > CPL_DEPTH)
-        $fatal(1, "%0d completions held in a queue of %0d", release_order.size(), CPL_DEPTH);
-      if (release_order.size() < CPL_DEPTH - SLOTS)
-        $fatal(1, "releases stopped with %0d completions queued", release_order.size());
-      cpl_stall_pct = 20;
-      repeat (300) @(negedge clk);
-    end
+    repeat (6000) @(negedge clk);
     drain(4000);
+    if (cpl_popped < 100) $fatal(1, "only %0d completions", cpl_popped);
     $display("cpl_queue: %0d completions in release order", cpl_popped);
   endtask
 
-  // An end must be taken while the completion queue still has a place for
-  // every slot: one completion queued and all slots but the last quiescing.
-  task automatic end_now(int slot, int wait_max);
-    int waited = 0;
+  // An end is taken in the cycle it is offered, in every slot at once, with
+  // no completion queue in the way.
+  task automatic end_now(int slot);
     end_cpl[slot]        = '0;
     end_cpl[slot].cookie = 32'(next_cookie);
     next_cookie++;
     end_valid[slot] = 1'b1;
-    @(posedge clk);
-    while (!end_ready[slot]) begin
-      waited++;
-      if (waited > wait_max) $fatal(1, "slot %0d end not taken with room in the queue", slot);
-      @(posedge clk);
-    end
-    @(negedge clk);
-    end_valid[slot] = 1'b0;
   endtask
 
   task automatic test_end_room();
-    cpl_ready = 1'b0;
-    end_now(SLOTS - 1, 20);
-    repeat (20) @(negedge clk);
-    if (!cpl_valid) $fatal(1, "first completion not queued");
-    for (int slot = 0; slot < SLOTS - 1; slot++) begin
-      mem_busy[slot][0] = 1'b1;
-      end_now(slot, 4);
+    for (int round = 0; round < 20; round++) begin
+      for (int slot = 0; slot < SLOTS; slot++) mem_busy[slot][0] = ($urandom_range(1) == 0);
+      for (int slot = 0; slot < SLOTS; slot++) end_now(slot);
+      @(posedge clk);
+      if (end_ready != '1) $fatal(1, "ends not taken at once: ready %b", end_ready);
+      @(negedge clk);
+      end_valid = '0;
+      repeat ($urandom_range(20)) @(negedge clk);
+      for (int slot = 0; slot < SLOTS; slot++) mem_busy[slot][0] = 1'b0;
+      for (int n = 0; n < SLOTS * 20 && end_ready != '1; n++) @(negedge clk);
+      if (end_ready != '1) $fatal(1, "slots not back to idle");
+      repeat (4) @(negedge clk);
+      if (cpl_valid) $fatal(1, "completion still offered");
     end
-    repeat (4) @(negedge clk);
-    end_now(SLOTS - 1, 4);
-    for (int slot = 0; slot < SLOTS - 1; slot++) mem_busy[slot][0] = 1'b0;
-    cpl_ready = 1'b1;
-    repeat (SLOTS * 20) @(negedge clk);
-    if (cpl_valid) $fatal(1, "completions left in the queue");
-    $display("end_room: ends taken with one completion queued and %0d slots quiescing",
-             SLOTS - 1);
+    $display("end_room: %0d slots ended in one cycle, 20 rounds", SLOTS);
   endtask
 
   initial begin

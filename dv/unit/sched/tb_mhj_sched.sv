@@ -1253,6 +1253,61 @@ module tb_mhj_sched
     wrr_take = 1'b0;
   endtask
 
+  // A weight written during a turn neither cuts the turn short nor lengthens
+  // it, and it applies from the context's next turn. Context 0 shares with
+  // context 1 at weight 1. The weight input stands for the WEIGHT register, so
+  // a change made before a grant's edge is a write accepted in an earlier
+  // cycle, and one made after the edge is a write accepted in the grant's own
+  // cycle. Turn 0 starts at weight 5 and drops to 1 after two grants. Turn 2
+  // starts at 3 and rises to 9 right after its first grant. Turn 4 gets
+  // weight 2 just before its first grant.
+  task automatic test_wrr_weight_turn();
+    int expected[5] = '{5, 1, 3, 9, 2};
+    int runs    [$];
+    int current;
+    int length;
+    current = -1;
+    length  = 0;
+    for (int ctx = 0; ctx < CTXS; ctx++) wrr_weight[ctx] = 4'd1;
+    wrr_weight[0] = 4'd5;
+    wrr_eligible  = '0;
+    wrr_eligible[0] = 1'b1;
+    wrr_eligible[1] = 1'b1;
+    for (int step = 0; step < 200 && runs.size() < 5; step++) begin
+      int pick;
+      @(negedge clk);
+      #1;
+      if (!wrr_valid) $fatal(1, "wrr offers no grant with two contexts eligible");
+      pick = int'(wrr_idx);
+      if (pick > 1) $fatal(1, "wrr picked context %0d, which is not eligible", pick);
+      if (pick == current) begin
+        length++;
+      end else begin
+        if (current == 0) runs.push_back(length);
+        current = pick;
+        length  = 1;
+      end
+
+      // The grant seen here is taken at the next edge, after "length - 1"
+      // grants of the turn.
+      if (pick == 0 && runs.size() == 0 && length == 3) wrr_weight[0] = 4'd1;
+      if (pick == 1 && runs.size() == 2) wrr_weight[0] = 4'd3;
+      if (pick == 0 && runs.size() == 2 && length == 2) wrr_weight[0] = 4'd9;
+      if (pick == 0 && runs.size() == 4 && length == 1) wrr_weight[0] = 4'd2;
+      wrr_take = 1'b1;
+    end
+    @(negedge clk);
+    wrr_take = 1'b0;
+    if (runs.size() != 5) $fatal(1, "only %0d turns of context 0 seen", runs.size());
+    foreach (runs[turn]) begin
+      if (runs[turn] != expected[turn])
+        $fatal(1, "turn %0d of context 0 had %0d grants, expected %0d", turn, runs[turn],
+               expected[turn]);
+    end
+    $display("wrr_weight_turn: context 0 turns of %0d %0d %0d %0d %0d grants", runs[0], runs[1],
+             runs[2], runs[3], runs[4]);
+  endtask
+
   // ===========================================================================
   // Scenario helpers
   // ===========================================================================
@@ -1771,6 +1826,7 @@ module tb_mhj_sched
     case (test_name)
       "wrr_unit":      test_wrr_unit();
       "wrr_shares":    test_wrr_shares();
+      "wrr_weight_turn": test_wrr_weight_turn();
       "back_to_back":  test_back_to_back();
       "shadow_tag":    test_shadow_tag();
       "doorbell_race": test_doorbell_race();

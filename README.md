@@ -63,7 +63,7 @@ active-low reset serve the whole block.
 | Overflow chains: bucket spill to a chain log in 1 KiB bursts, 256-bit chain filter, chain engine with 64 walks, chain match bits, log scan | Built |
 | Sort: 16-record bitonic run generator, run writer, 64-way four-wide merge tree with forecasting, multi-pass merging through run lists | Built |
 | Result writer: per-slot packers, 1 KiB bursts in a banked buffer, bounds check | Built |
-| Job end: quiesce, bank owner table with oldest-first allocation, fence, completion queue | Built |
+| Job end on exact slot quiet, bank owner table with oldest-first allocation, fence, two pending completion entries a context reserved at the grant | Built |
 | Abort of a context's active and shadow jobs | Built |
 | Radix partitioner: up to 256 partitions a side, write-combining buffers flushed as 256-byte bursts into 4 KiB scratch pages, partition sequencer and reader for partitioned joins | Built |
 
@@ -384,20 +384,14 @@ test runner reports without failing the run.
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
-- The interface specification and the architecture describe three changes
-  whose RTL is not built yet: pending completion entries reserved at the
-  grant, with job end no longer waiting for completion ring room or for four
-  cycles of quiet (interface specification, sections 5.2, 12.1 and 15.5);
-  read and write ID floors and caps (section 14.2); and destination credits
-  at the key normalizer's output (architecture, section 6). The RTL still
-  takes an end only while the completion queue has room, after four cycles
-  of quiet, so a host that stalls completions can hold a job's resources past
-  512 cycles; the chain engine's 52 and the merge tree's 60 read credits can
-  still hold nearly all 64 read IDs; and a held partitioner or run generator
-  still stops the shared key normalizer. The top-level tests of these
-  changes (`cq_pending`, `hold_spill`, `hold_sort`, `kill_then_each`,
-  `id_floors`) are in `make regress` only and listed as known failures, and
-  none has been run to its end.
+- Read and write ID floors and caps (interface specification, section 14.2)
+  and destination credits at the key normalizer's output (architecture,
+  section 6) are specified but not built. The chain engine's 52 and the merge
+  tree's 60 read credits can still hold nearly all 64 read IDs, and a held
+  partitioner or run generator still stops the shared key normalizer. The
+  top-level tests of these changes (`hold_spill`, `hold_sort`,
+  `kill_then_each`, `id_floors`) are in `make regress` only and listed as
+  known failures, and none has been run to its end.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge
@@ -417,8 +411,8 @@ test runner reports without failing the run.
   failing endpoints, but the whole design has not been timed with it yet.
 - The merge network holds 196,182 flops on the large build (24 records of 129
   bits a cell, 63 cells), more than the rest of the design together.
-- Three RTL files hold more than about 600 lines of logic and are not yet
-  split: `mhj_ht_log.sv`, `mhj_sched.sv` and `mhj_page_alloc.sv`.
+- Two RTL files hold more than about 600 lines of logic and are not yet
+  split: `mhj_ht_log.sv` and `mhj_page_alloc.sv`.
 - Two proofs are left out of `make formal` because they do not finish. The
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant

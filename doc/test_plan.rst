@@ -374,12 +374,14 @@ cover the same feature.
    * - Result writer ``random_long``
      - Large
      - ``random``
-   * - ``cq_pending``, ``hold_spill``, ``hold_sort``, ``kill_then_each``,
-       ``id_floors``
+   * - ``cq_pending``
      - Both
-     - None yet. They check pending completion entries, destination credits
-       and ID floors, which are specified but not yet built, and move to
-       the CI list when the RTL lands
+     - ``cpl_pending``
+   * - ``hold_spill``, ``hold_sort``, ``kill_then_each``, ``id_floors``
+     - Both
+     - None yet. They check destination credits and ID floors, which are
+       specified but not yet built, and move to the CI list when the RTL
+       lands
    * - Merge tree ``rate_equal``, ``rate_presorted``,
        ``rate_port_equal``, ``rate_port_presorted``
      - Both

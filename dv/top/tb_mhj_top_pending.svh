@@ -34,7 +34,7 @@
     longint    reuse_at;
 
     ctx_open(A, 1, 1, 1'b0);
-    for (int c = 1; c < 4; c++) ctx_open(c, 3);
+    for (int c = 1; c <= SLOTS; c++) ctx_open(c, 3);
     hold_head[A] = 1'b1;
 
     // fill the completion ring
@@ -62,8 +62,9 @@
       end
     end
 
-    // other contexts stream beside it
-    for (int c = 1; c < 4; c++) begin
+    // One more context streams than there are other slots, so one of them
+    // waits for the slot the aborted jobs release.
+    for (int c = 1; c <= SLOTS; c++) begin
       automatic int ctx = c;
       fork
         stream(ctx, 12);

@@ -1,5 +1,5 @@
 // =============================================================================
-// mhj_host_if_cpl.sv : completion queues and completion ring writer
+// mhj_host_if_cpl.sv : pending completion entries and completion ring writer
 // =============================================================================
 
 module mhj_host_if_cpl

@@ -1,5 +1,5 @@
 // =============================================================================
-// mhj_rac.sv : job end fence, slot release and completion queue
+// mhj_rac.sv : job end fence, slot release and completion hand-over
 // =============================================================================
 
 module mhj_rac #(

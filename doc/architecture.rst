@@ -953,11 +953,9 @@ specification, section 13.3), the sort path and the partition units serve
 one job at a time, and shadow loads share the descriptor fetch. These waits
 delay the first beat of a job and never a beat of a running stream, and their
 length is set by the jobs ahead, not by a count of cycles, so they are not
-holds and the checker does not count them. In the RTL as built the job end
-controller accepts an end only while the shared completion queue has room, so
-one context whose completion ring stays full stops the job ends, releases and
-commits of every other slot without bound. Pending completion entries
-(section 5) remove that wait.
+holds and the checker does not count them. A job end never waits for a
+completion ring, because the job's pending completion entry was reserved at
+its grant (section 5).
 
 The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
@@ -1002,9 +1000,6 @@ specification already describes or by the change named.
        partitioner and the run writer carry the allocator's holds to every
        slot
      - Destination credits (section 6)
-   * - Completion room
-     - Section 13.4
-     - Pending completion entries (section 5)
 
 13.6 Hold signals and checker
 -----------------------------

@@ -242,8 +242,8 @@ findings are listed below.
        completion write's response, a context is granted only with a free
        entry, and STATUS.BUSY stays set while an entry is held (interface
        specification, sections 5.2 and 12.1)
-     - ``cq_pending`` (``make regress``, passing on the large build),
-       ``cpl_pending`` and the host interface unit test ``pending``
+     - ``cq_pending``, ``cpl_pending`` and the host interface unit test
+       ``pending``
    * - R4-2
      - Credits sized for the normalizer alone give about 7 beats against a
        loop of at least 10 cycles, capping probes near 2.8 a cycle

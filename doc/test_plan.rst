@@ -443,8 +443,8 @@ cover the same feature.
      - Large
      - ``random``
    * - ``cq_pending``
-     - Both
-     - ``cpl_pending``
+     - Large
+     - ``cpl_pending``, and ``cq_pending`` on the small build
    * - ``hold_spill``, ``hold_sort``, ``kill_then_each``, ``id_floors``
      - Both
      - None yet. They check destination credits and ID floors, which are

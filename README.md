@@ -403,11 +403,10 @@ test runner reports without failing the run.
   top-level tests of these changes (`hold_spill`, `hold_sort`,
   `kill_then_each`, `id_floors`) are in `make regress` only and listed as
   known failures, and none has been run to its end.
-- Pending completion entries are tested by `cq_pending`, which passes on the
-  large build and has not been run on the small one, and by `cpl_pending`,
-  which has not been run since its check that another context takes the
-  released slot was corrected. The runs that have not passed are listed as
-  known failures.
+- `cpl_pending` has not been run on the large build since its check that
+  another context takes the released slot was corrected, and stays a known
+  failure there until it passes. It passes on the small build, and
+  `cq_pending` passes on both.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge

@@ -52,6 +52,11 @@ named in each unit's ``tests.txt``.
        active job while its shadow loads another context's job
    * - ``out_overflow``, ``cq_full``
      - Output buffer overflow, completion ring full then drained
+   * - ``cpl_pending``
+     - A full completion ring with an active and a shadow job and an abort of
+       the active one: slot, pages and memory tags free within 512 cycles of
+       the last response, the slot granted to another context, both
+       completions written in ring order once the host makes room (R4-1)
    * - ``reset_mid``
      - Reset in mid-traffic, a register access in the first cycle after reset,
        then a clean job
@@ -437,12 +442,14 @@ cover the same feature.
    * - Result writer ``random_long``
      - Large
      - ``random``
-   * - ``cq_pending``, ``hold_spill``, ``hold_sort``, ``kill_then_each``,
-       ``id_floors``
+   * - ``cq_pending``
+     - Large
+     - ``cpl_pending``, and ``cq_pending`` on the small build
+   * - ``hold_spill``, ``hold_sort``, ``kill_then_each``, ``id_floors``
      - Both
-     - None yet. They check pending completion entries, destination credits
-       and ID floors, which are specified but not yet built, and move to
-       the CI list when the RTL lands
+     - None yet. They check destination credits and ID floors, which are
+       specified but not yet built, and move to the CI list when the RTL
+       lands
    * - Merge tree ``rate_equal``, ``rate_presorted``,
        ``rate_port_equal``, ``rate_port_presorted``
      - Both

@@ -1715,6 +1715,7 @@ module tb_mhj_top;
     desc.out_addr = jobs.alloc(0, desc.out_size + 64, 64);
     image.fill(desc.out_addr, desc.out_size + 64, POISON);
     out_watch = u_mem.add_watch(desc.out_addr, desc.out_addr + desc.out_size - 1);
+    rd_util_on = 1'b1;
     submit(0, desc);
     if (exp_q[0][0].result.status != ST_OK) $fatal(1, "%s: model rejects the job", test_name);
     match_rows = int'(exp_q[0][0].result.rows);
@@ -1729,6 +1730,7 @@ module tb_mhj_top;
              first - u_mem.watches[build_watch].first);
     $display("probe phase: %0d cycles, %0d matches", last - first + 1, match_rows);
     $display("probe rate: %0.2f probes/cycle", rate);
+    $display("read channel: %0.3f beats/cycle over the probe phase", read_util(first, last));
     if (rate < min_rate) $fatal(1, "%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate);
     finish_test();
   endtask
@@ -1742,6 +1744,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_isodiff.svh"
 `include "tb_mhj_top_host.svh"
 `include "tb_mhj_top_credits.svh"
+`include "tb_mhj_top_dest_credits.svh"
 
   // ===========================================================================
   // Test selection

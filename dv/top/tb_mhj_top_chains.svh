@@ -346,6 +346,7 @@
     end
     out_watch = u_mem.add_watch(desc.out_addr, desc.out_addr + desc.out_size - 1);
     scratch_watch = u_mem.add_watch(CHAIN_SCRATCH_BASE, chain_scratch_end());
+    rd_util_on = 1'b1;
     chain_submit(0, desc, e);
     if (e.result.status != ST_OK) $fatal(1, "%s: model rejects the job", test_name);
     u_mem.clear_stats();
@@ -381,6 +382,7 @@
     $display("probe phase: %0d cycles (%0d to the last probe read), %0d pairs",
              last - probe_first + 1, probe_last - probe_first + 1, e.result.pairs.size());
     $display("probe rate: %0.2f probes/cycle", rate);
+    $display("read channel: %0.3f beats/cycle over the probe phase", read_util(probe_first, last));
     if (rate < min_rate) $fatal(1, "%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate);
     chain_pool_check("after the job");
     finish_test();

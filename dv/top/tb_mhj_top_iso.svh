@@ -304,7 +304,7 @@
   localparam string ISO_PROBE_NAME[ISO_PROBES] = '{
       "col_out_stall",
       "col_out_stall_ctx0",
-      "norm_out_stall",
+      "dest_queue_stall",
       "ht_in_stall",
       "ht_in_stall_ctx0",
       "col_req_stall",
@@ -332,7 +332,7 @@
       ht_ctx0 = u_dut.slot_job[u_dut.ht_in_hdr.tag.slot].ctx == 0;
       hit[0] = u_dut.tuple_valid && !u_dut.tuple_ready;
       hit[1] = hit[0] && tuple_ctx0;
-      hit[2] = u_dut.norm_valid && !u_dut.norm_ready;
+      hit[2] = (u_dut.dest_valid & ~u_dut.dest_ready) != 0;
       hit[3] = u_dut.ht_in_valid && !u_dut.ht_in_ready;
       hit[4] = hit[3] && ht_ctx0;
       hit[5] = u_dut.rd_req_valid[mhj_pkg::RD_COL] && !u_dut.rd_req_ready[mhj_pkg::RD_COL];

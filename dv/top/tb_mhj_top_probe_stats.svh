@@ -19,9 +19,15 @@
     probe_stats[name] += value;
   endfunction
 
+  logic table_take;
+
+  assign table_take = u_dut.dest_valid[mhj_pkg::DEST_TABLE] && u_dut.dest_ready[mhj_pkg::DEST_TABLE];
+
   always @(posedge clk) begin
     if (rst_n && probe_stats_en) begin
-      if (u_dut.norm_ht_valid && u_dut.norm_hdr.kind == mhj_pkg::KIND_PROBE) probe_stats_on = 1'b1;
+      if (u_dut.dest_valid[mhj_pkg::DEST_TABLE] &&
+          u_dut.dest_hdr[mhj_pkg::DEST_TABLE].kind == mhj_pkg::KIND_PROBE)
+        probe_stats_on = 1'b1;
       if (probe_stats_on) begin
         probe_stat_add("cycles", 1);
 
@@ -30,14 +36,19 @@
         probe_stat_add("col.empty", longint'(!u_dut.tuple_valid));
         probe_stat_add("col.stall", longint'(u_dut.tuple_valid && !u_dut.tuple_ready));
 
-        // normalizer into the hash table
-        probe_stat_add("norm.take", longint'(u_dut.norm_ht_valid && u_dut.norm_ht_ready));
-        probe_stat_add("norm.empty", longint'(!u_dut.norm_ht_valid));
-        probe_stat_add("norm.stall.room", longint'(u_dut.norm_ht_valid && !u_dut.u_hash_table.room));
-        probe_stat_add("norm.stall.scan", longint'(u_dut.norm_ht_valid &&
-                                                   u_dut.u_hash_table.scan_claim_r));
-        if (u_dut.norm_ht_valid && u_dut.norm_ht_ready)
-          probe_stat_add("norm.lanes", longint'($countones(u_dut.u_hash_table.beat_enter)));
+        probe_stat_add("col.pick", longint'(u_dut.u_col_reader.u_assembler.pick));
+        probe_stat_add("col.credit_none",
+                       longint'(u_dut.u_col_reader.u_assembler.credit_r[mhj_pkg::DEST_TABLE] == '0));
+
+        // table queue into the hash table
+        probe_stat_add("queue.take", longint'(table_take));
+        probe_stat_add("queue.empty", longint'(!u_dut.dest_valid[mhj_pkg::DEST_TABLE]));
+        probe_stat_add("queue.stall.room", longint'(u_dut.dest_valid[mhj_pkg::DEST_TABLE] &&
+                                                    !u_dut.u_hash_table.room));
+        probe_stat_add("queue.stall.scan", longint'(u_dut.dest_valid[mhj_pkg::DEST_TABLE] &&
+                                                    u_dut.u_hash_table.scan_claim_r));
+        if (u_dut.ht_in_valid && u_dut.ht_in_ready)
+          probe_stat_add("table.lanes", longint'($countones(u_dut.u_hash_table.beat_enter)));
 
         // dispatch window
         probe_stat_add("win.held", longint'($countones(u_dut.u_hash_table.u_window.valid_r)));
@@ -72,6 +83,12 @@
                        longint'(RD_IDS - $countones(u_dut.u_mem_port.u_rd_issue.free_r)));
         probe_stat_add("rd.ids_none", longint'(u_dut.u_mem_port.u_rd_issue.free_r == '0));
         probe_stat_add("rob.blocks_avail", longint'(u_dut.u_mem_port.rob_blocks_avail));
+        probe_stat_add("rd.bus", longint'(axi_rvalid && axi_rready));
+        probe_stat_add("rd.col.inflight", longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_COL]));
+        probe_stat_add("rd.chain.inflight",
+                       longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_CHAIN]));
+        probe_stat_add("col.pool_wait", longint'((u_dut.u_col_reader.need &
+                                                  ~u_dut.u_col_reader.take_ok) != '0));
       end
       if (u_dut.ht_done_valid && u_dut.ht_done_kind == mhj_pkg::KIND_PROBE && probe_stats_on) begin
         probe_stats_on = 1'b0;
@@ -89,6 +106,28 @@
         $display("  %-18s %10d  %8.3f", name, probe_stats[name], real'(probe_stats[name]) / cycles);
     end
     probe_stats.delete();
+  endfunction
+
+  // ===========================================================================
+  // Read channel utilization, for the probe-rate tests
+  // ===========================================================================
+
+  // R beats taken up to each memory model cycle, so a test can read the
+  // channel's use over any window it measured with the model's watches.
+  bit     rd_util_on = 1'b0;
+  longint rd_beats_total = 0;
+  longint rd_beats_at[longint];
+
+  always @(posedge clk) begin
+    if (rst_n && rd_util_on) begin
+      if (axi_rvalid && axi_rready) rd_beats_total++;
+      rd_beats_at[u_mem.cycle] = rd_beats_total;
+    end
+  end
+
+  function automatic real read_util(longint first, longint last);
+    if (!rd_beats_at.exists(first) || !rd_beats_at.exists(last) || last <= first) return 0.0;
+    return real'(rd_beats_at[last] - rd_beats_at[first]) / real'(last - first);
   endfunction
 
   // ===========================================================================

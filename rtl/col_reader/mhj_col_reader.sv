@@ -32,6 +32,8 @@ module mhj_col_reader
     input  logic                     i_beat_ready,
     output beat_hdr_t                o_beat_hdr,
     output tuple_lane_t              o_beat_lane   [LANES],
+    // credits returned by the destination queues
+    input  logic        [NUM_DESTS-1:0] i_credit_return,
     // slot control
     input  slot_state_t              i_slot_state  [SLOTS],
     input  logic        [ SLOTS-1:0] i_slot_clear,
@@ -404,7 +406,8 @@ module mhj_col_reader
       .o_beat_hdr       (o_beat_hdr),
       .o_beat_lane      (o_beat_lane),
       .o_done_valid     (o_done_valid),
-      .o_done_tag       (o_done_tag)
+      .o_done_tag       (o_done_tag),
+      .i_credit_return  (i_credit_return)
   );
 
   // Error beats are stored like data, because the memory port reports the
@@ -433,6 +436,11 @@ module mhj_col_reader
   a_cmd_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> i_cmd.num_cols != '0 && int'(i_cmd.num_cols) <= KEY_COLS);
+
+  a_cmd_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> i_cmd.kind inside {KIND_BUILD, KIND_PROBE, KIND_SORT, KIND_PART_BUILD,
+                                          KIND_PART_PROBE});
 
   a_setup_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid_r |-> !busy_r[cmd_slot]);

@@ -57,7 +57,9 @@ module mhj_col_reader_assembler
     output beat_hdr_t                                                 o_beat_hdr,
     output tuple_lane_t                                               o_beat_lane      [LANES],
     output logic                                                      o_done_valid,
-    output job_tag_t                                                  o_done_tag
+    output job_tag_t                                                  o_done_tag,
+    // destination credits
+    input  logic         [ NUM_DESTS-1:0]                             i_credit_return
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
@@ -81,6 +83,7 @@ module mhj_col_reader_assembler
   row_t         [SLOTS-1:0]                                              row_next_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0]                              used_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              width_log2_r;
+  logic         [SLOTS-1:0][ NUM_DESTS-1:0]                              dest_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0]                              bitmap_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
 
@@ -89,6 +92,35 @@ module mhj_col_reader_assembler
   logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              chunk_count_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0]                              chunk_head_r;
   logic         [SLOTS-1:0][  KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
+
+  // ===========================================================================
+  // Destination credits
+  // ===========================================================================
+
+  // A pick takes a credit of its stream's destination, and the destination's
+  // queue gives it back when the beat leaves.
+  typedef logic [DEST_CREDIT_W-1:0] credit_t;
+
+  localparam credit_t FULL_CREDITS = credit_t'(DEST_CREDITS);
+
+  credit_t [NUM_DESTS-1:0] credit_r;
+  logic    [NUM_DESTS-1:0] credit_ok;
+  logic    [NUM_DESTS-1:0] credit_take;
+
+  always_comb begin
+    for (int dest = 0; dest < NUM_DESTS; dest++) credit_ok[dest] = (credit_r[dest] != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int dest = 0; dest < NUM_DESTS; dest++) credit_r[dest] <= FULL_CREDITS;
+    end else begin
+      for (int dest = 0; dest < NUM_DESTS; dest++) begin
+        credit_r[dest] <= credit_r[dest] + credit_t'(i_credit_return[dest]) -
+            credit_t'(credit_take[dest]);
+      end
+    end
+  end
 
   // ===========================================================================
   // Readiness
@@ -123,7 +155,8 @@ module mhj_col_reader_assembler
           if (bitmap_r[slot][col] && chunk_count_r[slot][col] == '0) need_ok = 1'b0;
         end
       end
-      slot_ready[slot] = run_r[slot] && i_slot_live[slot] && !i_slot_reset[slot] && need_ok;
+      slot_ready[slot] = run_r[slot] && i_slot_live[slot] && !i_slot_reset[slot] && need_ok &&
+          ((dest_r[slot] & credit_ok) != '0);
     end
   end
 
@@ -188,17 +221,15 @@ module mhj_col_reader_assembler
   group_t                  group_in;
   group_t                  group_r;
   logic                    group_valid_r;
-  logic                    group_alive;
   logic                    group_move;
   logic                    group_free;
   logic                    out_free;
 
-  // A group in flight belongs to its slot's current job, so the slot's
-  // registered liveness stands for its epoch check.
-  assign group_alive = i_slot_live[SLOT_IDX_W'(group_r.hdr.tag.slot)];
+  // A group of a killed job goes on, because it holds a credit that only its
+  // destination's queue returns.
   assign out_free = !o_beat_valid || i_beat_ready;
-  assign group_move = group_valid_r && group_alive && out_free;
-  assign group_free = !group_valid_r || !group_alive || out_free;
+  assign group_move = group_valid_r && out_free;
+  assign group_free = !group_valid_r || out_free;
   assign read_move = read_valid_r && group_free;
   assign issue_slot = SLOT_IDX_W'(issue_r.hdr.tag.slot);
   assign issue_move = issue_valid_r && !i_issue_stall && (!read_valid_r || read_move);
@@ -298,6 +329,8 @@ module mhj_col_reader_assembler
   logic [SLOTS-1:0] slot_pick;
   logic [SLOTS-1:0] slot_load;
 
+  assign credit_take = pick ? dest_r[pick_slot] : '0;
+
   // A slot finishes when its last group issues, not at the pick, because the
   // buffer must keep the group's blocks until their banks are read.
   always_comb begin
@@ -357,6 +390,8 @@ module mhj_col_reader_assembler
       if (slot_load[slot]) begin
         tag_r[slot]        <= i_load_tag;
         kind_r[slot]       <= i_load_kind;
+        dest_r[slot]       <= '0;
+        dest_r[slot][beat_dest(i_load_kind)] <= 1'b1;
         row_next_r[slot]   <= i_load_row_base;
         width_log2_r[slot] <= i_load_width_log2;
         for (int col = 0; col < KEY_COLS; col++) begin
@@ -446,7 +481,9 @@ module mhj_col_reader_assembler
   assign o_beat_valid = out_valid_r;
   assign o_beat_hdr   = out_hdr_r;
   assign o_beat_lane  = out_lane_r;
-  assign o_done_valid = done_valid_r;
+  // The registered liveness of the cycle after the last beat is the slot's
+  // liveness as that beat left, so a killed stream reports no end.
+  assign o_done_valid = done_valid_r && i_slot_live[SLOT_IDX_W'(done_tag_r.slot)];
   assign o_done_tag   = done_tag_r;
 
   // ===========================================================================
@@ -485,6 +522,19 @@ module mhj_col_reader_assembler
       read_valid_r && !read_move |=> read_valid_r && $stable(
       read_r
   ));
+
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_credit_check
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[dest] <= FULL_CREDITS);
+
+    a_credit_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_take[dest] |-> credit_r[dest] != '0);
+
+    a_credit_returned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_credit_return[dest] |-> credit_r[dest] != FULL_CREDITS || credit_take[dest]);
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     for (genvar col = 0; col < KEY_COLS; col++) begin : g_col_check

@@ -149,6 +149,28 @@ package mhj_pkg;
   } beat_hdr_t;
 
   // ===========================================================================
+  // Destinations of the key normalizer and their credits
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    DEST_TABLE = 2'd0,
+    DEST_PART  = 2'd1,
+    DEST_SORT  = 2'd2
+  } beat_dest_e;
+
+  localparam int NUM_DESTS = 3;
+
+  // pick to pick: 14 cycles, so one beat a cycle needs 14 credits
+  localparam int DEST_CREDITS = 14;
+  localparam int DEST_CREDIT_W = $clog2(DEST_CREDITS + 1);
+
+  function automatic beat_dest_e beat_dest(stream_kind_e kind);
+    if (kind == KIND_SORT) return DEST_SORT;
+    if (kind == KIND_PART_BUILD || kind == KIND_PART_PROBE) return DEST_PART;
+    return DEST_TABLE;
+  endfunction
+
+  // ===========================================================================
   // Plan
   // ===========================================================================
 

@@ -232,17 +232,17 @@ module mhj_top
   beat_hdr_t           tuple_hdr;
   tuple_lane_t         tuple_lane  [LANES];
 
-  logic                norm_valid;
-  logic                norm_ready;
+  logic [NUM_DESTS-1:0] norm_valid;
   beat_hdr_t           norm_hdr;
   norm_lane_t          norm_lane   [LANES];
 
-  logic                norm_ht_valid;
-  logic                norm_ht_ready;
-  logic                norm_sort_valid;
-  logic                norm_sort_ready;
-  logic                norm_part_valid;
-  logic                norm_part_ready;
+  logic [NUM_DESTS-1:0] dest_valid;
+  logic [NUM_DESTS-1:0] dest_ready;
+  beat_hdr_t           dest_hdr    [NUM_DESTS];
+  norm_lane_t          dest_lane   [NUM_DESTS][LANES];
+  logic [NUM_DESTS-1:0] credit_return;
+  logic [SLOTS-1:0]    queue_idle  [NUM_DESTS];
+  logic [SLOTS-1:0]    key_norm_idle;
 
   logic                read_valid;
   logic                read_ready;
@@ -634,6 +634,7 @@ module mhj_top
       .i_beat_ready   (tuple_ready),
       .o_beat_hdr     (tuple_hdr),
       .o_beat_lane    (tuple_lane),
+      .i_credit_return(credit_return),
       .i_slot_state   (slot_state),
       .i_slot_clear   (slot_clear),
       .o_slot_idle    (col_idle)
@@ -654,13 +655,36 @@ module mhj_top
       .i_beat_lane  (tuple_lane),
       .i_slot_job   (slot_job),
       .i_slot_state (slot_state),
-      .o_ht_valid   (norm_valid),
-      .i_ht_ready   (norm_ready),
-      .o_ht_hdr     (norm_hdr),
-      .o_ht_lane    (norm_lane),
+      .o_out_valid  (norm_valid),
+      .o_out_hdr    (norm_hdr),
+      .o_out_lane   (norm_lane),
       .o_err        (errors[1]),
-      .o_slot_idle  (norm_idle)
+      .o_slot_idle  (key_norm_idle)
   );
+
+  // Each destination takes the normalizer's beats into its own queue and
+  // returns a credit to the column reader as a beat leaves.
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest_queue
+    mhj_key_norm_queue #(
+        .BUILD(BUILD)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (norm_valid[dest]),
+        .i_hdr       (norm_hdr),
+        .i_lane      (norm_lane),
+        .o_valid     (dest_valid[dest]),
+        .i_ready     (dest_ready[dest]),
+        .o_hdr       (dest_hdr[dest]),
+        .o_lane      (dest_lane[dest]),
+        .o_credit    (credit_return[dest]),
+        .i_slot_state(slot_state),
+        .o_slot_idle (queue_idle[dest])
+    );
+  end
+
+  assign norm_idle = key_norm_idle & queue_idle[DEST_TABLE] & queue_idle[DEST_PART] &
+      queue_idle[DEST_SORT];
 
   // ===========================================================================
   // Hash build and probe
@@ -795,20 +819,6 @@ module mhj_top
   );
 
   // ===========================================================================
-  // Normalized beats: sort rows to the run generator, partition sides to the
-  // partitioner, the rest to the table
-  // ===========================================================================
-
-  logic norm_is_part;
-
-  assign norm_is_part    = (norm_hdr.kind == KIND_PART_BUILD) || (norm_hdr.kind == KIND_PART_PROBE);
-  assign norm_sort_valid = norm_valid && (norm_hdr.kind == KIND_SORT);
-  assign norm_part_valid = norm_valid && norm_is_part;
-  assign norm_ht_valid   = norm_valid && (norm_hdr.kind != KIND_SORT) && !norm_is_part;
-  assign norm_ready      = (norm_hdr.kind == KIND_SORT) ? norm_sort_ready :
-                           norm_is_part ? norm_part_ready : norm_ht_ready;
-
-  // ===========================================================================
   // Partitioner and partition reader
   // ===========================================================================
 
@@ -821,10 +831,10 @@ module mhj_top
       .i_cmd_valid    (part_cmd_valid),
       .o_cmd_ready    (part_cmd_ready),
       .i_cmd          (part_cmd),
-      .i_beat_valid   (norm_part_valid),
-      .o_beat_ready   (norm_part_ready),
-      .i_beat_hdr     (norm_hdr),
-      .i_beat_lane    (norm_lane),
+      .i_beat_valid   (dest_valid[DEST_PART]),
+      .o_beat_ready   (dest_ready[DEST_PART]),
+      .i_beat_hdr     (dest_hdr[DEST_PART]),
+      .i_beat_lane    (dest_lane[DEST_PART]),
       .o_done_valid   (part_done_valid),
       .o_done_tag     (part_done_tag),
       .i_info_valid   (part_info_req),
@@ -886,10 +896,10 @@ module mhj_top
   ) u_ht_beat_arb (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_norm_valid(norm_ht_valid),
-      .o_norm_ready(norm_ht_ready),
-      .i_norm_hdr  (norm_hdr),
-      .i_norm_lane (norm_lane),
+      .i_norm_valid(dest_valid[DEST_TABLE]),
+      .o_norm_ready(dest_ready[DEST_TABLE]),
+      .i_norm_hdr  (dest_hdr[DEST_TABLE]),
+      .i_norm_lane (dest_lane[DEST_TABLE]),
       .i_read_valid(read_valid),
       .o_read_ready(read_ready),
       .i_read_hdr  (read_hdr),
@@ -909,10 +919,10 @@ module mhj_top
   ) u_run_gen (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_beat_valid (norm_sort_valid),
-      .o_beat_ready (norm_sort_ready),
-      .i_beat_hdr   (norm_hdr),
-      .i_beat_lane  (norm_lane),
+      .i_beat_valid (dest_valid[DEST_SORT]),
+      .o_beat_ready (dest_ready[DEST_SORT]),
+      .i_beat_hdr   (dest_hdr[DEST_SORT]),
+      .i_beat_lane  (dest_lane[DEST_SORT]),
       .o_rec_valid  (rg_valid),
       .i_rec_ready  (rg_ready),
       .o_rec_hdr    (rg_hdr),
@@ -1205,6 +1215,14 @@ module mhj_top
     a_idle_walk_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         engine_idle |-> int'(u_hash_table.u_out.walk_credit_r[lane]) == mhj_ht_pkg::WALK_DEPTH);
+  end
+
+  // destination credits, a return still registered in its queue included
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_idle_dest_credit
+    a_idle_dest_credits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> int'(u_col_reader.u_assembler.credit_r[dest]) +
+        int'(credit_return[dest]) == DEST_CREDITS);
   end
 
   // merge feed buffer places

@@ -79,6 +79,7 @@ module tb_mhj_col_reader
   slot_state_t              slot_state          [SLOTS];
   logic        [ SLOTS-1:0] slot_clear = '0;
   logic        [ SLOTS-1:0] slot_idle;
+  logic    [NUM_DESTS-1:0] credit_return = '0;
 
   mhj_col_reader #(
       .BUILD(BUILD)
@@ -102,6 +103,7 @@ module tb_mhj_col_reader
       .i_beat_ready  (beat_ready),
       .o_beat_hdr    (beat_hdr),
       .o_beat_lane   (beat_lane),
+      .i_credit_return(credit_return),
       .i_slot_state  (slot_state),
       .i_slot_clear  (slot_clear),
       .o_slot_idle   (slot_idle)
@@ -288,10 +290,45 @@ module tb_mhj_col_reader
   int        cmd_cycle = 0;
   int        last_beat_cycle = 0;
   int        beat_ready_pct = 90;
+  int        dead_beats = 0;
+  int        run_length = 0;
+  int        longest_run = 0;
 
   always @(negedge clk) begin
     beat_ready <= ($urandom_range(99) < beat_ready_pct);
   end
+
+  // ===========================================================================
+  // Destination queues
+  // ===========================================================================
+
+  // Each destination holds the beats it was sent and returns a credit as one
+  // leaves. A beat leaves at the earliest CREDIT_LAG cycles after it left the
+  // reader, the normalizer's seven stages, the queue head and the registered
+  // return, so the loop is the engine's own.
+  localparam int CREDIT_LAG = 9;
+
+  int dest_q  [NUM_DESTS][$];
+  int dest_pct[NUM_DESTS] = '{100, 100, 100};
+
+  always @(negedge clk) begin
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      credit_return[dest] <= 1'b0;
+      if (!rst_n) begin
+        dest_q[dest].delete();
+      end else if (dest_q[dest].size() != 0 && cycle - dest_q[dest][0] >= CREDIT_LAG &&
+                   $urandom_range(99) < dest_pct[dest]) begin
+        void'(dest_q[dest].pop_front());
+        credit_return[dest] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic int dest_held();
+    int held = 0;
+    for (int dest = 0; dest < NUM_DESTS; dest++) held += dest_q[dest].size();
+    return held;
+  endfunction
 
   function automatic string lane_text(tuple_lane_t lane);
     return $sformatf(
@@ -368,6 +405,21 @@ module tb_mhj_col_reader
       // tuples
       if (beat_valid && beat_ready) begin
         automatic int slot = int'(beat_hdr.tag.slot);
+        automatic int dest = int'(beat_dest(beat_hdr.kind));
+        dest_q[dest].push_back(cycle);
+        if (dest_q[dest].size() > DEST_CREDITS)
+          $fatal(1, "beat sent to destination %0d with no credit", dest);
+      end
+
+      // A beat of a killed job still leaves, to return its credit, and is
+      // not checked.
+      if (beat_valid && beat_ready && slot_state[int'(beat_hdr.tag.slot)].kill &&
+          slot_state[int'(beat_hdr.tag.slot)].kill_epoch == beat_hdr.tag.epoch) begin
+        if (!view[int'(beat_hdr.tag.slot)].killed || beat_hdr.tag != view[int'(beat_hdr.tag.slot)].cmd.tag)
+          $fatal(1, "dead beat of slot %0d not from its killed job", beat_hdr.tag.slot);
+        dead_beats++;
+      end else if (beat_valid && beat_ready) begin
+        automatic int slot = int'(beat_hdr.tag.slot);
         out_beat_t expected;
         if (slot >= SLOTS || exp_q[slot].size() == 0)
           $fatal(1, "unexpected beat for slot %0d", slot);
@@ -403,6 +455,8 @@ module tb_mhj_col_reader
         if (slot != previous_slot) slot_switches++;
         previous_slot = slot;
         if (first_beat_cycle < 0) first_beat_cycle = cycle;
+        run_length = (last_beat_cycle == cycle - 1) ? run_length + 1 : 1;
+        if (run_length > longest_run) longest_run = run_length;
         last_beat_cycle = cycle;
         if (beat_hdr.last) begin
           if (exp_q[slot].size() != 0) $fatal(1, "slot %0d last flag early", slot);
@@ -489,9 +543,19 @@ module tb_mhj_col_reader
         if (view[slot].busy || done_due[slot] != 0) busy = 1'b1;
       end
     end
+    while (dest_held() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "destinations never drained");
+    end
     repeat (8) @(posedge clk);
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (!slot_idle[slot]) $fatal(1, "slot %0d not idle at the end", slot);
+    end
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      if (int'(u_dut.u_assembler.credit_r[dest]) != DEST_CREDITS)
+        $fatal(1, "destination %0d has %0d credits at the end, %0d expected", dest,
+               u_dut.u_assembler.credit_r[dest], DEST_CREDITS);
     end
   endtask
 
@@ -567,6 +631,7 @@ module tb_mhj_col_reader
       beat_ready_pct = (phase == 0) ? 100 : (phase == 1) ? 30 : 80;
       req_ready_pct  = (phase == 2) ? 40 : 90;
       resp_gap_pct   = (phase == 3) ? 40 : 5;
+      for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = (phase == dest + 1) ? 10 : 100;
       for (int index = 0; index < commands / 4; index++) begin
         cmd_q.push_back(random_cmd($urandom_range(SLOTS - 1), random_rows()));
       end
@@ -578,6 +643,7 @@ module tb_mhj_col_reader
     for (int round = 0; round < rounds; round++) begin
       int victim = $urandom_range(SLOTS - 1);
       beat_ready_pct = (round % 2 == 0) ? 60 : 100;
+      for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = (round % 3 == dest) ? 20 : 100;
       for (int slot = 0; slot < SLOTS; slot++)
       cmd_q.push_back(random_cmd(slot, $urandom_range(200, 2000)));
       repeat ($urandom_range(100, 1500)) @(negedge clk);
@@ -611,6 +677,52 @@ module tb_mhj_col_reader
     end
   endtask
 
+  // A destination that takes nothing holds only the streams of its own kind.
+  // Every other slot streams to the end meanwhile, and the held slot finishes
+  // once its destination drains again.
+  task automatic test_credits(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int held_dest = round % NUM_DESTS;
+      int held_slot = $urandom_range(SLOTS - 1);
+      int waited = 0;
+      int held_beats;
+      for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = 100;
+      dest_pct[held_dest] = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        col_cmd_t command = random_cmd(slot, $urandom_range(400, 1500));
+        stream_kind_e kinds[NUM_DESTS] = '{KIND_PROBE, KIND_PART_PROBE, KIND_SORT};
+        command.kind = kinds[(slot == held_slot) ? held_dest : (held_dest + 1) % NUM_DESTS];
+        cmd_q.push_back(command);
+      end
+      // every other slot finishes while the held one cannot
+      forever begin
+        logic others_done = (cmd_q.size() == 0) && !cmd_valid;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot != held_slot && (view[slot].busy || done_due[slot] != 0)) others_done = 1'b0;
+        end
+        if (others_done) break;
+        @(posedge clk);
+        waited++;
+        if (waited > 400000) $fatal(1, "streams beside a held destination did not finish");
+      end
+      waited = 0;
+      while (dest_q[held_dest].size() < DEST_CREDITS && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (200) @(posedge clk);
+      held_beats = dest_q[held_dest].size();
+      if (held_beats != DEST_CREDITS)
+        $fatal(1, "held destination %0d has %0d beats, %0d expected", held_dest, held_beats,
+               DEST_CREDITS);
+      if (!view[held_slot].busy) $fatal(1, "held slot %0d finished with no credits", held_slot);
+      $display("credits: destination %0d held with %0d beats while %0d other slots finished",
+               held_dest, held_beats, SLOTS - 1);
+      dest_pct[held_dest] = 100;
+      wait_all_done(1000000);
+    end
+  endtask
+
   // One 8-byte column at a fixed 200-cycle latency with no backpressure.
   task automatic test_rate();
     real rate[2];
@@ -626,9 +738,13 @@ module tb_mhj_col_reader
       command.cols[0].data_addr = 64'h0000_4000_0000 + 64'(pass * 13);
       command.cols[0].valid_addr = '0;
       first_beat_cycle = -1;
+      longest_run = 0;
       cmd_q.push_back(command);
       wait_all_done(400000);
       rate[pass] = 16384.0 / real'(last_beat_cycle - first_beat_cycle + 1);
+      $display("rate: longest run of back-to-back beats %0d", longest_run);
+      if (longest_run <= 2 * DEST_CREDITS)
+        $fatal(1, "beats ran back to back for only %0d cycles", longest_run);
       $display(
           "rate: %s start, %0d rows, %.2f rows a cycle from the first tuple, %.2f from the command",
           pass ? "unaligned" : "aligned", 16384, rate[pass],
@@ -701,6 +817,7 @@ module tb_mhj_col_reader
       "reset": test_reset(6);
       "rate": test_rate();
       "rate_mix": test_rate_mix();
+      "credits": test_credits(6);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -708,10 +825,11 @@ module tb_mhj_col_reader
     if (test_name != "rate" && test_name != "rate_mix" && nulls_out == 0)
       $fatal(1, "no null rows seen");
     if (test_name == "kill" && kills < 5) $fatal(1, "only %0d streams were killed", kills);
+    if (test_name == "kill" && dead_beats == 0) $fatal(1, "no beat of a killed job left the reader");
     if (test_name == "random" && SLOTS > 1 && slot_switches < 1000)
       $fatal(1, "slots interleaved only %0d times", slot_switches);
-    $display("%s: %0d streams, %0d beats, %0d rows, %0d nulls, %0d reads, %0d kills", test_name,
-             streams_done, beats_out, rows_out, nulls_out, requests, kills);
+    $display("%s: %0d streams, %0d beats, %0d rows, %0d nulls, %0d reads, %0d kills, %0d dead beats",
+             test_name, streams_done, beats_out, rows_out, nulls_out, requests, kills, dead_beats);
     $display("TEST PASSED");
     $finish;
   end

@@ -52,10 +52,9 @@ module tb_mhj_key_norm
   tuple_lane_t             beat_lane         [LANES];
   slot_job_t               slot_job          [SLOTS];
   slot_state_t             slot_state        [SLOTS];
-  logic                    ht_valid;
-  logic                    ht_ready = 1'b0;
-  beat_hdr_t               ht_hdr;
-  norm_lane_t              ht_lane           [LANES];
+  logic        [NUM_DESTS-1:0] out_valid;
+  beat_hdr_t               out_hdr;
+  norm_lane_t              out_lane          [LANES];
   err_evt_t                err;
   logic        [SLOTS-1:0] slot_idle;
 
@@ -70,13 +69,39 @@ module tb_mhj_key_norm
       .i_beat_lane (beat_lane),
       .i_slot_job  (slot_job),
       .i_slot_state(slot_state),
-      .o_ht_valid  (ht_valid),
-      .i_ht_ready  (ht_ready),
-      .o_ht_hdr    (ht_hdr),
-      .o_ht_lane   (ht_lane),
+      .o_out_valid (out_valid),
+      .o_out_hdr   (out_hdr),
+      .o_out_lane  (out_lane),
       .o_err       (err),
       .o_slot_idle (slot_idle)
   );
+
+  // destination queues, each drained at its own random ready
+  logic        [NUM_DESTS-1:0] dest_valid;
+  logic        [NUM_DESTS-1:0] dest_ready = '0;
+  beat_hdr_t                   dest_hdr    [NUM_DESTS];
+  norm_lane_t                  dest_lane   [NUM_DESTS][LANES];
+  logic        [NUM_DESTS-1:0] credit_return;
+  logic        [    SLOTS-1:0] queue_idle  [NUM_DESTS];
+
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_queue
+    mhj_key_norm_queue #(
+        .BUILD(BUILD)
+    ) u_queue (
+        .i_clk       (clk),
+        .i_rst_n     (rst_n),
+        .i_valid     (out_valid[dest]),
+        .i_hdr       (out_hdr),
+        .i_lane      (out_lane),
+        .o_valid     (dest_valid[dest]),
+        .i_ready     (dest_ready[dest]),
+        .o_hdr       (dest_hdr[dest]),
+        .o_lane      (dest_lane[dest]),
+        .o_credit    (credit_return[dest]),
+        .i_slot_state(slot_state),
+        .o_slot_idle (queue_idle[dest])
+    );
+  end
 
   // ===========================================================================
   // Reference model
@@ -318,7 +343,7 @@ module tb_mhj_key_norm
     beat.hdr.tag.slot = slot;
     beat.hdr.tag.epoch = epoch;
     beat.hdr.kind = (kind_pick < 9) ? KIND_BUILD : (kind_pick < 18) ? KIND_PROBE
-                                     : stream_kind_e'($urandom_range(2, 7));
+                                     : stream_kind_e'($urandom_range(2, 4));
     beat.hdr.last = 1'($urandom_range(7) == 0);
     for (int lane = 0; lane < LANES; lane++) begin
       beat.lane[lane].valid = (lane < count);
@@ -340,15 +365,25 @@ module tb_mhj_key_norm
   int       input_gap_pct = 20;
   int       ready_pct = 80;
   logic     in_accepted = 1'b0;
+  int       credits              [NUM_DESTS];
 
+  // The driver stands in for the column reader's pick: a beat is sent only
+  // against a credit of its destination, and the credit comes back from the
+  // destination's queue.
   always @(negedge clk) begin
-    ht_ready <= ($urandom_range(99) < ready_pct);
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      dest_ready[dest] <= ($urandom_range(99) < ready_pct);
+    end
     if (!rst_n) begin
       beat_valid <= 1'b0;
-    end else if (!beat_valid || in_accepted) begin
-      if (send_q.size() != 0 && $urandom_range(99) >= input_gap_pct) begin
+      for (int dest = 0; dest < NUM_DESTS; dest++) credits[dest] = DEST_CREDITS;
+    end else begin
+      for (int dest = 0; dest < NUM_DESTS; dest++) credits[dest] += int'(credit_return[dest]);
+      if (send_q.size() != 0 && $urandom_range(99) >= input_gap_pct &&
+          credits[beat_dest(send_q[0].hdr.kind)] != 0) begin
         in_beat_t beat;
         beat = send_q.pop_front();
+        credits[beat_dest(beat.hdr.kind)]--;
         beat_valid <= 1'b1;
         beat_hdr   <= beat.hdr;
         for (int lane = 0; lane < LANES; lane++) beat_lane[lane] <= beat.lane[lane];
@@ -362,10 +397,14 @@ module tb_mhj_key_norm
   // Checker
   // ===========================================================================
 
+  // Every beat leaves the normalizer in input order, a killed one included.
+  // Each queue then passes its live beats in that order and drops the others.
   exp_beat_t exp_q                [    $];
+  exp_beat_t fwd_q                [NUM_DESTS][$];
   job_tag_t  err_q                [    $];
   job_tag_t  killed_q             [    $];
   int        outputs = 0;
+  int        delivered = 0;
   int        errors_seen = 0;
   int        dropped_seen = 0;
   int        never_match_seen = 0;
@@ -379,25 +418,30 @@ module tb_mhj_key_norm
     return 1'b0;
   endfunction
 
-  function automatic logic lanes_match(exp_beat_t expected, output string why);
+  function automatic logic tag_dead(job_tag_t tag);
+    return !beat_live(slot_state[int'(tag.slot)], tag.epoch);
+  endfunction
+
+  function automatic logic lanes_match(exp_beat_t expected, norm_lane_t lanes[LANES],
+                                       output string why);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ht_lane[lane].valid !== expected.lane[lane].valid) begin
-        why = $sformatf("lane %0d valid %b expected %b", lane, ht_lane[lane].valid,
+      if (lanes[lane].valid !== expected.lane[lane].valid) begin
+        why = $sformatf("lane %0d valid %b expected %b", lane, lanes[lane].valid,
                         expected.lane[lane].valid);
         return 1'b0;
       end
       if (!expected.lane[lane].valid) continue;
-      if (ht_lane[lane].row !== expected.lane[lane].row
-          || ht_lane[lane].key !== expected.lane[lane].key
-          || ht_lane[lane].never_match !== expected.lane[lane].never_match
-          || ht_lane[lane].hash !== expected.lane[lane].hash) begin
+      if (lanes[lane].row !== expected.lane[lane].row
+          || lanes[lane].key !== expected.lane[lane].key
+          || lanes[lane].never_match !== expected.lane[lane].never_match
+          || lanes[lane].hash !== expected.lane[lane].hash) begin
         why = $sformatf(
             "lane %0d row %0d key %h nm %b hash %h, expected row %0d key %h nm %b hash %h",
             lane,
-            ht_lane[lane].row,
-            ht_lane[lane].key,
-            ht_lane[lane].never_match,
-            ht_lane[lane].hash,
+            lanes[lane].row,
+            lanes[lane].key,
+            lanes[lane].never_match,
+            lanes[lane].hash,
             expected.lane[lane].row,
             expected.lane[lane].key,
             expected.lane[lane].never_match,
@@ -415,18 +459,14 @@ module tb_mhj_key_norm
     if (!rst_n) begin
       if (beat_ready) $fatal(1, "input ready while in reset");
     end else begin
+      if (!beat_ready) $fatal(1, "input ready low outside reset");
 
       // slot idle, against the state before this edge
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic busy;
         busy = 1'b0;
-        foreach (exp_q[index]) begin
-          if (int'(exp_q[index].hdr.tag.slot) == slot && !tag_killed(exp_q[index].hdr.tag)) begin
-            busy = 1'b1;
-          end
-        end
+        foreach (exp_q[index]) if (int'(exp_q[index].hdr.tag.slot) == slot) busy = 1'b1;
         if (busy && slot_idle[slot]) $fatal(1, "slot %0d idle with beats inside", slot);
-        // Dropped beats leave at the skid head, so they may wait behind live ones.
         if (exp_q.size() == 0 && cycle - last_accept[slot] > 12 && !slot_idle[slot])
           $fatal(1, "slot %0d not idle with nothing inside", slot);
       end
@@ -441,44 +481,52 @@ module tb_mhj_key_norm
         for (int lane = 0; lane < LANES; lane++) beat.lane[lane] = beat_lane[lane];
         expected = model_beat(beat, slot_job[slot].plan);
         last_accept[slot] = cycle;
-        if ((beat_hdr.kind inside {KIND_BUILD, KIND_PROBE, KIND_SORT, KIND_PART_BUILD,
-                                   KIND_PART_PROBE}) && beat_live(
-                slot_state[slot], beat_hdr.tag.epoch
-            )) begin
-          exp_q.push_back(expected);
+        exp_q.push_back(expected);
+        if (beat_live(slot_state[slot], beat_hdr.tag.epoch)) begin
           if (expected.null_error) err_q.push_back(beat_hdr.tag);
         end else begin
           dropped_seen++;
         end
       end
 
-      // outputs
-      if (ht_valid && ht_ready) begin
+      // normalizer output: every beat, in order, to the destination of its kind
+      if (out_valid != '0) begin
         string why;
-        logic  matched;
-        matched = 1'b0;
-        while (exp_q.size() != 0) begin
-          if (exp_q[0].hdr == ht_hdr && lanes_match(exp_q[0], why)) begin
-            matched = 1'b1;
-            break;
-          end
-          if (!tag_killed(exp_q[0].hdr.tag)) break;
-          void'(exp_q.pop_front());
-        end
-        if (!matched) begin
-          if (exp_q.size() == 0)
-            $fatal(1, "unexpected beat slot %0d epoch %0d", ht_hdr.tag.slot, ht_hdr.tag.epoch);
-          if (exp_q[0].hdr != ht_hdr) $fatal(1, "header %p expected %p", ht_hdr, exp_q[0].hdr);
-          $fatal(1, "beat of slot %0d: %s", ht_hdr.tag.slot, why);
-        end
-        void'(exp_q.pop_front());
+        if (!$onehot(out_valid)) $fatal(1, "beat sent to %b", out_valid);
+        if (exp_q.size() == 0)
+          $fatal(1, "unexpected beat slot %0d epoch %0d", out_hdr.tag.slot, out_hdr.tag.epoch);
+        if (exp_q[0].hdr != out_hdr) $fatal(1, "header %p expected %p", out_hdr, exp_q[0].hdr);
+        if (out_valid != NUM_DESTS'(1) << beat_dest(out_hdr.kind))
+          $fatal(1, "kind %0d sent to %b", out_hdr.kind, out_valid);
+        if (!lanes_match(exp_q[0], out_lane, why))
+          $fatal(1, "beat of slot %0d: %s", out_hdr.tag.slot, why);
+        fwd_q[beat_dest(out_hdr.kind)].push_back(exp_q.pop_front());
         outputs++;
         for (int lane = 0; lane < LANES; lane++) begin
-          if (ht_lane[lane].valid && ht_lane[lane].never_match) never_match_seen++;
-          if (capture_keys && ht_lane[lane].valid) begin
-            captured_key[int'(ht_lane[lane].row)] = ht_lane[lane].key;
-            captured_never_match[int'(ht_lane[lane].row)] = ht_lane[lane].never_match;
+          if (out_lane[lane].valid && out_lane[lane].never_match) never_match_seen++;
+          if (capture_keys && out_lane[lane].valid) begin
+            captured_key[int'(out_lane[lane].row)] = out_lane[lane].key;
+            captured_never_match[int'(out_lane[lane].row)] = out_lane[lane].never_match;
           end
+        end
+      end
+
+      // queue outputs: the live beats in order, the dead ones dropped
+      for (int dest = 0; dest < NUM_DESTS; dest++) begin
+        if (dest_valid[dest] && dest_ready[dest]) begin
+          string why;
+          while (fwd_q[dest].size() != 0 && fwd_q[dest][0].hdr != dest_hdr[dest] &&
+                 tag_dead(fwd_q[dest][0].hdr.tag)) begin
+            void'(fwd_q[dest].pop_front());
+          end
+          if (fwd_q[dest].size() == 0)
+            $fatal(1, "queue %0d: unexpected beat slot %0d", dest, dest_hdr[dest].tag.slot);
+          if (fwd_q[dest][0].hdr != dest_hdr[dest])
+            $fatal(1, "queue %0d: header %p expected %p", dest, dest_hdr[dest], fwd_q[dest][0].hdr);
+          if (!lanes_match(fwd_q[dest][0], dest_lane[dest], why))
+            $fatal(1, "queue %0d: %s", dest, why);
+          void'(fwd_q[dest].pop_front());
+          delivered++;
         end
       end
 
@@ -504,13 +552,15 @@ module tb_mhj_key_norm
   // ===========================================================================
 
   function automatic int live_expected();
-    int count = 0;
-    foreach (exp_q[index]) if (!tag_killed(exp_q[index].hdr.tag)) count++;
+    int count = exp_q.size();
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      foreach (fwd_q[dest][index]) if (!tag_dead(fwd_q[dest][index].hdr.tag)) count++;
+    end
     return count;
   endfunction
 
-  // Beats and errors of killed jobs may be dropped anywhere, so the ones still
-  // expected after the drain are forgotten.
+  // Every queue must drain, dropping the beats of ended jobs, and every
+  // credit must be back once it has.
   task automatic wait_drained();
     int waited = 0;
     while (send_q.size() != 0 || beat_valid || live_expected() != 0) begin
@@ -519,7 +569,13 @@ module tb_mhj_key_norm
       if (waited > 200000) $fatal(1, "drain timed out, %0d beats expected", live_expected());
     end
     repeat (20) @(posedge clk);
-    exp_q = exp_q.find(entry) with (!tag_killed(entry.hdr.tag));
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      fwd_q[dest] = fwd_q[dest].find(entry) with (!tag_dead(entry.hdr.tag));
+      if (fwd_q[dest].size() != 0) $fatal(1, "queue %0d: %0d beats missing", dest, fwd_q[dest].size());
+      if (credits[dest] != DEST_CREDITS)
+        $fatal(1, "queue %0d: %0d credits back of %0d", dest, credits[dest], DEST_CREDITS);
+      if (queue_idle[dest] != '1) $fatal(1, "queue %0d not idle after the drain", dest);
+    end
     err_q = err_q.find(entry) with (!tag_killed(entry));
     if (exp_q.size() != 0) $fatal(1, "%0d beats missing", exp_q.size());
     if (err_q.size() != 0) $fatal(1, "%0d error events missing", err_q.size());
@@ -588,11 +644,13 @@ module tb_mhj_key_norm
       for (int slot = 0; slot < SLOTS; slot++) begin
         set_plan(slot, random_plan($urandom_range(1) ? OP_SORT : OP_JOIN));
       end
+      // A stale epoch now and then, which the queue drops.
       for (int index = 0; index < 200; index++) begin
-        int slot = $urandom_range(SLOTS - 1);
+        int     slot = $urandom_range(SLOTS - 1);
+        epoch_t epoch = slot_state[slot].epoch - epoch_t'($urandom_range(19) == 0);
         send_q.push_back(random_beat(
                          slot_t'(slot),
-                         slot_state[slot].epoch,
+                         epoch,
                          slot_job[slot].plan,
                          $urandom_range(
                              1
@@ -747,7 +805,6 @@ module tb_mhj_key_norm
             slot_t'(victim), slot_state[victim].epoch, slot_job[victim].plan, 5, next_row));
       end
       wait_drained();
-      exp_q.delete();
       err_q.delete();
     end
   endtask
@@ -768,6 +825,7 @@ module tb_mhj_key_norm
       repeat ($urandom_range(1, 4)) @(negedge clk);
       exp_q.delete();
       err_q.delete();
+      for (int dest = 0; dest < NUM_DESTS; dest++) fwd_q[dest].delete();
       // a beat is offered in the first cycle after reset
       for (int index = 0; index < 40; index++) begin
         int slot = $urandom_range(SLOTS - 1);
@@ -810,8 +868,9 @@ module tb_mhj_key_norm
           never_match_seen,
           dropped_seen
       );
-    $display("%s: %0d beats out, %0d errors, %0d never-match lanes, %0d beats dropped", test_name,
-             outputs, errors_seen, never_match_seen, dropped_seen);
+    if (delivered == 0) $fatal(1, "no beats left the queues");
+    $display("%s: %0d beats out, %0d delivered, %0d errors, %0d never-match lanes, %0d beats dropped",
+             test_name, outputs, delivered, errors_seen, never_match_seen, dropped_seen);
     $display("TEST PASSED");
     $finish;
   end

@@ -506,5 +506,7 @@ test runner reports without failing the run.
   fill is zero after the pass. A killed-mutant control (M09, M45) run through
   the same ABC flow is reported not equivalent. The liveness function of M39 is now one
   function in `mhj_pkg` shared by every unit, so the row mutates all of them. Row M35 was removed because its line is
-  gone from the merge tree's leaf feed. The sort rows were drawn with the unit
+  gone from the merge tree's leaf feed, and row M09 because its line went
+  with the key normalizer's input skid, which destination credits made
+  unnecessary. The sort rows were drawn with the unit
   name `sort` and their suite set by hand to the merge tree's suite.

@@ -1225,6 +1225,31 @@ module mhj_top
         int'(credit_return[dest]) == DEST_CREDITS);
   end
 
+  // A destination credit is either counted at the pick or held by one beat
+  // between the pick and its queue's registered return.
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest_credit_loop
+    int beats_held;
+
+    always_comb begin
+      beats_held = int'(u_col_reader.u_assembler.issue_valid_r &&
+                        beat_dest(u_col_reader.u_assembler.issue_r.hdr.kind) == beat_dest_e'(dest));
+      beats_held += int'(u_col_reader.u_assembler.read_valid_r &&
+                         beat_dest(u_col_reader.u_assembler.read_r.hdr.kind) == beat_dest_e'(dest));
+      beats_held += int'(u_col_reader.u_assembler.group_valid_r &&
+                         beat_dest(u_col_reader.u_assembler.group_r.hdr.kind) == beat_dest_e'(dest));
+      beats_held += int'(tuple_valid && beat_dest(tuple_hdr.kind) == beat_dest_e'(dest));
+      for (int stage = 0; stage < $bits(u_key_norm.stage_valid_r); stage++) begin
+        beats_held += int'(u_key_norm.stage_valid_r[stage] &&
+                           beat_dest(u_key_norm.stage_hdr_r[stage].kind) == beat_dest_e'(dest));
+      end
+      beats_held += int'(g_dest_queue[dest].u_queue.count) + int'(credit_return[dest]);
+    end
+
+    a_dest_credit_loop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(u_col_reader.u_assembler.credit_r[dest]) + beats_held == DEST_CREDITS);
+  end
+
   // merge feed buffer places
   a_idle_feed_places :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

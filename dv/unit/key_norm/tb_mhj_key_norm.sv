@@ -407,6 +407,8 @@ module tb_mhj_key_norm
   int        delivered = 0;
   int        errors_seen = 0;
   int        dropped_seen = 0;
+  int        stale_sent = 0;
+  logic      [NUM_DESTS-1:0] shown_r = '0;
   int        never_match_seen = 0;
   int        last_accept          [SLOTS];
   logic      capture_keys = 1'b0;
@@ -458,6 +460,7 @@ module tb_mhj_key_norm
     in_accepted <= beat_valid && beat_ready;
     if (!rst_n) begin
       if (beat_ready) $fatal(1, "input ready while in reset");
+      shown_r <= '0;
     end else begin
       if (!beat_ready) $fatal(1, "input ready low outside reset");
 
@@ -485,7 +488,7 @@ module tb_mhj_key_norm
         if (beat_live(slot_state[slot], beat_hdr.tag.epoch)) begin
           if (expected.null_error) err_q.push_back(beat_hdr.tag);
         end else begin
-          dropped_seen++;
+          stale_sent++;
         end
       end
 
@@ -511,13 +514,20 @@ module tb_mhj_key_norm
         end
       end
 
-      // queue outputs: the live beats in order, the dead ones dropped
+      // queue outputs: the live beats in order, the dead ones dropped. A head
+      // offered while live stays offered after its kill, and only such a head
+      // may show a dead tag.
       for (int dest = 0; dest < NUM_DESTS; dest++) begin
+        if (dest_valid[dest] && tag_dead(dest_hdr[dest].tag) && !shown_r[dest])
+          $fatal(1, "queue %0d: beat of ended job slot %0d epoch %0d offered", dest,
+                 dest_hdr[dest].tag.slot, dest_hdr[dest].tag.epoch);
+        shown_r[dest] <= dest_valid[dest] && !dest_ready[dest];
         if (dest_valid[dest] && dest_ready[dest]) begin
           string why;
           while (fwd_q[dest].size() != 0 && fwd_q[dest][0].hdr != dest_hdr[dest] &&
                  tag_dead(fwd_q[dest][0].hdr.tag)) begin
             void'(fwd_q[dest].pop_front());
+            dropped_seen++;
           end
           if (fwd_q[dest].size() == 0)
             $fatal(1, "queue %0d: unexpected beat slot %0d", dest, dest_hdr[dest].tag.slot);
@@ -570,7 +580,9 @@ module tb_mhj_key_norm
     end
     repeat (20) @(posedge clk);
     for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      dropped_seen += fwd_q[dest].size();
       fwd_q[dest] = fwd_q[dest].find(entry) with (!tag_dead(entry.hdr.tag));
+      dropped_seen -= fwd_q[dest].size();
       if (fwd_q[dest].size() != 0) $fatal(1, "queue %0d: %0d beats missing", dest, fwd_q[dest].size());
       if (credits[dest] != DEST_CREDITS)
         $fatal(1, "queue %0d: %0d credits back of %0d", dest, credits[dest], DEST_CREDITS);
@@ -869,8 +881,10 @@ module tb_mhj_key_norm
           dropped_seen
       );
     if (delivered == 0) $fatal(1, "no beats left the queues");
-    $display("%s: %0d beats out, %0d delivered, %0d errors, %0d never-match lanes, %0d beats dropped",
-             test_name, outputs, delivered, errors_seen, never_match_seen, dropped_seen);
+    if (test_name == "kill" && dropped_seen == 0) $fatal(1, "no beat of a killed job was dropped");
+    $display(
+        "%s: %0d beats out, %0d delivered, %0d errors, %0d never-match lanes, %0d stale beats sent, %0d beats dropped",
+        test_name, outputs, delivered, errors_seen, never_match_seen, stale_sent, dropped_seen);
     $display("TEST PASSED");
     $finish;
   end

@@ -313,8 +313,10 @@ cycle to any destination.
 
 A beat of a killed job still passes the column reader and the normalizer.
 Its queue drops it at the head, whatever the destination's ready, and
-returns its credit, so a kill loses no credit. Every count is full whenever
-the engine is idle.
+returns its credit, so a kill loses no credit. A head that was already
+offered when its job ended stays offered until the destination takes it,
+because a valid is never withdrawn, and the destination drops it by its
+epoch. Every count is full whenever the engine is idle.
 
 The memory port cannot deadlock because of three rules:
 

@@ -723,6 +723,47 @@ module tb_mhj_col_reader
     end
   endtask
 
+  // A slot whose destination takes nothing is started alone and left long
+  // enough to fetch all it can. Streams of other destinations started after
+  // that must still run to their end while it stays held.
+  task automatic test_credits_late(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int held_dest = round % NUM_DESTS;
+      int held_slot = round % SLOTS;
+      int waited = 0;
+      stream_kind_e kinds[NUM_DESTS] = '{KIND_PROBE, KIND_PART_PROBE, KIND_SORT};
+      col_cmd_t command;
+      for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = 100;
+      dest_pct[held_dest] = 0;
+      command = random_cmd(held_slot, 20000);
+      command.kind = kinds[held_dest];
+      cmd_q.push_back(command);
+      repeat (4000) @(posedge clk);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot == held_slot) continue;
+        command = random_cmd(slot, $urandom_range(400, 1500));
+        command.kind = kinds[(held_dest + 1) % NUM_DESTS];
+        cmd_q.push_back(command);
+      end
+      forever begin
+        logic others_done = (cmd_q.size() == 0) && !cmd_valid;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot != held_slot && (view[slot].busy || done_due[slot] != 0)) others_done = 1'b0;
+        end
+        if (others_done) break;
+        @(posedge clk);
+        waited++;
+        if (waited > 100000)
+          $fatal(1, "streams started after slot %0d was held did not finish in %0d cycles", held_slot,
+                 waited);
+      end
+      $display("credits_late: slot %0d held, the other slots finished in %0d cycles", held_slot,
+               waited);
+      dest_pct[held_dest] = 100;
+      wait_all_done(1000000);
+    end
+  endtask
+
   // One 8-byte column at a fixed 200-cycle latency with no backpressure.
   task automatic test_rate();
     real rate[2];
@@ -818,6 +859,7 @@ module tb_mhj_col_reader
       "rate": test_rate();
       "rate_mix": test_rate_mix();
       "credits": test_credits(6);
+      "credits_late": test_credits_late(3);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

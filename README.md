@@ -58,7 +58,7 @@ active-low reset serve the whole block.
 | Memory port: 64 read and 32 write IDs, credits, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, four rows a cycle with one to four key columns | Built |
-| Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash | Built |
+| Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |
 | Hash table: 16 banks, 12-entry dispatch window, hazards, all six join types on chip, match-bit scan | Built |
 | Overflow chains: bucket spill to a chain log in 1 KiB bursts, 256-bit chain filter, chain engine with 64 walks, chain match bits, log scan | Built |
 | Sort: 16-record bitonic run generator, run writer, 64-way four-wide merge tree with forecasting, multi-pass merging through run lists | Built |
@@ -348,9 +348,7 @@ test runner reports without failing the run.
   full buffer at a time (three
   cycles without a draw). The
   partition reader's ceiling is one read beat a cycle, two records on the large
-  build and one on the small. A partitioner stall holds the shared key
-  normalizer, and so the column streams of every slot, as a run generator stall
-  does.
+  build and one on the small.
 - The isolation target is missed after two attempts at measuring it. The
   bus-only tests (`iso_commit`, `iso_abort`, `iso_part`, and the isolation
   check of `abort_reclaim` and `abort_spill`) take the longest run of cycles in
@@ -384,20 +382,30 @@ test runner reports without failing the run.
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
-- The interface specification and the architecture describe three changes
+- The interface specification and the architecture describe two changes
   whose RTL is not built yet: pending completion entries reserved at the
   grant, with job end no longer waiting for completion ring room or for four
   cycles of quiet (interface specification, sections 5.2, 12.1 and 15.5);
-  read and write ID floors and caps (section 14.2); and destination credits
-  at the key normalizer's output (architecture, section 6). The RTL still
-  takes an end only while the completion queue has room, after four cycles
-  of quiet, so a host that stalls completions can hold a job's resources past
-  512 cycles; the chain engine's 52 and the merge tree's 60 read credits can
-  still hold nearly all 64 read IDs; and a held partitioner or run generator
-  still stops the shared key normalizer. The top-level tests of these
-  changes (`cq_pending`, `hold_spill`, `hold_sort`, `kill_then_each`,
-  `id_floors`) are in `make regress` only and listed as known failures, and
-  none has been run to its end.
+  and read and write ID floors and caps (section 14.2). The RTL still takes
+  an end only while the completion queue has room, after four cycles of
+  quiet, so a host that stalls completions can hold a job's resources past
+  512 cycles, and the chain engine's 52 and the merge tree's 60 read credits
+  can still hold nearly all 64 read IDs. Their top-level tests (`cq_pending`,
+  `id_floors`) are in `make regress` only and listed as known failures.
+- Destination credits at the key normalizer's output are built (architecture,
+  section 6), so a held partitioner or run generator no longer stops the
+  normalizer. A held job still stops jobs started after it, through the
+  column reader's block pool (16 blocks of 512 B a column on the large build,
+  8 on the small). The held slot keeps fetching until the pool is full and
+  frees no block while its destination has no credit, so a later job's
+  stream gets no block until the hold ends. The held-writer tests
+  (`hold_spill`, `hold_sort`, `credit_part_hold`, `credit_sort_hold`) and the
+  column reader's `credits_late` fail for this reason and are listed as known
+  failures. The pool needs a reservation for every slot, which its size
+  does not allow at the probe rate, so the fix waits for a decision on the
+  pool size. `kill_then_each` passes on the large build (every job within 1%
+  of its rate alone after a kill of each kind). The small build's top-level
+  credit tests have not been run.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge

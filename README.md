@@ -127,7 +127,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.27 with 8-byte keys (met); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.25 with 8-byte keys (met, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -312,7 +312,7 @@ Each line names a feature not built, a missed or unmeasured target, or a weaknes
 with its reason. Tests that fail are listed in `dv/known_failures.txt`, which the
 test runner reports without failing the run.
 
-- The probe target is met with 8-byte keys (3.27 probes a cycle) and missed
+- The probe target is met with 8-byte keys (3.25 probes a cycle) and missed
   with 12- and 16-byte keys (2.69 and 2.35) and as a full outer join (2.64)
   (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after a second
   attempt (chain read credits raised from 40 to 52, the log scan run beside
@@ -399,13 +399,13 @@ test runner reports without failing the run.
   8 on the small). The held slot keeps fetching until the pool is full and
   frees no block while its destination has no credit, so a later job's
   stream gets no block until the hold ends. The held-writer tests
-  (`hold_spill`, `hold_sort`, `credit_part_hold`, `credit_sort_hold`) and the
-  column reader's `credits_late` fail for this reason and are listed as known
-  failures. The pool needs a reservation for every slot, which its size
-  does not allow at the probe rate, so the fix waits for a decision on the
-  pool size. `kill_then_each` passes on the large build (every job within 1%
-  of its rate alone after a kill of each kind). The small build's top-level
-  credit tests have not been run.
+  (`hold_spill`, `credit_part_hold`, `credit_sort_hold` on both builds,
+  `hold_sort` on the large one) and the column reader's `credits_late` fail
+  for this reason and are listed as known failures. The pool needs a
+  reservation for every slot, which its size does not allow at the probe
+  rate, so the fix waits for a decision on the pool size. `kill_then_each`
+  (every job within 1.3% of its rate alone after a kill of each kind) and
+  `credit_kill` pass on both builds.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge

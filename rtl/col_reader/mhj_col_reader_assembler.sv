@@ -76,22 +76,22 @@ module mhj_col_reader_assembler
   // Slot state
   // ===========================================================================
 
-  logic         [SLOTS-1:0]                                              run_r;
-  job_tag_t     [SLOTS-1:0]                                              tag_r;
-  stream_kind_e [SLOTS-1:0]                                              kind_r;
-  row_t         [SLOTS-1:0]                                              rows_left_r;
-  row_t         [SLOTS-1:0]                                              row_next_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              used_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              width_log2_r;
-  logic         [SLOTS-1:0][ NUM_DESTS-1:0]                              dest_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              bitmap_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
+  logic         [SLOTS-1:0]                                             run_r;
+  job_tag_t     [SLOTS-1:0]                                             tag_r;
+  stream_kind_e [SLOTS-1:0]                                             kind_r;
+  row_t         [SLOTS-1:0]                                             rows_left_r;
+  row_t         [SLOTS-1:0]                                             row_next_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              used_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0]              width_log2_r;
+  logic         [SLOTS-1:0][NUM_DESTS-1:0]                              dest_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              bitmap_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
 
   // bitmap chunks, two a column
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0][CHUNK_W-1:0] chunk_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][           1:0]              chunk_count_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0]                              chunk_head_r;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0][CHUNK_W-1:0] chunk_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0]              chunk_count_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              chunk_head_r;
+  logic         [SLOTS-1:0][ KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
 
   // ===========================================================================
   // Destination credits
@@ -127,10 +127,10 @@ module mhj_col_reader_assembler
   // ===========================================================================
 
   // A group whose slice runs past the end of its beat needs the pair.
-  logic         [SLOTS-1:0][LANE_CNT_W-1:0]                              group_rows;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][   BEAT_LOG2:0]              data_end;
-  logic         [SLOTS-1:0][  KEY_COLS-1:0][  CHUNK_LOG2:0]              bit_end;
-  logic         [SLOTS-1:0]                                              slot_ready;
+  logic [SLOTS-1:0][LANE_CNT_W-1:0]               group_rows;
+  logic [SLOTS-1:0][  KEY_COLS-1:0][ BEAT_LOG2:0] data_end;
+  logic [SLOTS-1:0][  KEY_COLS-1:0][CHUNK_LOG2:0] bit_end;
+  logic [SLOTS-1:0]                               slot_ready;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -388,12 +388,12 @@ module mhj_col_reader_assembler
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot_load[slot]) begin
-        tag_r[slot]        <= i_load_tag;
-        kind_r[slot]       <= i_load_kind;
-        dest_r[slot]       <= '0;
+        tag_r[slot]                          <= i_load_tag;
+        kind_r[slot]                         <= i_load_kind;
+        dest_r[slot]                         <= '0;
         dest_r[slot][beat_dest(i_load_kind)] <= 1'b1;
-        row_next_r[slot]   <= i_load_row_base;
-        width_log2_r[slot] <= i_load_width_log2;
+        row_next_r[slot]                     <= i_load_row_base;
+        width_log2_r[slot]                   <= i_load_width_log2;
         for (int col = 0; col < KEY_COLS; col++) begin
           used_r[slot][col]    <= (col < int'(i_load_num_cols));
           bitmap_r[slot][col]  <= i_load_bitmap[col] && (col < int'(i_load_num_cols));

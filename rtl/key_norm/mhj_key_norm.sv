@@ -9,23 +9,23 @@ module mhj_key_norm
     localparam int     LANES = num_lanes(BUILD),
     localparam int     SLOTS = num_slots(BUILD)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // tuples from the column reader
-    input  logic                    i_beat_valid,
-    output logic                    o_beat_ready,
-    input  beat_hdr_t               i_beat_hdr,
-    input  tuple_lane_t             i_beat_lane [LANES],
+    input  logic                        i_beat_valid,
+    output logic                        o_beat_ready,
+    input  beat_hdr_t                   i_beat_hdr,
+    input  tuple_lane_t                 i_beat_lane [LANES],
     // plans and slot state
-    input  slot_job_t               i_slot_job  [SLOTS],
-    input  slot_state_t             i_slot_state[SLOTS],
+    input  slot_job_t                   i_slot_job  [SLOTS],
+    input  slot_state_t                 i_slot_state[SLOTS],
     // destination queues, one valid a destination
     output logic        [NUM_DESTS-1:0] o_out_valid,
     output beat_hdr_t                   o_out_hdr,
     output norm_lane_t                  o_out_lane  [LANES],
     // status
-    output err_evt_t                o_err,
-    output logic        [SLOTS-1:0] o_slot_idle
+    output err_evt_t                    o_err,
+    output logic        [    SLOTS-1:0] o_slot_idle
 );
 
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -185,10 +185,10 @@ module mhj_key_norm
     if (!i_rst_n) begin
       err_r <= '0;
     end else begin
-      err_r.valid  <= stage_load[ST_CRC] && slot_set#(SLOTS)::tag_live(
-          i_slot_state, '0, stage_hdr_r[ST_PACK].tag) &&
-          (|pack_null_error);
-      err_r.tag    <= stage_hdr_r[ST_PACK].tag;
+      err_r.valid <= stage_load[ST_CRC] && slot_set#(SLOTS)::tag_live(
+          i_slot_state, '0, stage_hdr_r[ST_PACK].tag
+      ) && (|pack_null_error);
+      err_r.tag <= stage_hdr_r[ST_PACK].tag;
       err_r.status <= ST_NULL_KEY;
     end
   end

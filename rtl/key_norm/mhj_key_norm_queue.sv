@@ -10,21 +10,21 @@ module mhj_key_norm_queue
     localparam int     LANES = num_lanes(BUILD),
     localparam int     SLOTS = num_slots(BUILD)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // beats from the key normalizer, covered by credits
-    input  logic                   i_valid,
-    input  beat_hdr_t              i_hdr,
-    input  norm_lane_t             i_lane      [LANES],
+    input  logic                    i_valid,
+    input  beat_hdr_t               i_hdr,
+    input  norm_lane_t              i_lane      [LANES],
     // destination
-    output logic                   o_valid,
-    input  logic                   i_ready,
-    output beat_hdr_t              o_hdr,
-    output norm_lane_t             o_lane      [LANES],
+    output logic                    o_valid,
+    input  logic                    i_ready,
+    output beat_hdr_t               o_hdr,
+    output norm_lane_t              o_lane      [LANES],
     // credits and slot state
-    output logic                   o_credit,
-    input  slot_state_t            i_slot_state[SLOTS],
-    output logic       [SLOTS-1:0] o_slot_idle
+    output logic                    o_credit,
+    input  slot_state_t             i_slot_state[SLOTS],
+    output logic        [SLOTS-1:0] o_slot_idle
 );
 
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -42,16 +42,16 @@ module mhj_key_norm_queue
   // Queue
   // ===========================================================================
 
-  logic        [ BEAT_W-1:0] in_data;
-  logic        [ BEAT_W-1:0] head_data;
-  logic                      head_valid;
-  logic                      head_live;
-  logic                      pop;
-  logic                      push;
-  logic                      room;
-  logic        [COUNT_W-1:0] count;
-  beat_hdr_t                 head_hdr;
-  norm_lane_t                head_lane [LANES];
+  logic       [ BEAT_W-1:0] in_data;
+  logic       [ BEAT_W-1:0] head_data;
+  logic                     head_valid;
+  logic                     head_live;
+  logic                     pop;
+  logic                     push;
+  logic                     room;
+  logic       [COUNT_W-1:0] count;
+  beat_hdr_t                head_hdr;
+  norm_lane_t               head_lane  [LANES];
 
   assign push = i_valid && i_rst_n;
 
@@ -130,9 +130,9 @@ module mhj_key_norm_queue
       slot_count_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_count_r[slot] <= slot_count_r[slot]
-            + COUNT_W'(push && int'(slot_index(i_hdr.tag.slot)) == slot)
-            - COUNT_W'(pop && int'(slot_index(head_hdr.tag.slot)) == slot);
+        slot_count_r[slot] <=
+            slot_count_r[slot] + COUNT_W'(push && int'(slot_index(i_hdr.tag.slot)) == slot) -
+            COUNT_W'(pop && int'(slot_index(head_hdr.tag.slot)) == slot);
       end
     end
   end
@@ -160,7 +160,9 @@ module mhj_key_norm_queue
 
   always_comb begin
     slot_total = '0;
-    for (int slot = 0; slot < SLOTS; slot++) slot_total = slot_total + (COUNT_W + 2)'(slot_count_r[slot]);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_total = slot_total + (COUNT_W + 2)'(slot_count_r[slot]);
+    end
   end
 
   a_slot_count :

@@ -405,7 +405,9 @@ test runner reports without failing the run.
   reservation for every slot, which its size does not allow at the probe
   rate, so the fix waits for a decision on the pool size. `kill_then_each`
   (every job within 1.3% of its rate alone after a kill of each kind) and
-  `credit_kill` pass on both builds.
+  `credit_kill` pass on both builds. The three destination queues hold 14
+  beats each in flops, about 33,000 on the large build, and have not been
+  synthesized.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge

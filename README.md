@@ -58,7 +58,7 @@ active-low reset serve the whole block.
 | Memory port: 64 read and 32 write IDs, credits, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, four rows a cycle with one to four key columns | Built |
-| Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash | Built |
+| Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |
 | Hash table: 16 banks, 12-entry dispatch window, hazards, all six join types on chip, match-bit scan | Built |
 | Overflow chains: bucket spill to a chain log in 1 KiB bursts, 256-bit chain filter, chain engine with 64 walks, chain match bits, log scan | Built |
 | Sort: 16-record bitonic run generator, run writer, 64-way four-wide merge tree with forecasting, multi-pass merging through run lists | Built |
@@ -127,7 +127,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.27 with 8-byte keys (met); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.25 with 8-byte keys (met, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -312,7 +312,7 @@ Each line names a feature not built, a missed or unmeasured target, or a weaknes
 with its reason. Tests that fail are listed in `dv/known_failures.txt`, which the
 test runner reports without failing the run.
 
-- The probe target is met with 8-byte keys (3.27 probes a cycle) and missed
+- The probe target is met with 8-byte keys (3.25 probes a cycle) and missed
   with 12- and 16-byte keys (2.69 and 2.35) and as a full outer join (2.64)
   (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after a second
   attempt (chain read credits raised from 40 to 52, the log scan run beside
@@ -348,9 +348,7 @@ test runner reports without failing the run.
   full buffer at a time (three
   cycles without a draw). The
   partition reader's ceiling is one read beat a cycle, two records on the large
-  build and one on the small. A partitioner stall holds the shared key
-  normalizer, and so the column streams of every slot, as a run generator stall
-  does.
+  build and one on the small.
 - The isolation target is missed after two attempts at measuring it. The
   bus-only tests (`iso_commit`, `iso_abort`, `iso_part`, and the isolation
   check of `abort_reclaim` and `abort_spill`) take the longest run of cycles in
@@ -396,13 +394,25 @@ test runner reports without failing the run.
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
 - Read and write ID floors and caps (interface specification, section 14.2)
-  and destination credits at the key normalizer's output (architecture,
-  section 6) are specified but not built. The chain engine's 52 and the merge
-  tree's 60 read credits can still hold nearly all 64 read IDs, and a held
-  partitioner or run generator still stops the shared key normalizer. The
-  top-level tests of these changes (`hold_spill`, `hold_sort`,
-  `kill_then_each`, `id_floors`) are in `make regress` only and listed as
-  known failures, and none has been run to its end.
+  are specified but not built. The chain engine's 52 and the merge tree's 60
+  read credits can still hold nearly all 64 read IDs. Their top-level test
+  (`id_floors`) is in `make regress` only and listed as a known failure.
+- Destination credits at the key normalizer's output are built (architecture,
+  section 6), so a held partitioner or run generator no longer stops the
+  normalizer. A held job still stops jobs started after it, through the
+  column reader's block pool (16 blocks of 512 B a column on the large build,
+  8 on the small). The held slot keeps fetching until the pool is full and
+  frees no block while its destination has no credit, so a later job's
+  stream gets no block until the hold ends. The held-writer tests
+  (`hold_spill`, `credit_part_hold`, `credit_sort_hold` on both builds,
+  `hold_sort` on the large one) and the column reader's `credits_late` fail
+  for this reason and are listed as known failures. The pool needs a
+  reservation for every slot, which its size does not allow at the probe
+  rate, so the fix waits for a decision on the pool size. `kill_then_each`
+  (every job within 1.3% of its rate alone after a kill of each kind) and
+  `credit_kill` pass on both builds. The three destination queues hold 14
+  beats each in flops, about 33,000 on the large build, and have not been
+  synthesized.
 - `cpl_pending` has not been run on the large build since its check that
   another context takes the released slot was corrected, and stays a known
   failure there until it passes. It passes on the small build, and
@@ -515,5 +525,7 @@ test runner reports without failing the run.
   fill is zero after the pass. A killed-mutant control (M09, M45) run through
   the same ABC flow is reported not equivalent. The liveness function of M39 is now one
   function in `mhj_pkg` shared by every unit, so the row mutates all of them. Row M35 was removed because its line is
-  gone from the merge tree's leaf feed. The sort rows were drawn with the unit
+  gone from the merge tree's leaf feed, and row M09 because its line went
+  with the key normalizer's input skid, which destination credits made
+  unnecessary. The sort rows were drawn with the unit
   name `sort` and their suite set by hand to the merge tree's suite.

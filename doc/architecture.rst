@@ -700,6 +700,16 @@ boundary. Consecutive runs are contiguous and share bursts. Every write is
 checked against the output buffer size, and a write past it ends the job
 with an output overflow and the rows that fit.
 
+A closed burst is queued for sending while fewer than two queued bursts wait
+to be read out of the buffer. Its request is offered to the memory port once
+its first beat has been read, or earlier while at least two beats of older
+bursts wait in the four-beat W queue and its read stage. From then on the
+buffer reads stay ahead of the W pulls up to the burst's last beat, so W never
+waits on the buffer once a request is taken. The next request therefore
+reaches the port while the burst before it streams, which hides the port's
+request path (about seven cycles from request to the first data pull), and W
+carries a beat every cycle from one burst to the next.
+
 12 Job end and abort
 ====================
 
@@ -711,7 +721,7 @@ before it reports idle, so the sequencer has seen the job's last error when
 the slot turns quiet, and it takes the status and the rows then. An abort or
 error instead raises a discard for the slot's epoch at once. Units drop the
 slot's beats and stop issuing for it, issued bursts finish and their
-responses are discarded. Result bursts that the writer had started reading
+responses are discarded. Result bursts whose requests the writer had queued
 are still written, so a killed job also waits for quiet before its rows are
 taken.
 

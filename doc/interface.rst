@@ -1437,7 +1437,7 @@ A write of 1 to CTRL.ABORT clears ENABLE and ends every granted job of the
 context with ST_ABORTED, in ring order:
 
 * The active job stops issuing at once, except for result bursts the
-  result writer has started. Its bursts already issued finish, their
+  result writer has queued. Its bursts already issued finish, their
   responses are discarded, and its resources are freed. Its rows count the
   records handed to memory, which lie whole at the start of the buffer
   (section 15.4). They are taken when the slot is quiet.
@@ -1468,15 +1468,16 @@ outcome, with rows and output consistent with the status written.
 15.4 Result bursts after a kill
 -------------------------------
 
-An abort, an error or a failed commit check kills the job. The result
-writer closes the bursts of a job in address order and sends them in that
-order. A closed burst whose first beat has been read from the burst buffer
-when the kill reaches the writer is written whole, because its request may
-already be with the memory port, and its rows count. Every later burst of
-the job and the burst still open are dropped, and their rows do not count.
-The rows of a killed job are therefore exactly the records of the bursts
-the memory port accepted, and they form a prefix of the job's output. With
-ST_MEM_ERROR on an output write the bytes of that write are not defined.
+An abort, an error or a failed commit check kills the job. The result writer
+closes the bursts of a job in address order and sends them in that order. A
+closed burst whose request has been queued when the kill reaches the writer
+is written whole, and its rows count. The writer queues a request while
+fewer than two queued bursts wait to be read from its burst buffer. Every
+later burst of the job and the burst still open are dropped, and their rows
+do not count. The rows of a killed job are therefore exactly the records of
+the bursts the memory port accepted, and they form a prefix of the job's
+output. With ST_MEM_ERROR on an output write the bytes of that write are not
+defined.
 
 15.5 Resource return
 --------------------

@@ -55,10 +55,12 @@ module mhj_result_writer_burst
   localparam int SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int W_DEPTH = 4;
   localparam int REQ_DEPTH = 4;
-  localparam int CREDIT_W = $clog2(W_DEPTH + 1);
+  localparam int SENT_DEPTH = 2;
+  localparam int COUNT_W = $clog2(W_DEPTH + 1);
+  localparam int CREDIT_W = $clog2(W_DEPTH + SENT_DEPTH + 2);
 
   typedef logic [OFFSET_W-1:0] offset_t;
-  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [COUNT_W-1:0] count_t;
   typedef logic [AXI_DW-1:0] beat_data_t;
   typedef logic [SEG_W-1:0] seg_t;
 
@@ -196,9 +198,9 @@ module mhj_result_writer_burst
   // Closed bursts, in request order
   // ===========================================================================
 
-  burst_t                            head;
-  logic                              head_valid;
-  logic                              head_pop;
+  burst_t                            closed_head;
+  logic                              closed_valid;
+  logic                              closed_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // never full, one segment per entry
   logic   [$clog2(SEGMENTS + 1)-1:0] closed_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -214,49 +216,96 @@ module mhj_result_writer_burst
       .i_valid(close_push),
       .o_ready(closed_ready),
       .i_data (close_burst),
+      .o_valid(closed_valid),
+      .i_ready(closed_pop),
+      .o_data (closed_head),
+      .o_count(closed_count)
+  );
+
+  // ===========================================================================
+  // Request raise, ahead of the data
+  // ===========================================================================
+
+  // A burst is sent or dropped when its request would be raised. After that
+  // it always goes out whole, because the port may already have seen the
+  // request. Raising the next request while the burst before it streams hides
+  // the port's request path, so W carries a beat every cycle across bursts.
+  req_entry_t raise_req;
+  logic       raise_drop;
+  logic       raise;
+  logic       req_ready;
+  logic       sent_ready;
+  ctx_t       raise_ctx;
+
+  always_comb begin
+    raise_ctx = i_slot_job[0].ctx;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (closed_head.slot == slot_t'(slot)) raise_ctx = i_slot_job[slot].ctx;
+    end
+  end
+
+  assign raise_drop = closed_valid && !slot_set#(SLOTS)::tag_live(
+      i_slot_state, '0, {closed_head.slot, closed_head.epoch}
+  );
+  assign raise = closed_valid && !raise_drop && req_ready && sent_ready;
+  assign closed_pop = raise_drop || raise;
+
+  always_comb begin
+    raise_req.req.addr    = closed_head.addr;
+    raise_req.req.len     = MEM_LEN_W'(closed_head.last);
+    raise_req.req.tag     = '{slot: closed_head.slot, epoch: closed_head.epoch};
+    raise_req.req.ctx     = raise_ctx;
+    raise_req.req.host    = 1'b0;
+    raise_req.req.scratch = 1'b0;
+    raise_req.req.user    = MEM_USER_W'({closed_head.slot, closed_head.epoch});
+    raise_req.unit_count  = closed_head.unit_count;
+    raise_req.slot        = closed_head.slot;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // its epoch and count went with the request
+  burst_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_valid;
+  logic head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // readiness is enough
+  logic [$clog2(SENT_DEPTH + 1)-1:0] sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhj_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(raise),
+      .o_ready(sent_ready),
+      .i_data (closed_head),
       .o_valid(head_valid),
       .i_ready(head_pop),
       .o_data (head),
-      .o_count(closed_count)
+      .o_count(sent_count)
   );
 
   // ===========================================================================
   // Read ahead into the W queue
   // ===========================================================================
 
-  // A burst is sent or dropped when its first beat would be read. After that
-  // it always goes out whole, because its request may already be raised.
-  offset_t                     read_beat_r;
-  logic                        head_drop;
-  logic                        head_read;
-  logic                        head_last;
-  logic                        w_room;
-  logic                        req_room;
-  logic                        read_valid_r;
-  logic                        read_first_r;
-  logic                        read_last_r;
-  logic       [BEAT_UNITS-1:0] read_mask_r;
-  slot_t                       read_slot_r;
-  req_entry_t                  read_req_r;
-  logic       [  CREDIT_W-1:0] w_count;
-  logic       [  CREDIT_W-1:0] req_count;
-  ctx_t                        head_ctx;
+  offset_t                  read_beat_r;
+  logic                     head_read;
+  logic                     head_last;
+  logic                     w_room;
+  logic                     read_valid_r;
+  logic                     read_first_r;
+  logic                     read_last_r;
+  logic    [BEAT_UNITS-1:0] read_mask_r;
+  slot_t                    read_slot_r;
+  logic    [   COUNT_W-1:0] w_count;
 
-  always_comb begin
-    head_ctx = i_slot_job[0].ctx;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (head.slot == slot_t'(slot)) head_ctx = i_slot_job[slot].ctx;
-    end
-  end
-
-  assign head_drop = head_valid && read_beat_r == '0 && !slot_set#(SLOTS)::tag_live(
-      i_slot_state, '0, {head.slot, head.epoch}
-  );
-  assign w_room = (w_count + credit_t'(read_valid_r)) < credit_t'(W_DEPTH);
-  assign req_room = (req_count + credit_t'(read_valid_r && read_first_r)) < credit_t'(REQ_DEPTH);
-  assign head_read = head_valid && !head_drop && w_room && (read_beat_r != '0 || req_room);
+  assign w_room = (w_count + count_t'(read_valid_r)) < count_t'(W_DEPTH);
+  assign head_read = head_valid && w_room;
   assign head_last = (read_beat_r == head.last);
-  assign head_pop = head_drop || (head_read && head_last);
+  assign head_pop = head_read && head_last;
 
   assign ram_rd_en = head_read;
   assign ram_rd_addr = {head.seg, head.addr[BEAT_LSB+:OFFSET_W] + read_beat_r};
@@ -276,18 +325,9 @@ module mhj_result_writer_burst
     if (head_read) begin
       read_first_r <= (read_beat_r == '0);
       read_last_r <= head_last;
-      read_mask_r  <= ((read_beat_r == '0) ? head.first_mask : '1) &
-                      (head_last ? head.last_mask : '1);
+      read_mask_r <= ((read_beat_r == '0) ? head.first_mask : '1) &
+                     (head_last ? head.last_mask : '1);
       read_slot_r <= head.slot;
-      read_req_r.req.addr <= head.addr;
-      read_req_r.req.len <= MEM_LEN_W'(head.last);
-      read_req_r.req.tag <= '{slot: head.slot, epoch: head.epoch};
-      read_req_r.req.ctx <= head_ctx;
-      read_req_r.req.host <= 1'b0;
-      read_req_r.req.scratch <= 1'b0;
-      read_req_r.req.user <= MEM_USER_W'({head.slot, head.epoch});
-      read_req_r.unit_count <= head.unit_count;
-      read_req_r.slot <= head.slot;
     end
   end
 
@@ -302,8 +342,10 @@ module mhj_result_writer_burst
   logic                      w_pop;
   req_entry_t                req_head;
   logic                      req_valid;
-  logic                      req_ready;
   logic                      req_fire;
+  /* verilator lint_off UNUSEDSIGNAL */  // readiness is enough
+  logic       [ COUNT_W-1:0] req_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [CREDIT_W-1:0] credit_r;
 
   assign w_in = '{data: ram_rd_data, mask: read_mask_r, last: read_last_r, slot: read_slot_r};
@@ -324,8 +366,6 @@ module mhj_result_writer_burst
       .o_count(w_count)
   );
 
-  // A request is raised together with its first beat, so W never waits on
-  // the buffer once the request is taken.
   mhj_fifo #(
       .WIDTH($bits(req_entry_t)),
       .DEPTH(REQ_DEPTH)
@@ -333,16 +373,44 @@ module mhj_result_writer_burst
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(read_valid_r && read_first_r),
+      .i_valid(raise),
       .o_ready(req_ready),
-      .i_data (read_req_r),
+      .i_data (raise_req),
       .o_valid(req_valid),
-      .i_ready(i_wr_req_ready && i_rst_n),
+      .i_ready(req_fire),
       .o_data (req_head),
       .o_count(req_count)
   );
 
-  assign o_wr_req_valid  = req_valid && i_rst_n;
+  // A request is offered once its burst's first beat has been read, or while
+  // two beats wait in the W queue and its read stage. From then on the read
+  // stage stays ahead of the W pulls up to the burst's last beat, so W never
+  // waits on the buffer once the request is taken. The second case lets the
+  // request go out while the burst before it streams.
+  localparam int LEAD_W = $clog2(REQ_DEPTH + SENT_DEPTH + 2) + 1;
+
+  typedef logic signed [LEAD_W-1:0] lead_t;
+
+  // bursts started less requests taken
+  lead_t started_ahead_r;
+  logic  req_started;
+  logic  beats_ahead;
+  logic  req_offered_r;
+
+  assign req_started = started_ahead_r > 0;
+  assign beats_ahead = (w_count + count_t'(read_valid_r)) >= count_t'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_ahead_r <= '0;
+      req_offered_r   <= 1'b0;
+    end else begin
+      started_ahead_r <= started_ahead_r + lead_t'(read_valid_r && read_first_r) - lead_t'(req_fire);
+      req_offered_r <= o_wr_req_valid && !i_wr_req_ready;
+    end
+  end
+
+  assign o_wr_req_valid  = req_valid && (req_started || beats_ahead || req_offered_r) && i_rst_n;
   assign o_wr_req        = req_head.req;
   assign req_fire        = o_wr_req_valid && i_wr_req_ready;
   assign o_wr_data_valid = w_valid && (credit_r != '0) && i_rst_n;
@@ -379,6 +447,7 @@ module mhj_result_writer_burst
     free_nxt = free_r;
     if (beat_write && !beat_open) free_nxt[free_seg] = 1'b0;
     if (head_pop) free_nxt[head.seg] = 1'b1;
+    if (raise_drop) free_nxt[closed_head.seg] = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (open_release[slot]) free_nxt[open_seg_r[slot]] = 1'b1;
     end
@@ -398,7 +467,7 @@ module mhj_result_writer_burst
       end else begin
         bursts_r[slot] <= bursts_r[slot]
             + BURSTS_W'(close_push && close_burst.slot == slot_t'(slot))
-            - BURSTS_W'(head_drop && head.slot == slot_t'(slot))
+            - BURSTS_W'(raise_drop && closed_head.slot == slot_t'(slot))
             - BURSTS_W'(w_pop && w_head.last && w_head.slot == slot_t'(slot));
 
         if (req_fire && req_head.slot == slot_t'(slot)) begin
@@ -452,11 +521,16 @@ module mhj_result_writer_burst
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> w_ready);
 
-  a_req_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r && read_first_r |-> req_ready);
-
   a_w_continuous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r != '0 |-> o_wr_data_valid);
+
+  a_started_ahead_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(started_ahead_r) >= -(SENT_DEPTH + 1) && int'(started_ahead_r) <= REQ_DEPTH);
+
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(credit_r) <= W_DEPTH + SENT_DEPTH + 1);
 
   a_seg_free_on_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

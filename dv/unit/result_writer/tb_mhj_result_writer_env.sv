@@ -57,6 +57,7 @@ module tb_mhj_result_writer_env
   bit                         sort_jobs = 1'b0;
   bit                         resets = 1'b0;
   bit                         throughput = 1'b0;
+  int                         req_to_data = 0;
   int                         active_slots = SLOTS;
 
   // ===========================================================================
@@ -153,6 +154,7 @@ module tb_mhj_result_writer_env
     addr_t addr;
     int    beats_left;
     int    job;
+    int    data_at;
   } burst_t;
   burst_t        bursts       [$];
   int            b_due        [$];
@@ -254,7 +256,8 @@ module tb_mhj_result_writer_env
         if (wr_req.ctx != jobs[job].ctx || wr_req.host || wr_req.scratch) begin
           $fatal(1, "request context or flags wrong");
         end
-        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job});
+        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job,
+                           data_at: cycle + req_to_data});
       end
 
       // After a kill, requests already queued may still follow one another,
@@ -320,7 +323,10 @@ module tb_mhj_result_writer_env
 
   always @(negedge i_clk) begin
     wr_req_ready  = rst_n && (throughput || random_pct(aw_ready_pct) != 0);
-    wr_data_ready = rst_n && bursts.size() != 0 && (throughput || random_pct(w_ready_pct) != 0);
+    // A burst's data is pulled req_to_data cycles after its request at the
+    // earliest, as the memory port's firewall and ID stages delay it.
+    wr_data_ready = rst_n && bursts.size() != 0 && cycle >= bursts[0].data_at &&
+        (throughput || random_pct(w_ready_pct) != 0);
 
     wr_resp_valid = 1'b0;
     if (b_due.size() != 0 && b_due[0] <= cycle) begin
@@ -693,6 +699,13 @@ module tb_mhj_result_writer_env
       "reset", "small_reset":   resets = 1'b1;
       "throughput", "small_throughput": begin
         throughput    = 1'b1;
+        jobs_per_slot = 2;
+        max_units     = 4000;
+        active_slots  = 1;
+      end
+      "throughput_port", "small_throughput_port": begin
+        throughput    = 1'b1;
+        req_to_data   = 7;
         jobs_per_slot = 2;
         max_units     = 4000;
         active_slots  = 1;

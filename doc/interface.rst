@@ -1471,7 +1471,7 @@ outcome, with rows and output consistent with the status written.
 An abort, an error or a failed commit check kills the job. The result writer
 closes the bursts of a job in address order and sends them in that order. A
 closed burst whose request has been queued when the kill reaches the writer
-is written whole, and its rows count. The writer queues a request while
+is written whole, and its rows count. The writer queues a request only while
 fewer than two queued bursts wait to be read from its burst buffer. Every
 later burst of the job and the burst still open are dropped, and their rows
 do not count. The rows of a killed job are therefore exactly the records of

@@ -129,14 +129,14 @@ The figures below were measured by the testbenches named in the last column.
 |---|---|---|---|
 | Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.27 with 8-byte keys (met); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
-| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
+| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.27 random (missed, read 0.80, write 0.82), 3.87 all-equal (met, read 0.93, write 0.97), 3.87 presorted (met, read 0.93, write 0.97); 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge credit limit (60), seeds 43 to 45 | none | 3.67 random, 3.81 equal, 3.80 presorted (3.63, 3.80 and 3.79 before the merge cell of 24 records) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 | `make test` (run generator `throughput`) |
-| Result writer W beats a cycle | none | 0.95 to 0.97 | `make test` (result writer `throughput`) |
+| Result writer W beats a cycle | none | 0.95 to 0.97; with the memory port's request path modelled as seven cycles from request to first data pull, 0.95 large and 0.96 small (0.71 and 0.82 when a request waited for its first beat) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput_port`) |
 | Partition spill records a cycle, 200-cycle latency | none | 0.97 large build, 0.53 small build | `make regress` (top `part_rate`) |
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
@@ -327,23 +327,21 @@ test runner reports without failing the run.
   probes a cycle against one (0.95 as a full outer join), counted from its
   first column read to its last output write, which includes one memory
   latency.
-- The sort target is missed at the top level after a second attempt: 2.93
-  records a cycle on random keys and 3.04 on equal and presorted keys against
-  3.5 (`sort_rate_random`, `sort_rate_equal`, `sort_rate_presorted`); the best
-  random figure, 3.02, was measured with 48 merge read credits. In the merge
-  tree's own testbench a read held 235 cycles under 48 credits gave 3.2 to
-  3.4, and 60 credits give 3.63 to 3.80 there (`rate_port_random`,
-  `rate_port_equal`, `rate_port_presorted`), but 60 credits did not raise the
-  top-level figure. The tests report about 9 output writes outstanding (peak
-  10) over the final pass, so the output path is the next suspect; the stall
-  counters of `+sort_stats` have not been run. A reading of the result
-  writer points at its burst request, which is raised only when the burst's
-  first beat is read out, so W idles about four cycles a 1 KiB burst (about
-  80% of cycles, near 3.2 records a cycle). Raising the request ahead of the
-  data was tried in the writer's own testbench (0.95 W beats a cycle against
-  a modelled seven-cycle request path) but broke its check that W stays valid
-  while a taken request waits for data, and was not kept. The sort tests now
-  print the read and write channel beats a cycle over the final pass.
+- The sort target is met with all-equal and presorted keys (3.87 records a
+  cycle) and missed with random keys (3.27 against 3.5, `sort_rate_random`).
+  The result writer used to raise a burst's request only when the burst's
+  first beat was read out of its buffer, so W idled for the memory port's
+  request path at every 1 KiB burst and the root was blocked on about 22% of
+  the final pass (2.96 random, 3.03 equal and presorted). The writer now
+  queues requests up to two bursts ahead, and its W data waits for the port on
+  under 2% of the final pass (23% before). With random keys the stall counters
+  of `+sort_stats` now show the root starved on 18% of the cycles and blocked
+  on none, the merge read credits (60) at their limit on 31% and the merge
+  read request waiting on 27%, so the leaf feed is the next limit. The merge
+  tree's own testbench reaches 3.67 under the same credit limit
+  (`rate_port_random`). The run writer still raises a request with its burst's
+  first beat, which limits run generation and intermediate merge passes but
+  not the measured final pass.
 - Partitioned joins run end to end. The partitioner's page sequencer takes one
   full buffer at a time (three
   cycles without a draw). The

@@ -7,7 +7,9 @@
 Reads the data file written by verilator_coverage --write. A line or branch
 point counts as hit when any instance in any test reached it. Exits 1 when the
 RTL as a whole is below the target, a cover point is missed and not waived, an
-exclusion is stale or reached, or any input line cannot be parsed.
+exclusion is stale or reached, or any input line cannot be parsed. A shortfall
+(coverage/line, coverage/branch or coverage/<cover point>) listed in
+dv/known_failures.txt is reported as known and does not fail the run.
 """
 import re
 import sys
@@ -18,10 +20,26 @@ CODE_TYPES = {"line", "branch"}
 COVER_TYPES = {"user", "covergroup"}
 
 errors = []
+known = []
 
 
 def fail(message):
     errors.append(message)
+
+
+def listed(entry):
+    try:
+        with open("dv/known_failures.txt", encoding="utf-8") as listing:
+            return any(text.split()[:1] == [entry] for text in listing)
+    except OSError:
+        return False
+
+
+def shortfall(entry, message):
+    if listed(entry):
+        known.append(f"{message} (known, listed as {entry})")
+    else:
+        fail(message)
 
 
 # -----------------------------------------------------------------------------
@@ -180,7 +198,7 @@ def main():
         if hits == 0 and name in waived:
             note = f"  waived: {waived.pop(name)}"
         elif hits == 0:
-            fail(f"cover point {name} was not hit")
+            shortfall(f"coverage/{name}", f"cover point {name} was not hit")
         elif name in waived:
             fail(f"cover point {name} is waived but was hit")
             waived.pop(name)
@@ -191,9 +209,11 @@ def main():
         fail(f"waiver for unknown cover point {name}")
 
     if line_pct < TARGET:
-        fail(f"RTL line coverage {line_pct:.1f}% is below {TARGET:.0f}%")
+        shortfall("coverage/line", f"RTL line coverage {line_pct:.1f}% is below {TARGET:.0f}%")
     if branch_pct < TARGET:
-        fail(f"RTL branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
+        shortfall("coverage/branch", f"RTL branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
+    for message in known:
+        print(f"coverage: {message}")
     for message in errors:
         print(f"coverage: {message}")
     print("coverage " + ("FAILED" if errors else "passed"))

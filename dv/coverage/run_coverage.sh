@@ -16,10 +16,9 @@ mkdir -p "$out"
 # ----------------------------------------------------------------------------
 # coverage list
 # ----------------------------------------------------------------------------
-# Every unit suite and the top-level tests without their own wall-clock limit,
-# on both builds.
+# The CI list: every test line of every suite that is not marked regress.
 tests_of() {
-  grep -v '^\s*#' "$1" | grep -v '^\s*$' | grep -v -- '+wall_seconds=' | awk '{print $1}'
+  grep -v '^\s*#' "$1" | grep -v '^\s*$' | grep -v '[[:space:]]regress$' | awk '{print $1}'
 }
 
 # ----------------------------------------------------------------------------

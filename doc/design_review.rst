@@ -295,3 +295,14 @@ findings are listed below.
        it sends the build or the partition read commands (architecture,
        sections 8.1 and 13). Not yet built
      - ``iso_sweep`` (not yet written)
+   * - R4-7
+     - One context's walk of 64 probes down a chain of 2,000 equal keys
+       fills the chain engine's 64 entries, and its later walks wait in the
+       hash table's walk queues. One credit covers the walk queues of every
+       lane, so the table's input stays closed to every slot (118,179 of
+       147,600 cycles), the key normalizer's output stalls, and the other
+       contexts' column reads and merge passes stop
+     - High
+     - None yet. The walk queues need a credit a slot, or a bound on the
+       queued walks of one slot, so that another slot's lookups still enter
+     - ``id_floors`` (``make regress``, failing and listed)

@@ -31,7 +31,7 @@ mkdir -p "$build"
 # collect build variants
 # ----------------------------------------------------------------------------
 variants=()
-for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
+for list in dv/top/tests*.txt dv/unit/*/tests*.txt; do
   [ -f "$list" ] || continue
   suite_dir=$(dirname "$list")
   suite=${suite_dir#dv/}
@@ -91,7 +91,11 @@ build_one() {
     2:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
   esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
-  if verilator --binary --timing --assert -j 2 "${opt[@]}" \
+  # The top-level builds take longest, so they start first and split their
+  # C++ into more groups to compile side by side.
+  local threads=2
+  [ "$(basename "$suite_dir")" = top ] && threads=4
+  if verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -f "$files" $extra \
       -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then

@@ -45,6 +45,10 @@ for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
   for test in $(tests_of "$list"); do
     dat="$dir/$test.dat"
     result=$(cat "$dir/$test.result" 2>/dev/null || echo "no result")
+    # A listed failing test stops before it writes its data
+    if [[ $result == FAIL* ]] && grep -q "^$variant/$test[[:space:]]" dv/known_failures.txt; then
+      echo "known failing $variant/$test: no data taken"; continue
+    fi
     if [ ! -f "$dat" ]; then
       echo "missing $variant/$test: no coverage data (run COVERAGE=1 dv/run_tests.sh)"
     elif [ ! "$dat" -nt "$sim" ]; then

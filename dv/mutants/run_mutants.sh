@@ -5,7 +5,7 @@
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
 # Each row runs against the tests named in its last column, building only
 # their variants (built with FAST_BUILD=2, since a killing test is short), or
-# against its whole suite when the column is empty. Those
+# against its whole suite (FAST_BUILD=1) when the column is empty. Those
 # tests must pass on the unmodified tree, and a missing result is made first.
 # A row whose named tests no longer kill it runs against its whole suite. A
 # row named "-" survives its suite and must be waived in waivers.tsv or proved
@@ -73,7 +73,10 @@ PY
 # run tests in the copy: KILLED, NOBUILD or SURVIVED
 run_in_copy() {
   local copy=$1 variants=$2 tests=$3 out
-  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=2 COVERAGE=0 \
+  # no C++ optimization for one named test, some for a whole suite
+  local fast=1
+  [ -n "$tests" ] && fast=2
+  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=$fast COVERAGE=0 \
     BUILD_DIR=build/test dv/run_tests.sh 2>&1)
   if grep -q '(build failed' <<<"$out"; then echo NOBUILD
   elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo KILLED
@@ -106,7 +109,7 @@ run_row() {
   if [ "$mode" = find ]; then
     local variant out best
     for variant in $(cheapest_first $variants); do
-      out=$(cd "$copy" && VARIANTS="$variant" JOBS=2 FAST_BUILD=2 COVERAGE=0 BUILD_DIR=build/test \
+      out=$(cd "$copy" && VARIANTS="$variant" JOBS=2 FAST_BUILD=1 COVERAGE=0 BUILD_DIR=build/test \
         dv/run_tests.sh 2>&1)
       if grep -q '(build failed' <<<"$out"; then echo "$id NOBUILD"; rm -rf "$copy"; return; fi
       best=$(grep -E '^FAIL ' <<<"$out" | grep -v 'wall-clock time-out' | awk '{print $2}' |

@@ -9,9 +9,8 @@
 # A test line that ends in the word "regress" runs only with REGRESS=1 (make
 # regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
 # names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
-# quicker local turnaround, FAST_BUILD=units does so for the unit suites
-# only, whose tests are short next to their builds, and FAST_BUILD=2 compiles
-# the C++ without optimization, for a single short test. COVERAGE=1 builds with
+# quicker local turnaround, and FAST_BUILD=units does so for the unit suites
+# only, whose tests are short next to their builds. COVERAGE=1 builds with
 # line, branch and cover-point coverage and writes each test's <test>.dat
 # beside its log, for make coverage.
 set -u
@@ -88,7 +87,6 @@ build_one() {
   local opt=(-O2) start=$SECONDS
   case "$fast:$variant" in
     1:* | units:unit-*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
-    2:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
   esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
   # The top-level builds take longest, so they start first and split their

@@ -4,9 +4,11 @@
 # =============================================================================
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
 # Each row runs against the tests named in its last column, building only
-# their variants (built with FAST_BUILD=2, since a killing test is short), or
-# against its whole suite (FAST_BUILD=1) when the column is empty. Those
-# tests must pass on the unmodified tree, and a missing result is made first.
+# their variants, or against its whole suite when the column is empty, built
+# with FAST_BUILD=1. Without any C++ optimization a fault that hangs a test
+# reaches the wall-clock limit, which is no kill, before the cycle watchdog.
+# Those tests must pass on the unmodified tree, and a missing result is made
+# first.
 # A row whose named tests no longer kill it runs against its whole suite. A
 # row named "-" survives its suite and must be waived in waivers.tsv or proved
 # equivalent: a proof recorded in proved.tsv for the same file and row hashes
@@ -73,10 +75,7 @@ PY
 # run tests in the copy: KILLED, NOBUILD or SURVIVED
 run_in_copy() {
   local copy=$1 variants=$2 tests=$3 out
-  # no C++ optimization for one named test, some for a whole suite
-  local fast=1
-  [ -n "$tests" ] && fast=2
-  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=$fast COVERAGE=0 \
+  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=1 COVERAGE=0 \
     BUILD_DIR=build/test dv/run_tests.sh 2>&1)
   if grep -q '(build failed' <<<"$out"; then echo NOBUILD
   elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo KILLED

@@ -100,9 +100,9 @@ mutants, prints the wall time of each phase and fails if any phase fails.
 `JOBS` follows `nproc`. Unit testbenches are built with less C++
 optimization (`FAST_BUILD=units`), because their builds take longer than their
 tests, and the top-level testbenches are built first with their C++ split
-into four groups, because they take longest. A mutant copy is built with no
-C++ optimization when it runs one named test, and with less optimization when
-it runs its whole suite.
+into four groups, because they take longest. Mutant copies are built with
+less C++ optimization too. Without any, a fault that hangs a test reached the
+wall-clock limit of 600 s, which is no kill, before the cycle watchdog.
 
 Each mutant row names the tests that kill it, and only their build variants
 are built and run. Those tests must pass on the unmodified tree. A row whose
@@ -117,22 +117,22 @@ waiver already says that no test can kill them;
 `dv/mutants/run_mutants.sh --suite` runs every row against its whole suite and
 `--find` finds each row's shortest killing test.
 
-`.ci/run` was run to its end once on a clean clone with an empty home folder
-and 8 jobs, on the revision before the top-level builds were moved to the
-front, while the machine also ran a whole-design synthesis and one other
-engineer's simulations (load average 9 to 22). Its phase times are in the
-following table. It misses the aim of 20 minutes with 8 jobs, and the aim of
-under 90 minutes with 2 jobs was not measured.
+`.ci/run` was run once on a clean clone with an empty home folder and 8
+jobs, on the revision before the top-level builds were moved to the front and
+before the mutant copies went back to some C++ optimization, while the machine
+also ran a whole-design synthesis and another engineer's simulations (load
+average 9 to 22). Its phase times are in the following table. The run was
+stopped in its mutant phase, so it has no total. The aim of 20 minutes with 8
+jobs is missed, and the aim of under 90 minutes with 2 jobs was not measured.
 
 | Phase | Wall time, 8 jobs |
 |---|---|
-| lint | PH_LINT |
-| test, with coverage (406 passed, 14 listed as known) | PH_TEST |
-| coverage | PH_COV |
-| elab | PH_ELAB |
-| formal | PH_FORMAL |
-| mutants | PH_MUT |
-| total | PH_TOTAL |
+| lint | 1 min 30 s, passed |
+| test, with coverage (406 passed, 14 listed as known) | 72 min 51 s, passed |
+| coverage | 0 min 14 s, failed on the listed failing tests, which write no data; passed on the same data once they were left out |
+| elab | 2 min 39 s, passed |
+| formal | 0 min 35 s, passed |
+| mutants | stopped after 38 minutes, with copies built without C++ optimization, in which hash table faults that hang a test ran to the 600 s wall-clock limit |
 
 The top-level testbench builds took 1,994 s (large) and 1,425 s (small) of
 that run, and the longest test was `equal_keys` on the large build (1,073 s).
@@ -523,8 +523,9 @@ test runner reports without failing the run.
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.
 - `.ci/run` misses its aim of 20 minutes with 8 jobs (see Continuous
-  integration for the one timed run), and a run with 2 jobs has not been
-  timed. The top-level builds and tests with coverage take most of it.
+  integration for the one timed run, whose mutant phase was stopped), and a
+  run with 2 jobs has not been timed. The top-level builds and tests with
+  coverage take most of it.
   `dv/mutants/proved.tsv` records the proofs of M10, M14, M30, M31, M32 and
   M36, so CI runs them again only when their files or rows change. Only M07,
   M08 and M44 name their killing tests; the other rows run against their

@@ -531,7 +531,11 @@ test runner reports without failing the run.
   M08 and M44 name their killing tests; the other rows run against their
   whole suite until `run_mutants.sh --find` has named theirs, which was
   started but not run to its end. `make grant_plant` has not yet been run to
-  its end.
+  its end. In one run of eight rows, four side by side, the hash table rows
+  M19, M21 and M22 were reported as survivors of their whole suites, while
+  M19 run alone on the small build failed 14 of its 17 tests; the cause was
+  not found, and M21 and M22 were not run alone. M19 now names its killing
+  test.
 - One context's chain walks can close the hash table's input to every slot.
   A walk of 64 probes down a chain of 2,000 equal keys fills the chain
   engine's 64 entries, and its later walks wait in the table's walk queues,

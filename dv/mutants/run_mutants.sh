@@ -72,11 +72,16 @@ open(path, 'w').write('\n'.join(lines))
 PY
 }
 
+# the test runner's output in the copy
+tests_in_copy() {
+  (cd "$1" && VARIANTS="$2" TESTS="$3" JOBS=2 FAST_BUILD=1 COVERAGE=0 \
+    BUILD_DIR=build/test dv/run_tests.sh 2>&1)
+}
+
 # run tests in the copy: KILLED, NOBUILD or SURVIVED
 run_in_copy() {
-  local copy=$1 variants=$2 tests=$3 out
-  out=$(cd "$copy" && VARIANTS="$variants" TESTS="$tests" JOBS=2 FAST_BUILD=1 COVERAGE=0 \
-    BUILD_DIR=build/test dv/run_tests.sh 2>&1)
+  local out
+  out=$(tests_in_copy "$1" "$2" "$3")
   if grep -q '(build failed' <<<"$out"; then echo NOBUILD
   elif grep -E '^FAIL ' <<<"$out" | grep -qv 'wall-clock time-out'; then echo KILLED
   else echo SURVIVED; fi
@@ -108,8 +113,7 @@ run_row() {
   if [ "$mode" = find ]; then
     local variant out best
     for variant in $(cheapest_first $variants); do
-      out=$(cd "$copy" && VARIANTS="$variant" JOBS=2 FAST_BUILD=1 COVERAGE=0 BUILD_DIR=build/test \
-        dv/run_tests.sh 2>&1)
+      out=$(tests_in_copy "$copy" "$variant" "")
       if grep -q '(build failed' <<<"$out"; then echo "$id NOBUILD"; rm -rf "$copy"; return; fi
       best=$(grep -E '^FAIL ' <<<"$out" | grep -v 'wall-clock time-out' | awk '{print $2}' |
         while read -r entry; do
@@ -173,7 +177,7 @@ reference_gap() {
     done
   done
 }
-export -f suite_variants make_copy run_in_copy survivor run_row ci_tests reference_gap cheapest_first
+export -f suite_variants make_copy tests_in_copy run_in_copy survivor run_row ci_tests reference_gap cheapest_first
 export root work mode
 
 # ----------------------------------------------------------------------------

@@ -1236,9 +1236,11 @@ outstanding.
 
 Each read client and each write client of the memory port has a floor and a
 cap on the requests it holds. A request is held from the cycle the port
-accepts it until its last read beat is delivered, its write response is
-taken, or its refusal by the window check is settled. The port accepts a
-request from a client when either of these holds:
+accepts it until its last read beat is delivered or discarded, its write
+response is taken or discarded, or its refusal by the window check is
+settled. A kill therefore frees none of the requests it leaves in the port
+(section 15.2). The port accepts a request from a client when either of these
+holds:
 
 * the client holds fewer requests than its floor, or
 * the client holds fewer requests than its cap, and the shared part has room.
@@ -1250,6 +1252,12 @@ below its floor never waits for another client to free an ID. While the
 address channel accepts and the reorder buffer has room for the request, a
 read or write client below its floor is accepted within 8 cycles of raising
 its request, whatever the other clients hold.
+
+A floor stays reserved while its client raises no request, for example
+because every job it serves has been killed, and no other client can use it.
+While a set of clients of one direction keep requesting and the others hold
+nothing, the most requests held at once is the sum of their floors plus the
+smaller of the shared part and the sum of their caps less their floors.
 
 The floors and caps of the read clients are listed below. The shared part
 holds 51 read IDs on the large build and 23 on the small build.

@@ -24,6 +24,24 @@ module mhj_mem_port #(
         mhj_pkg::WR_PART: mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_PART),
         default: mhj_mem_port_pkg::CREDIT_OTHER
     },
+    parameter int RD_FLOORS[NRD] = '{
+        mhj_pkg::RD_HOST: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_HOST),
+        mhj_pkg::RD_SCHED: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_SCHED),
+        mhj_pkg::RD_COL: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_COL),
+        mhj_pkg::RD_CHAIN: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_CHAIN),
+        mhj_pkg::RD_MERGE: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_MERGE),
+        mhj_pkg::RD_PART: mhj_mem_port_pkg::rd_floor(BUILD, mhj_pkg::RD_PART),
+        default: mhj_mem_port_pkg::FLOOR_OTHER
+    },
+    parameter int WR_FLOORS[NWR] = '{
+        mhj_pkg::WR_HOST: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_HOST),
+        mhj_pkg::WR_RESULT: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_RESULT),
+        mhj_pkg::WR_CHAIN: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_CHAIN),
+        mhj_pkg::WR_MATCH: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_MATCH),
+        mhj_pkg::WR_RUN: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_RUN),
+        mhj_pkg::WR_PART: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_PART),
+        default: mhj_mem_port_pkg::FLOOR_OTHER
+    },
     // bit c set: read client c takes its beats in arrival order
     parameter bit [NRD-1:0] RD_ARRIVAL = NRD'((1 << mhj_pkg::RD_CHAIN) | (1 << mhj_pkg::RD_MERGE)),
     localparam int SLOTS = mhj_pkg::num_slots(BUILD),
@@ -187,8 +205,10 @@ module mhj_mem_port #(
   mhj_pkg::job_tag_t                   rd_err_tag;
 
   mhj_mem_port_arb #(
-      .N      (NRD),
-      .CREDITS(RD_CREDITS)
+      .N     (NRD),
+      .IDS   (RD_IDS),
+      .FLOORS(RD_FLOORS),
+      .CAPS  (RD_CREDITS)
   ) u_rd_arb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -335,8 +355,10 @@ module mhj_mem_port #(
   mhj_pkg::job_tag_t                   wr_err_tag;
 
   mhj_mem_port_arb #(
-      .N      (NWR),
-      .CREDITS(WR_CREDITS)
+      .N     (NWR),
+      .IDS   (WR_IDS),
+      .FLOORS(WR_FLOORS),
+      .CAPS  (WR_CREDITS)
   ) u_wr_arb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

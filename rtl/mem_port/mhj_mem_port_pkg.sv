@@ -1,11 +1,11 @@
 // =============================================================================
-// mhj_mem_port_pkg.sv : memory port credit defaults and tag liveness
+// mhj_mem_port_pkg.sv : memory port floors, caps and tag liveness
 // =============================================================================
 
 package mhj_mem_port_pkg;
 
   // ===========================================================================
-  // Credit defaults
+  // Credit caps
   // ===========================================================================
 
   localparam int CREDIT_W = 8;
@@ -16,7 +16,7 @@ package mhj_mem_port_pkg;
   localparam int RD_CREDIT_COL_SMALL = 24;
   localparam int WR_CREDIT_HOST = 4;
   localparam int WR_CREDIT_RES_LARGE = 24;
-  localparam int WR_CREDIT_RES_SMALL = 12;
+  localparam int WR_CREDIT_RES_SMALL = 11;
   localparam int CREDIT_OTHER = 4;
 
   // Node reads run about 0.2 a cycle at the probe target and hold their ID
@@ -27,8 +27,8 @@ package mhj_mem_port_pkg;
 
   // 56 B a cycle of 256-byte leaf block reads is 0.22 reads a cycle. A read
   // holds its credit about 235 cycles at 200 cycles of memory latency, so the
-  // merge tree needs about 52 in flight and gets 60 of the 64 IDs for margin.
-  localparam int RD_CREDIT_MERGE_LARGE = 60;
+  // merge tree needs about 52 in flight, all its floor and the shared part.
+  localparam int RD_CREDIT_MERGE_LARGE = 52;
   localparam int RD_CREDIT_MERGE_SMALL = 24;
 
   // The chain log leaves as 1 KiB bursts, about one per 30 cycles at four
@@ -46,9 +46,9 @@ package mhj_mem_port_pkg;
   localparam int WR_CREDIT_RUN_SMALL = 8;
 
   // Partition spill leaves as 256-byte bursts, about one per 6 cycles at the
-  // spill rate, so 32 cover 200 cycles.
-  localparam int WR_CREDIT_PART_LARGE = 32;
-  localparam int WR_CREDIT_PART_SMALL = 16;
+  // spill rate. The cap is the partitioner's floor plus the shared part.
+  localparam int WR_CREDIT_PART_LARGE = 26;
+  localparam int WR_CREDIT_PART_SMALL = 11;
   // Read-back keeps 16 reads of 1 KiB in flight, the whole reorder buffer, to
   // reach one beat a cycle at 200 cycles of latency.
   localparam int RD_CREDIT_PART_LARGE = 16;
@@ -80,6 +80,38 @@ package mhj_mem_port_pkg;
       mhj_pkg::WR_PART:   return small_build ? WR_CREDIT_PART_SMALL : WR_CREDIT_PART_LARGE;
       default:            return CREDIT_OTHER;
     endcase
+  endfunction
+
+  // ===========================================================================
+  // Credit floors
+  // ===========================================================================
+
+  // Floors are reserved out of the IDs, and the rest is shared up to the caps.
+  // The large build's read floors leave 51 shared IDs, so the merge tree can
+  // reach 52 and the chain engine and column reader 60 between them.
+  localparam int RD_FLOOR_COL_LARGE = 5;
+  localparam int RD_FLOOR_COL_SMALL = 3;
+  localparam int RD_FLOOR_CHAIN_LARGE = 4;
+  localparam int RD_FLOOR_CHAIN_SMALL = 2;
+  localparam int WR_FLOOR_WIDE_LARGE = 2;
+  localparam int FLOOR_OTHER = 1;
+
+  function automatic int rd_floor(mhj_pkg::build_e build, int client);
+    logic small_build;
+    small_build = (build == mhj_pkg::BUILD_SMALL);
+    case (client)
+      mhj_pkg::RD_COL:   return small_build ? RD_FLOOR_COL_SMALL : RD_FLOOR_COL_LARGE;
+      mhj_pkg::RD_CHAIN: return small_build ? RD_FLOOR_CHAIN_SMALL : RD_FLOOR_CHAIN_LARGE;
+      default:           return FLOOR_OTHER;
+    endcase
+  endfunction
+
+  // result writes and partition spill get two on the large build
+  function automatic int wr_floor(mhj_pkg::build_e build, int client);
+    logic wide;
+    wide = (build == mhj_pkg::BUILD_LARGE) &&
+        (client == mhj_pkg::WR_RESULT || client == mhj_pkg::WR_PART);
+    return wide ? WR_FLOOR_WIDE_LARGE : FLOOR_OTHER;
   endfunction
 
   // chain and merge reads take their beats in arrival order

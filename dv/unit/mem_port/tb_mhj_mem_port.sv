@@ -29,9 +29,17 @@ module tb_mhj_mem_port
   localparam int RD_IDS = num_rd_ids(BUILD);
   localparam int WR_IDS = num_wr_ids(BUILD);
 
-  // Credits add up to more than the ID pools, so ID exhaustion is exercised.
-  localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 28, 16, 24, 8} : '{8, 8, 56, 40, 48, 16};
-  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 16, 4, 4, 8, 16} : '{8, 32, 8, 4, 16, 32};
+  // Caps add up to more than the ID pools, so ID exhaustion is exercised. The
+  // merge tree and partitioner caps are their floors plus the shared part.
+  localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 26, 16, 24, 8} : '{8, 8, 56, 40, 52, 16};
+  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 11, 4, 4, 8, 11} : '{8, 26, 8, 4, 16, 26};
+
+  // ID floors and the acceptance bound of the interface specification
+  localparam int RD_FLOORS[NRD] = SMALL ? '{1, 1, 3, 2, 1, 1} : '{1, 1, 5, 4, 1, 1};
+  localparam int WR_FLOORS[NWR] = SMALL ? '{1, 1, 1, 1, 1, 1} : '{1, 2, 1, 1, 1, 2};
+  localparam int RD_SHARED = SMALL ? 23 : 51;
+  localparam int WR_SHARED = SMALL ? 10 : 24;
+  localparam int FLOOR_WAIT = 8;
   localparam bit [NRD-1:0] ARRIVAL = NRD'((1 << RD_CHAIN) | (1 << RD_MERGE));
   localparam int OWN_OUTSTANDING = mhj_scratch_pkg::OWN_OUTSTANDING;
 
@@ -910,6 +918,37 @@ module tb_mhj_mem_port
   end
 
   // ===========================================================================
+  // Floor waits
+  // ===========================================================================
+
+  // Cycles a request has waited while its client held fewer than its floor.
+  int rd_floor_wait[NRD];
+  int wr_floor_wait[NWR];
+  int rd_floor_wait_max[NRD];
+  int wr_floor_wait_max[NWR];
+
+  always @(posedge clk) begin
+    for (int client = 0; client < NRD; client++) begin
+      if (!rst_n || !rd_req_valid[client] || rd_req_ready[client]) begin
+        rd_floor_wait[client] = 0;
+      end else if (rd_outstanding[client] < RD_FLOORS[client]) begin
+        rd_floor_wait[client]++;
+        if (rd_floor_wait[client] > rd_floor_wait_max[client])
+          rd_floor_wait_max[client] = rd_floor_wait[client];
+      end
+    end
+    for (int client = 0; client < NWR; client++) begin
+      if (!rst_n || !wr_req_valid[client] || wr_req_ready[client]) begin
+        wr_floor_wait[client] = 0;
+      end else if (wr_outstanding[client] < WR_FLOORS[client]) begin
+        wr_floor_wait[client]++;
+        if (wr_floor_wait[client] > wr_floor_wait_max[client])
+          wr_floor_wait_max[client] = wr_floor_wait[client];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Test steps
   // ===========================================================================
 
@@ -1150,8 +1189,47 @@ module tb_mhj_mem_port
     end
   endtask
 
-  // Many long reads and writes must reach every ID of both pools.
+  // A client requests while it has a tag that has not been killed. Host
+  // requests are never killed.
+  function automatic bit requesting(int client, bit write);
+    job_tag_t tags[$];
+    if (write ? client == WR_HOST : client == RD_HOST) return 1'b1;
+    tags = write ? wr_tags[client] : rd_tags[client];
+    foreach (tags[index]) begin
+      if (!killed_at.exists(tag_key(tags[index]))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Floors of the requesting clients plus what the shared part lets their caps
+  // take above them
+  function automatic int reachable_ids(bit write);
+    int floors;
+    int above;
+    int shared;
+    floors = 0;
+    above  = 0;
+    shared = write ? WR_SHARED : RD_SHARED;
+    for (int client = 0; client < (write ? NWR : NRD); client++) begin
+      if (!requesting(client, write)) continue;
+      if (write) begin
+        floors += WR_FLOORS[client];
+        above += WR_CREDITS[client] - WR_FLOORS[client];
+      end else begin
+        floors += RD_FLOORS[client];
+        above += RD_CREDITS[client] - RD_FLOORS[client];
+      end
+    end
+    return floors + ((above < shared) ? above : shared);
+  endfunction
+
+  // Many long reads and writes must reach every ID that the floors of idle
+  // clients leave.
   task automatic fill_ids();
+    int rd_expected;
+    int wr_expected;
+    rd_expected = reachable_ids(1'b0);
+    wr_expected = reachable_ids(1'b1);
     u_mem.lat_min = 380;
     u_mem.lat_max = 400;
     u_mem.rd_outstanding_max = 0;
@@ -1162,12 +1240,104 @@ module tb_mhj_mem_port
     run(1500);
     legal_only = 1'b0;
     drain();
-    if (u_mem.rd_outstanding_max != RD_IDS)
-      $fatal(1, "only %0d read IDs in use at once", u_mem.rd_outstanding_max);
-    if (u_mem.wr_outstanding_max != WR_IDS)
-      $fatal(1, "only %0d write IDs in use at once", u_mem.wr_outstanding_max);
-    $display("fill: %0d read and %0d write IDs outstanding at once", u_mem.rd_outstanding_max,
-             u_mem.wr_outstanding_max);
+    if (u_mem.rd_outstanding_max != rd_expected)
+      $fatal(1, "%0d read IDs in use at once, expected %0d", u_mem.rd_outstanding_max, rd_expected);
+    if (u_mem.wr_outstanding_max != wr_expected)
+      $fatal(
+          1, "%0d write IDs in use at once, expected %0d", u_mem.wr_outstanding_max, wr_expected
+      );
+    $display("fill: %0d of %0d read and %0d of %0d write IDs outstanding at once",
+             u_mem.rd_outstanding_max, RD_IDS, u_mem.wr_outstanding_max, WR_IDS);
+  endtask
+
+  // The merge tree fills the read shared part and the partitioner the write
+  // shared part. Column reads and result writes must then reach their floors,
+  // each request waiting no longer than the specification's bound.
+  task automatic floor_under_load();
+    longint start;
+    longint rd_reached;
+    longint wr_reached;
+    int     bound;
+    u_mem.lat_min      = 1500;
+    u_mem.lat_max      = 1500;
+    u_mem.ar_ready_pct = 100;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.err_page.delete();
+    rd_issue_pct = '{0, 0, 0, 0, 100, 0};
+    wr_issue_pct = '{0, 0, 0, 0, 0, 100};
+    legal_only = 1'b1;
+    issue_enable = 1'b1;
+    start = cycle;
+    while (cycle - start < 1000 && (int'(u_dut.u_rd_arb.shared_r) != RD_SHARED ||
+                                    int'(u_dut.u_wr_arb.shared_r) != WR_SHARED)) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (int'(u_dut.u_rd_arb.shared_r) != RD_SHARED || int'(u_dut.u_wr_arb.shared_r) != WR_SHARED)
+      $fatal(
+          1,
+          "shared parts not full: read %0d of %0d, write %0d of %0d",
+          u_dut.u_rd_arb.shared_r,
+          RD_SHARED,
+          u_dut.u_wr_arb.shared_r,
+          WR_SHARED
+      );
+    if (rd_outstanding[RD_MERGE] != RD_FLOORS[RD_MERGE] + RD_SHARED)
+      $fatal(1, "merge reads hold %0d", rd_outstanding[RD_MERGE]);
+
+    for (int client = 0; client < NRD; client++) rd_floor_wait_max[client] = 0;
+    for (int client = 0; client < NWR; client++) wr_floor_wait_max[client] = 0;
+    rd_issue_pct[RD_COL]    = 100;
+    wr_issue_pct[WR_RESULT] = 100;
+    start                   = cycle;
+    rd_reached              = 0;
+    wr_reached              = 0;
+    while (cycle - start < 100) begin
+      @(posedge clk);
+      if (rd_reached == 0 && rd_outstanding[RD_COL] >= RD_FLOORS[RD_COL]) rd_reached = cycle;
+      if (wr_reached == 0 && wr_outstanding[WR_RESULT] >= WR_FLOORS[WR_RESULT]) wr_reached = cycle;
+    end
+    if (rd_outstanding[RD_COL] != RD_FLOORS[RD_COL] ||
+        wr_outstanding[WR_RESULT] != WR_FLOORS[WR_RESULT])
+      $fatal(
+          1,
+          "column reads hold %0d and result writes %0d while the shared parts are full",
+          rd_outstanding[RD_COL],
+          wr_outstanding[WR_RESULT]
+      );
+    issue_enable = 1'b0;
+    legal_only = 1'b0;
+
+    // two cycles of the testbench's own between one acceptance and the next request
+    bound = RD_FLOORS[RD_COL] * (FLOOR_WAIT + 2);
+    if (rd_reached == 0 || rd_reached - start > bound)
+      $fatal(
+          1,
+          "column reads reached their floor after %0d cycles, bound %0d",
+          rd_reached - start,
+          bound
+      );
+    bound = WR_FLOORS[WR_RESULT] * (FLOOR_WAIT + 2);
+    if (wr_reached == 0 || wr_reached - start > bound)
+      $fatal(
+          1,
+          "result writes reached their floor after %0d cycles, bound %0d",
+          wr_reached - start,
+          bound
+      );
+    if (rd_floor_wait_max[RD_COL] > FLOOR_WAIT || wr_floor_wait_max[WR_RESULT] > FLOOR_WAIT)
+      $fatal(
+          1,
+          "a request below its floor waited %0d (read) and %0d (write) cycles",
+          rd_floor_wait_max[RD_COL],
+          wr_floor_wait_max[WR_RESULT]
+      );
+    $display(
+        "floors reached in %0d (column reads) and %0d (result writes) cycles, longest wait %0d and %0d",
+        rd_reached - start, wr_reached - start, rd_floor_wait_max[RD_COL],
+        wr_floor_wait_max[WR_RESULT]);
+    drain();
   endtask
 
   task automatic measure_throughput(int read_beats_each, bit arrival, real floor);
@@ -1345,6 +1515,9 @@ module tb_mhj_mem_port
         end
         run(6000);
         drain();
+      end
+      "floor": begin
+        floor_under_load();
       end
       "tput": begin
         measure_throughput(LEGAL_RD_BEATS, 1'b0, 0.95);

@@ -55,7 +55,7 @@ active-low reset serve the whole block.
 |---|---|
 | AXI4-Lite register file, rings, doorbells, staged windows, interrupts | Built |
 | Weighted round robin into plan slots, shadow loading, epochs, commit checks | Built |
-| Memory port: 64 read and 32 write IDs, credits, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
+| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, four rows a cycle with one to four key columns | Built |
 | Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash | Built |
@@ -131,7 +131,7 @@ The figures below were measured by the testbenches named in the last column.
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge credit limit (60), seeds 43 to 45 | none | 3.67 random, 3.81 equal, 3.80 presorted (3.63, 3.80 and 3.79 before the merge cell of 24 records) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.67 random, 3.81 equal, 3.80 presorted (3.63, 3.80 and 3.79 before the merge cell of 24 records), measured under the earlier limit of 60 and not yet rerun with the cap of 52 | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -408,9 +408,10 @@ test runner reports without failing the run.
   that synthesized the whole design in one Yosys run did not finish (2 hours
   38 minutes in ABC, and once the machine's memory limit), which is why the
   units are now synthesized in runs of their own.
-- The read credits of the chain engine (52) and the merge tree (60) together
-  can hold nearly all 64 read IDs. No test runs joins on other slots during a
-  final merge pass.
+- Each memory port client has a reserved floor of IDs and a cap, and the caps
+  share what the floors leave. The memory port's unit test shows a client
+  reach its floor while another holds the whole shared part, but no top-level
+  test yet runs joins on other slots during a final merge pass.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

@@ -384,20 +384,18 @@ test runner reports without failing the run.
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
-- The interface specification and the architecture describe three changes
+- The interface specification and the architecture describe two changes
   whose RTL is not built yet: pending completion entries reserved at the
   grant, with job end no longer waiting for completion ring room or for four
-  cycles of quiet (interface specification, sections 5.2, 12.1 and 15.5);
-  read and write ID floors and caps (section 14.2); and destination credits
-  at the key normalizer's output (architecture, section 6). The RTL still
-  takes an end only while the completion queue has room, after four cycles
-  of quiet, so a host that stalls completions can hold a job's resources past
-  512 cycles; the chain engine's 52 and the merge tree's 60 read credits can
-  still hold nearly all 64 read IDs; and a held partitioner or run generator
-  still stops the shared key normalizer. The top-level tests of these
-  changes (`cq_pending`, `hold_spill`, `hold_sort`, `kill_then_each`,
-  `id_floors`) are in `make regress` only and listed as known failures, and
-  none has been run to its end.
+  cycles of quiet (interface specification, sections 5.2, 12.1 and 15.5); and
+  destination credits at the key normalizer's output (architecture, section
+  6). The RTL still takes an end only while the completion queue has room,
+  after four cycles of quiet, so a host that stalls completions can hold a
+  job's resources past 512 cycles, and a held partitioner or run generator
+  still stops the shared key normalizer. The top-level tests of these changes
+  (`cq_pending`, `hold_spill`, `hold_sort`, `kill_then_each`) are in `make
+  regress` only and listed as known failures, and none has been run to its
+  end.
 - The whole large build misses the 400 MHz clock at the slow corner before
   placement (`make synth`): worst setup slack -1,989.9 ps, 91,556 failing
   endpoints. The ten worst ran from the merge tree's state through the merge

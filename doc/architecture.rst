@@ -601,8 +601,8 @@ starts again. The unit reports the slot idle once it holds no request, data
 or draw of the job.
 
 Spill is limited by the write channel, one beat a cycle, which carries two
-records a cycle on the large build and one on the small build. With 32 write
-credits and 200 cycles of latency the memory port allows about 1.25 records a
+records a cycle on the large build and one on the small build. With its write
+cap of 26 and 200 cycles of latency the memory port allows about one record a
 cycle. Rows aimed at a closed buffer stop the input until its read-out, which
 costs most at small fan-outs, where every partition closes every few cycles.
 
@@ -777,8 +777,9 @@ The targets and the way the design meets them are listed below.
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap
    * - Partition spill
-     - Fixed 256-byte bursts. 32 writes of 256 B over about 205 cycles give
-       about 40 B a cycle, 1.25 records a cycle. No target is set
+     - Fixed 256-byte bursts. 26 writes of 256 B, the partitioner's write
+       cap, over about 205 cycles give about 32 B a cycle, one record a
+       cycle. No target is set
    * - Commit or abort stalls another context at most 32 cycles
      - Discard by slot and epoch, with no flush of a shared pipeline
    * - Resources free within 512 cycles of the last response

@@ -127,7 +127,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.27 with 8-byte keys (met); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.08 with 8-byte keys (met; 3.27 before the ID floors); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed, measured before the ID floors) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -312,8 +312,9 @@ Each line names a feature not built, a missed or unmeasured target, or a weaknes
 with its reason. Tests that fail are listed in `dv/known_failures.txt`, which the
 test runner reports without failing the run.
 
-- The probe target is met with 8-byte keys (3.27 probes a cycle) and missed
-  with 12- and 16-byte keys (2.69 and 2.35) and as a full outer join (2.64)
+- The probe target is met with 8-byte keys (3.08 probes a cycle, 3.27 before
+  the ID floors) and missed with 12- and 16-byte keys (2.69 and 2.35) and as
+  a full outer join (2.64), figures measured before the ID floors
   (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after a second
   attempt (chain read credits raised from 40 to 52, the log scan run beside
   the bucket scan). Column reads of 1 KiB were also tried and gave lower
@@ -407,9 +408,19 @@ test runner reports without failing the run.
   38 minutes in ABC, and once the machine's memory limit), which is why the
   units are now synthesized in runs of their own.
 - Each memory port client has a reserved floor of IDs and a cap, and the caps
-  share what the floors leave. The memory port's unit test shows a client
-  reach its floor while another holds the whole shared part, but no top-level
-  test yet runs joins on other slots during a final merge pass.
+  share what the floors leave (interface specification, section 14.2). The
+  memory port's unit test (`floor`) shows column reads and result writes
+  reach their floors within the bound while the merge tree and the
+  partitioner hold the whole shared parts. The floors of the host,
+  scheduler, merge tree and partition reader keep four read IDs from the
+  chain engine and column reader, which held 60 reads at their peak in
+  `probe_rate_k8`, and the probe rate fell from 3.27 to 3.08 a cycle. The
+  top-level test `id_floors` fails on the large build: the chain walk of its
+  first round (2,000 equal keys, 64 probes) ends after about 122,000 cycles,
+  before the column reads, partition reads and result writes of the other
+  contexts have had 40 grants each while the chain engine and merge tree are
+  busy. Its per-client figures are printed only after that check, and the
+  cause was not found.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

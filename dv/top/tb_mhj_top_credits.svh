@@ -472,6 +472,7 @@
     int     victims_wr[$];
     longint start;
     bit     enough;
+    bit     walk_ended = 1'b0;
     int     failures = 0;
     floor_clear();
     floor_heavy_chain = walk_ctx >= 0;
@@ -510,9 +511,8 @@
       enough = floor_contended >= FLOOR_MIN_CYCLES;
       foreach (victims_rd[v]) enough &= floor_rd_creqs[victims_rd[v]] >= FLOOR_MIN_REQUESTS;
       foreach (victims_wr[v]) enough &= floor_wr_creqs[victims_wr[v]] >= FLOOR_MIN_REQUESTS;
-      if (walk_ctx >= 0 && exp_q[walk_ctx].size() == 0)
-        $fatal(1, "%s: the chain walk ended before the measure", test_name);
-    end while (!enough && cycle - start < FLOOR_TIMEOUT);
+      walk_ended = walk_ctx >= 0 && exp_q[walk_ctx].size() == 0;
+    end while (!enough && !walk_ended && cycle - start < FLOOR_TIMEOUT);
     floor_on = 1'b0;
 
     // waits still open count too
@@ -537,6 +537,8 @@
           floor_wr_worst[i], floor_wr_cworst[i], floor_wr_creqs[i], floor_wr_bworst[i]);
       if (floor_wr_bworst[i] > FLOOR_ACCEPT_LIMIT || floor_wr_peak[i] > FLOOR_WR_CAP[i]) failures++;
     end
+    if (walk_ended)
+      $fatal(1, "%s: the chain walk ended before the measure", test_name);
     if (!enough)
       $fatal(1, "%s: the victims were not granted %0d times each under contention in %0d cycles",
              test_name, FLOOR_MIN_REQUESTS, FLOOR_TIMEOUT);

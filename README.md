@@ -415,12 +415,14 @@ test runner reports without failing the run.
   scheduler, merge tree and partition reader keep four read IDs from the
   chain engine and column reader, which held 60 reads at their peak in
   `probe_rate_k8`, and the probe rate fell from 3.27 to 3.08 a cycle. The
-  top-level test `id_floors` fails on the large build: the chain walk of its
-  first round (2,000 equal keys, 64 probes) ends after about 122,000 cycles,
-  before the column reads, partition reads and result writes of the other
-  contexts have had 40 grants each while the chain engine and merge tree are
-  busy. Its per-client figures are printed only after that check, and the
-  cause was not found.
+  top-level test `id_floors` fails on both builds. On the large build the
+  chain walk of its first round (2,000 equal keys, 64 probes) ends after
+  about 122,000 cycles, before the column reads, partition reads and result
+  writes of the other contexts have had 40 grants each while the chain engine
+  and merge tree are busy, and the cause was not found. On the small build the
+  walk's 1,024 rows take two of the four banks and the other join's 2,000
+  rows need a group of four, so that join waits for banks until the walk
+  ends and the test cannot measure as written.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

@@ -131,7 +131,7 @@ The figures below were measured by the testbenches named in the last column.
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.67 random, 3.81 equal, 3.80 presorted (3.63, 3.80 and 3.79 before the merge cell of 24 records), measured under the earlier limit of 60 and not yet rerun with the cap of 52 | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.45 random, 3.47 equal, 3.47 presorted under the cap of 52 (3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -415,6 +415,11 @@ test runner reports without failing the run.
   scheduler, merge tree and partition reader keep four read IDs from the
   chain engine and column reader, which held 60 reads at their peak in
   `probe_rate_k8`, and the probe rate fell from 3.27 to 3.08 a cycle. The
+  merge tree's read cap fell from 60 to 52, its floor plus the shared part,
+  and its own testbench now gives 3.45 to 3.47 records a cycle under the
+  port model against 3.5 (`rate_port_random`, `rate_port_equal`,
+  `rate_port_presorted`, listed as known failures), so 52 reads leave the sort
+  target no margin. The top-level sort rate tests were not run again. The
   top-level test `id_floors` fails on both builds. On the large build the
   chain walk of its first round (2,000 equal keys, 64 probes) ends after
   about 122,000 cycles, before the column reads, partition reads and result

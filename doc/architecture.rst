@@ -961,9 +961,7 @@ commits of every other slot without bound. Pending completion entries
 
 The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
-floor to 8 cycles. In the RTL as built there are no floors, and the chain
-engine's 52 and the merge tree's 60 read credits can between them hold every
-read ID.
+floor to 8 cycles.
 
 13.5 Faults of the RTL as built
 -------------------------------
@@ -1118,7 +1116,10 @@ The targets and the way the design meets them are listed below.
    * - 3.5 records a cycle at the merge root, random, equal and presorted keys
      - 56 B a cycle of reads at 256 B a read. A read holds its credit about
        235 cycles at 200 cycles of memory latency, so about 52 reads are in
-       flight, the merge tree's read cap. 56 B
+       flight. The leaf feed does not keep every credit busy, so the merge
+       tree's read cap is 54, the least at which its own testbench reaches
+       3.5 records a cycle under the port model (``make test``, merge tree
+       ``rate_port_random``). 56 B
        a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain

@@ -1260,7 +1260,7 @@ nothing, the most requests held at once is the sum of their floors plus the
 smaller of the shared part and the sum of their caps less their floors.
 
 The floors and caps of the read clients are listed below. The shared part
-holds 51 read IDs on the large build and 23 on the small build.
+holds 53 read IDs on the large build and 23 on the small build.
 
 .. list-table::
    :header-rows: 1
@@ -1282,18 +1282,18 @@ holds 51 read IDs on the large build and 23 on the small build.
      - 1
      - 2
    * - Column reader
-     - 5
+     - 4
      - 48
      - 3
      - 24
    * - Chain engine
-     - 4
+     - 3
      - 52
      - 2
      - 20
    * - Merge tree
      - 1
-     - 52
+     - 54
      - 1
      - 24
    * - Partition reader
@@ -1302,7 +1302,7 @@ holds 51 read IDs on the large build and 23 on the small build.
      - 1
      - 8
    * - Sum of floors
-     - 13
+     - 11
      -
      - 9
      -
@@ -1356,7 +1356,7 @@ holds 24 write IDs on the large build and 10 on the small build.
      -
 
 No cap exceeds its floor plus the shared part. With these figures the merge
-tree alone can hold 52 reads, the sort target's need, and the chain engine
+tree alone can hold 54 reads, the sort target's need, and the chain engine
 and column reader together can hold 60, the probe target's 47 node reads and
 13 column reads of 8-byte keys.
 

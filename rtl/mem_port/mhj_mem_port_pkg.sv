@@ -26,9 +26,10 @@ package mhj_mem_port_pkg;
   localparam int RD_CREDIT_CHAIN_SMALL = 20;
 
   // 56 B a cycle of 256-byte leaf block reads is 0.22 reads a cycle. A read
-  // holds its credit about 235 cycles at 200 cycles of memory latency, so the
-  // merge tree needs about 52 in flight, all its floor and the shared part.
-  localparam int RD_CREDIT_MERGE_LARGE = 52;
+  // holds its credit about 235 cycles at 200 cycles of memory latency, so
+  // about 52 are in flight. The leaf feed leaves some credits idle, and the
+  // root reaches 3.5 records a cycle from 54, its floor and the shared part.
+  localparam int RD_CREDIT_MERGE_LARGE = 54;
   localparam int RD_CREDIT_MERGE_SMALL = 24;
 
   // The chain log leaves as 1 KiB bursts, about one per 30 cycles at four
@@ -87,11 +88,11 @@ package mhj_mem_port_pkg;
   // ===========================================================================
 
   // Floors are reserved out of the IDs, and the rest is shared up to the caps.
-  // The large build's read floors leave 51 shared IDs, so the merge tree can
-  // reach 52 and the chain engine and column reader 60 between them.
-  localparam int RD_FLOOR_COL_LARGE = 5;
+  // The large build's read floors leave 53 shared IDs, so the merge tree can
+  // reach 54 and the chain engine and column reader 60 between them.
+  localparam int RD_FLOOR_COL_LARGE = 4;
   localparam int RD_FLOOR_COL_SMALL = 3;
-  localparam int RD_FLOOR_CHAIN_LARGE = 4;
+  localparam int RD_FLOOR_CHAIN_LARGE = 3;
   localparam int RD_FLOOR_CHAIN_SMALL = 2;
   localparam int WR_FLOOR_WIDE_LARGE = 2;
   localparam int FLOOR_OTHER = 1;

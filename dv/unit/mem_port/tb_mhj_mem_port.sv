@@ -31,13 +31,13 @@ module tb_mhj_mem_port
 
   // Caps add up to more than the ID pools, so ID exhaustion is exercised. The
   // merge tree and partitioner caps are their floors plus the shared part.
-  localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 26, 16, 24, 8} : '{8, 8, 56, 40, 52, 16};
+  localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 26, 16, 24, 8} : '{8, 8, 56, 40, 54, 16};
   localparam int WR_CREDITS[NWR] = SMALL ? '{4, 11, 4, 4, 8, 11} : '{8, 26, 8, 4, 16, 26};
 
   // ID floors and the acceptance bound of the interface specification
-  localparam int RD_FLOORS[NRD] = SMALL ? '{1, 1, 3, 2, 1, 1} : '{1, 1, 5, 4, 1, 1};
+  localparam int RD_FLOORS[NRD] = SMALL ? '{1, 1, 3, 2, 1, 1} : '{1, 1, 4, 3, 1, 1};
   localparam int WR_FLOORS[NWR] = SMALL ? '{1, 1, 1, 1, 1, 1} : '{1, 2, 1, 1, 1, 2};
-  localparam int RD_SHARED = SMALL ? 23 : 51;
+  localparam int RD_SHARED = SMALL ? 23 : 53;
   localparam int WR_SHARED = SMALL ? 10 : 24;
   localparam int FLOOR_WAIT = 8;
   localparam bit [NRD-1:0] ARRIVAL = NRD'((1 << RD_CHAIN) | (1 << RD_MERGE));

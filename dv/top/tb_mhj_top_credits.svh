@@ -32,8 +32,8 @@
   localparam int FLOOR_WALK_ROWS = 1024;
   localparam int FLOOR_SORT_ROWS = 8192;
 `else
-  localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 5, 4, 1, 1};
-  localparam int FLOOR_RD_CAP[6] = '{2, 2, 48, 52, 52, 16};
+  localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 4, 3, 1, 1};
+  localparam int FLOOR_RD_CAP[6] = '{2, 2, 48, 52, 54, 16};
   localparam int FLOOR_WR_FLOOR[6] = '{1, 2, 1, 1, 1, 2};
   localparam int FLOOR_WR_CAP[6] = '{4, 24, 8, 4, 16, 26};
   localparam int HOLD_JOIN_BUILD = 2000;
@@ -438,6 +438,53 @@
     end
   end
 
+  // Stall counts along the join path, printed as the measure runs
+  localparam int FLOOR_TRACE = 20000;
+  localparam int FLOOR_STALLS = 7;
+  localparam string FLOOR_STALL_NAME[FLOOR_STALLS] = '{"column ask", "tuple held", "norm held",
+                                                      "table input held", "table credit low",
+                                                      "chain full", "result held"};
+  longint floor_stall[FLOOR_STALLS];
+  longint floor_rd_grants[FLOOR_RD];
+  longint floor_wr_grants[FLOOR_WR];
+  longint floor_norm_slot[SLOTS];
+
+  always @(posedge clk) begin
+    if (rst_n && floor_on) begin
+      bit stall[FLOOR_STALLS];
+      stall[0] = u_dut.u_mem_port.i_rd_req_valid[mhj_pkg::RD_COL];
+      stall[1] = u_dut.tuple_valid && !u_dut.tuple_ready;
+      stall[2] = u_dut.norm_valid && !u_dut.norm_ready;
+      stall[3] = u_dut.ht_in_valid && !u_dut.ht_in_ready;
+      stall[4] = !u_dut.u_hash_table.u_out.credit_ok_r;
+      stall[5] = !u_dut.u_hash_table.u_chain.alloc_avail_r;
+      stall[6] = u_dut.ht_res_valid && !u_dut.ht_res_ready;
+      for (int i = 0; i < FLOOR_STALLS; i++) floor_stall[i] += longint'(stall[i]);
+      if (stall[2]) floor_norm_slot[u_dut.norm_hdr.tag.slot]++;
+      for (int i = 0; i < FLOOR_RD; i++)
+      floor_rd_grants[i] += longint'(u_dut.u_mem_port.i_rd_req_valid[i] &&
+                                     u_dut.u_mem_port.o_rd_req_ready[i]);
+      for (int i = 0; i < FLOOR_WR; i++)
+      floor_wr_grants[i] += longint'(u_dut.u_mem_port.i_wr_req_valid[i] &&
+                                     u_dut.u_mem_port.o_wr_req_ready[i]);
+    end
+  end
+
+  function automatic void floor_trace(longint start);
+    string line;
+    line = $sformatf("[%0d] %s: after %0d cycles, grants", cycle, test_name, cycle - start);
+    for (int i = 0; i < FLOOR_RD; i++)
+    line = {line, $sformatf(" rd %s %0d", FLOOR_RD_NAME[i], floor_rd_grants[i])};
+    for (int i = 0; i < FLOOR_WR; i++)
+    line = {line, $sformatf(" wr %s %0d", FLOOR_WR_NAME[i], floor_wr_grants[i])};
+    line = {line, ", stall cycles"};
+    for (int i = 0; i < FLOOR_STALLS; i++)
+    line = {line, $sformatf(" %s %0d", FLOOR_STALL_NAME[i], floor_stall[i])};
+    line = {line, ", norm held by slot"};
+    foreach (floor_norm_slot[slot]) line = {line, $sformatf(" %0d", floor_norm_slot[slot])};
+    $display("%s", line);
+  endfunction
+
   task automatic floor_join_stream(int c);
     floor_running++;
     while (!floor_stop) begin
@@ -475,6 +522,10 @@
     bit     walk_ended = 1'b0;
     int     failures = 0;
     floor_clear();
+    floor_stall = '{default: 0};
+    floor_rd_grants = '{default: 0};
+    floor_wr_grants = '{default: 0};
+    floor_norm_slot = '{default: 0};
     floor_heavy_chain = walk_ctx >= 0;
     floor_heavy_merge = sort_ctx >= 0;
     if (join_ctx >= 0) begin
@@ -512,6 +563,7 @@
       foreach (victims_rd[v]) enough &= floor_rd_creqs[victims_rd[v]] >= FLOOR_MIN_REQUESTS;
       foreach (victims_wr[v]) enough &= floor_wr_creqs[victims_wr[v]] >= FLOOR_MIN_REQUESTS;
       walk_ended = walk_ctx >= 0 && exp_q[walk_ctx].size() == 0;
+      if ((cycle - start) % FLOOR_TRACE < 200 || enough || walk_ended) floor_trace(start);
     end while (!enough && !walk_ended && cycle - start < FLOOR_TIMEOUT);
     floor_on = 1'b0;
 

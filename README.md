@@ -131,7 +131,7 @@ The figures below were measured by the testbenches named in the last column.
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency | 3.5 | 2.93 random, 3.04 all-equal, 3.04 presorted (missed; 3.02 random with 48 merge read credits) | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.45 random, 3.47 equal, 3.47 presorted under the cap of 52 (3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -426,19 +426,29 @@ test runner reports without failing the run.
   scheduler, merge tree and partition reader keep four read IDs from the
   chain engine and column reader, which held 60 reads at their peak in
   `probe_rate_k8`, and the probe rate fell from 3.27 to 3.08 a cycle. The
-  merge tree's read cap fell from 60 to 52, its floor plus the shared part,
-  and its own testbench now gives 3.45 to 3.47 records a cycle under the
-  port model against 3.5 (`rate_port_random`, `rate_port_equal`,
-  `rate_port_presorted`, listed as known failures), so 52 reads leave the sort
-  target no margin. The top-level sort rate tests were not run again. The
+  merge tree's read cap is 54, its floor plus the shared part, which leaves
+  floors of 4 for column reads and 3 for chain reads. Under the port model of
+  its own testbench the merge tree gave 3.45 to 3.47 records a cycle at a cap
+  of 52 and 3.52 to 3.53 at 53, where 5 of 8 other seeds of random keys fell
+  below 3.5. At 54 it gives 3.58 to 3.60 (`rate_port_random`,
+  `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
+  gave 3.52 to 3.61. The top-level sort rate tests were not run again. The
   top-level test `id_floors` fails on both builds. On the large build the
-  chain walk of its first round (2,000 equal keys, 64 probes) ends after
-  about 122,000 cycles, before the column reads, partition reads and result
-  writes of the other contexts have had 40 grants each while the chain engine
-  and merge tree are busy, and the cause was not found. On the small build the
-  walk's 1,024 rows take two of the four banks and the other join's 2,000
-  rows need a group of four, so that join waits for banks until the walk
-  ends and the test cannot measure as written.
+  chain walk of its first round (2,000 equal keys, 64 probes) holds all 64
+  chain engine entries for about 140,000 cycles. Walks that arrive later wait
+  in the hash table's walk queues, and the walk credits they hold keep the
+  table's issue enable low for every slot (118,179 of 147,600 measured
+  cycles). The key normalizer's one output then holds every column stream,
+  so the joins, the partitioned join and the sort's run generation on the
+  other contexts stop, and no cycle has both the chain engine and the merge
+  tree active. No client waited more than 8 cycles below its floor or held
+  more than its cap. The interface specification promises the floor only to
+  a client that raises a request, so the test's demand for 40 grants of each
+  victim during the walk goes beyond it, while the stall itself is a
+  starvation across contexts in the hash table, outside the memory port. On
+  the small build the walk's 1,024 rows take two of the four banks and the
+  other join's 2,000 rows need a group of four, so that join waits for banks
+  until the walk ends and the test cannot measure as written.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

@@ -448,7 +448,10 @@ test runner reports without failing the run.
   starvation across contexts in the hash table, outside the memory port. On
   the small build the walk's 1,024 rows take two of the four banks and the
   other join's 2,000 rows need a group of four, so that join waits for banks
-  until the walk ends and the test cannot measure as written.
+  until the walk ends and the test cannot measure as written. There the
+  walk's 64 probes also exceed the 32 chain engine entries, and its own
+  queued walks hold the table's input for 89,612 of the first 100,000
+  cycles.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

@@ -610,8 +610,8 @@ starts again. The unit reports the slot idle once it holds no request, data
 or draw of the job.
 
 Spill is limited by the write channel, one beat a cycle, which carries two
-records a cycle on the large build and one on the small build. With 32 write
-credits and 200 cycles of latency the memory port allows about 1.25 records a
+records a cycle on the large build and one on the small build. With its write
+cap of 26 and 200 cycles of latency the memory port allows about one record a
 cycle. Rows aimed at a closed buffer stop the input until its read-out, which
 costs most at small fan-outs, where every partition closes every few cycles.
 
@@ -971,9 +971,7 @@ its grant (section 5).
 
 The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
-floor to 8 cycles. In the RTL as built there are no floors, and the chain
-engine's 52 and the merge tree's 60 read credits can between them hold every
-read ID.
+floor to 8 cycles.
 
 13.5 Faults of the RTL as built
 -------------------------------
@@ -1125,14 +1123,18 @@ The targets and the way the design meets them are listed below.
    * - 3.5 records a cycle at the merge root, random, equal and presorted keys
      - 56 B a cycle of reads at 256 B a read. A read holds its credit about
        235 cycles at 200 cycles of memory latency, so about 52 reads are in
-       flight, the merge tree's read cap. 56 B
+       flight. The leaf feed does not keep every credit busy, so the merge
+       tree's read cap is 54, the least at which its own testbench reaches
+       3.5 records a cycle under the port model (``make test``, merge tree
+       ``rate_port_random``). 56 B
        a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap
    * - Partition spill
-     - Fixed 256-byte bursts. 32 writes of 256 B over about 205 cycles give
-       about 40 B a cycle, 1.25 records a cycle. No target is set
+     - Fixed 256-byte bursts. 26 writes of 256 B, the partitioner's write
+       cap, over about 205 cycles give about 32 B a cycle, one record a
+       cycle. No target is set
    * - Commit or abort stalls another context at most 32 cycles
      - Discard by slot and epoch, with no flush of a shared pipeline. The
        holds of one event sum to at most 21 cycles on any path (section 13)

@@ -1236,9 +1236,11 @@ outstanding.
 
 Each read client and each write client of the memory port has a floor and a
 cap on the requests it holds. A request is held from the cycle the port
-accepts it until its last read beat is delivered, its write response is
-taken, or its refusal by the window check is settled. The port accepts a
-request from a client when either of these holds:
+accepts it until its last read beat is delivered or discarded, its write
+response is taken or discarded, or its refusal by the window check is
+settled. A kill therefore frees none of the requests it leaves in the port
+(section 15.2). The port accepts a request from a client when either of these
+holds:
 
 * the client holds fewer requests than its floor, or
 * the client holds fewer requests than its cap, and the shared part has room.
@@ -1251,8 +1253,14 @@ address channel accepts and the reorder buffer has room for the request, a
 read or write client below its floor is accepted within 8 cycles of raising
 its request, whatever the other clients hold.
 
+A floor stays reserved while its client raises no request, for example
+because every job it serves has been killed, and no other client can use it.
+While a set of clients of one direction keep requesting and the others hold
+nothing, the most requests held at once is the sum of their floors plus the
+smaller of the shared part and the sum of their caps less their floors.
+
 The floors and caps of the read clients are listed below. The shared part
-holds 51 read IDs on the large build and 23 on the small build.
+holds 53 read IDs on the large build and 23 on the small build.
 
 .. list-table::
    :header-rows: 1
@@ -1274,18 +1282,18 @@ holds 51 read IDs on the large build and 23 on the small build.
      - 1
      - 2
    * - Column reader
-     - 5
+     - 4
      - 48
      - 3
      - 24
    * - Chain engine
-     - 4
+     - 3
      - 52
      - 2
      - 20
    * - Merge tree
      - 1
-     - 52
+     - 54
      - 1
      - 24
    * - Partition reader
@@ -1294,7 +1302,7 @@ holds 51 read IDs on the large build and 23 on the small build.
      - 1
      - 8
    * - Sum of floors
-     - 13
+     - 11
      -
      - 9
      -
@@ -1348,7 +1356,7 @@ holds 24 write IDs on the large build and 10 on the small build.
      -
 
 No cap exceeds its floor plus the shared part. With these figures the merge
-tree alone can hold 52 reads, the sort target's need, and the chain engine
+tree alone can hold 54 reads, the sort target's need, and the chain engine
 and column reader together can hold 60, the probe target's 47 node reads and
 13 column reads of 8-byte keys.
 

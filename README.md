@@ -55,7 +55,7 @@ active-low reset serve the whole block.
 |---|---|
 | AXI4-Lite register file, rings, doorbells, staged windows, interrupts | Built |
 | Weighted round robin into plan slots, shadow loading, epochs, commit checks | Built |
-| Memory port: 64 read and 32 write IDs, credits, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
+| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, four rows a cycle with one to four key columns | Built |
 | Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |
@@ -147,7 +147,7 @@ The figures below were measured by the testbenches named in the last column.
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.27 random (missed, read 0.80, write 0.82), 3.87 all-equal (met, read 0.93, write 0.97), 3.87 presorted (met, read 0.93, write 0.97); 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge credit limit (60), seeds 43 to 45 | none | 3.67 random, 3.81 equal, 3.80 presorted (3.63, 3.80 and 3.79 before the merge cell of 24 records) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -420,10 +420,6 @@ test runner reports without failing the run.
   chain-walk abort case used to stop on the chain engine's
   `a_beat_for_issued`, because the reorder buffer checked a tag's liveness four
   cycles before delivery; it now checks again in the last stage.
-- Read and write ID floors and caps (interface specification, section 14.2)
-  are specified but not built. The chain engine's 52 and the merge tree's 60
-  read credits can still hold nearly all 64 read IDs. Their top-level test
-  (`id_floors`) is in `make regress` only and listed as a known failure.
 - Destination credits at the key normalizer's output are built (architecture,
   section 6), so a held partitioner or run generator no longer stops the
   normalizer. A held job still stops jobs started after it, through the
@@ -452,9 +448,40 @@ test runner reports without failing the run.
   merge tree's liveness compare and the fetch unit's fan-out to every leaf.
   The whole design was not synthesized again after those changes, and no
   path of this run has been fixed yet.
-- The read credits of the chain engine (52) and the merge tree (60) together
-  can hold nearly all 64 read IDs. No test runs joins on other slots during a
-  final merge pass.
+- Each memory port client has a reserved floor of IDs and a cap, and the caps
+  share what the floors leave (interface specification, section 14.2). The
+  memory port's unit test (`floor`) shows column reads and result writes
+  reach their floors within the bound while the merge tree and the
+  partitioner hold the whole shared parts. The floors of the host,
+  scheduler, merge tree and partition reader keep four read IDs from the
+  chain engine and column reader, which held 60 reads at their peak in
+  `probe_rate_k8`, and the probe rate fell from 3.27 to 3.08 a cycle. The
+  merge tree's read cap is 54, its floor plus the shared part, which leaves
+  floors of 4 for column reads and 3 for chain reads. Under the port model of
+  its own testbench the merge tree gave 3.45 to 3.47 records a cycle at a cap
+  of 52 and 3.52 to 3.53 at 53, where 5 of 8 other seeds of random keys fell
+  below 3.5. At 54 it gives 3.58 to 3.60 (`rate_port_random`,
+  `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
+  gave 3.52 to 3.61. The top-level sort rate tests were not run again. The
+  top-level test `id_floors` fails on both builds. On the large build the
+  chain walk of its first round (2,000 equal keys, 64 probes) holds all 64
+  chain engine entries for about 140,000 cycles. Walks that arrive later wait
+  in the hash table's walk queues, and the walk credits they hold keep the
+  table's issue enable low for every slot (118,179 of 147,600 measured
+  cycles). The key normalizer's one output then holds every column stream,
+  so the joins, the partitioned join and the sort's run generation on the
+  other contexts stop, and no cycle has both the chain engine and the merge
+  tree active. No client waited more than 8 cycles below its floor or held
+  more than its cap. The interface specification promises the floor only to
+  a client that raises a request, so the test's demand for 40 grants of each
+  victim during the walk goes beyond it, while the stall itself is a
+  starvation across contexts in the hash table, outside the memory port. On
+  the small build the walk's 1,024 rows take two of the four banks and the
+  other join's 2,000 rows need a group of four, so that join waits for banks
+  until the walk ends and the test cannot measure as written. There the
+  walk's 64 probes also exceed the 32 chain engine entries, and its own
+  queued walks hold the table's input for 89,612 of the first 100,000
+  cycles.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and

@@ -690,6 +690,14 @@ queue of that input has a free entry and comes from flops only. A cell's
 ready is not used for the choice, because it follows the cell's compares of
 the same cycle. A beat read for a leaf enters the cell on ready.
 
+The fetch unit offers one block read at a time and chooses the next one only
+in the cycle after the memory port has taken it, so the port's grant, which
+follows the other clients' requests of the same cycle, drives the request
+register alone and never the leaves' fetch state. A block read of 256 B is
+four beats on the large build, so a read every other cycle leaves the merge
+tree twice the read rate it needs. The block's event reaches the feed with
+the request, a cycle after the choice, and its data comes back later still.
+
 When the root has passed every record of a group, the tree clears the
 network from the root down, one level a cycle. Each cell registers the clear
 of the cell above it, so every clear register drives one cell and its two

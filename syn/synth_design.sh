@@ -14,9 +14,9 @@ export SYN_WORK=$work NUM_CORES=${NUM_CORES:-2}
 # therefore a run of its own, SYN_JOBS at a time, the merge cell is one run for
 # all 63, and the top is a run with the units as black boxes.
 # Largest first, so that the long runs start early
-units="mhj_hash_table mhj_merge_cell mhj_col_reader mhj_mem_port mhj_partitioner
-  mhj_sched mhj_page_alloc mhj_run_writer mhj_host_if mhj_result_writer mhj_rac
-  mhj_key_norm mhj_run_gen mhj_part_reader mhj_merge_tree mhj_result_mux"
+units="mhj_hash_table mhj_merge_tree mhj_col_reader mhj_mem_port mhj_merge_cell
+  mhj_partitioner mhj_sched mhj_page_alloc mhj_run_writer mhj_host_if mhj_result_writer
+  mhj_rac mhj_key_norm mhj_run_gen mhj_part_reader mhj_result_mux"
 # Parameters the top sets besides the build
 params() { case $1 in mhj_page_alloc) echo "NEXT_PORTS 2" ;; esac; }
 inner() { case $1 in mhj_merge_tree) echo mhj_merge_cell ;; mhj_top) echo "$units" | sed 's/mhj_merge_cell//' ;; esac; }

@@ -185,7 +185,9 @@ module mhj_merge_tree_fetch
       .o_valid    (own_any)
   );
 
-  assign req_free = !o_req_valid || i_req_ready;
+  // A new request waits for the cycle after the port takes the last one, so
+  // the port's ready drives only the request flop and never the leaf state.
+  assign req_free = !o_req_valid;
   assign own_take = i_run && req_free && own_any;
   assign lend_take  = i_run && req_free && !own_any && winner.valid && shared_free
                       && lend_ok[winner.leaf];
@@ -421,11 +423,21 @@ module mhj_merge_tree_fetch
     end
   end
 
-  assign o_issue_valid    = issue;
-  assign o_issue_leaf     = issue_leaf;
-  assign o_issue_block    = alloc_block;
-  assign o_issue_last_pos = last_pos;
-  assign o_issue_beats    = 4'(last_beat - first_beat) + 4'd1;
+  // The block event leaves with the request, a cycle after the issue, so the
+  // feed's list update starts from flops. Its data comes back later still.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reset) o_issue_valid <= 1'b0;
+    else o_issue_valid <= issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_issue_leaf     <= issue_leaf;
+      o_issue_block    <= alloc_block;
+      o_issue_last_pos <= last_pos;
+      o_issue_beats    <= 4'(last_beat - first_beat) + 4'd1;
+    end
+  end
 
   assign o_idle           = !lookup_busy_r && !o_req_valid;
 

@@ -441,7 +441,7 @@
   // Stall counts along the join path, printed as the measure runs
   localparam int FLOOR_TRACE = 20000;
   localparam int FLOOR_STALLS = 7;
-  localparam string FLOOR_STALL_NAME[FLOOR_STALLS] = '{"column ask", "tuple held", "norm held",
+  localparam string FLOOR_STALL_NAME[FLOOR_STALLS] = '{"column ask", "tuple held", "table queue held",
                                                       "table input held", "table credit low",
                                                       "chain full", "result held"};
   longint floor_stall[FLOOR_STALLS];
@@ -454,13 +454,13 @@
       bit stall[FLOOR_STALLS];
       stall[0] = u_dut.u_mem_port.i_rd_req_valid[mhj_pkg::RD_COL];
       stall[1] = u_dut.tuple_valid && !u_dut.tuple_ready;
-      stall[2] = u_dut.norm_valid && !u_dut.norm_ready;
+      stall[2] = u_dut.dest_valid[mhj_pkg::DEST_TABLE] && !u_dut.dest_ready[mhj_pkg::DEST_TABLE];
       stall[3] = u_dut.ht_in_valid && !u_dut.ht_in_ready;
       stall[4] = !u_dut.u_hash_table.u_out.credit_ok_r;
       stall[5] = !u_dut.u_hash_table.u_chain.alloc_avail_r;
       stall[6] = u_dut.ht_res_valid && !u_dut.ht_res_ready;
       for (int i = 0; i < FLOOR_STALLS; i++) floor_stall[i] += longint'(stall[i]);
-      if (stall[2]) floor_norm_slot[u_dut.norm_hdr.tag.slot]++;
+      if (stall[2]) floor_norm_slot[u_dut.dest_hdr[mhj_pkg::DEST_TABLE].tag.slot]++;
       for (int i = 0; i < FLOOR_RD; i++)
       floor_rd_grants[i] += longint'(u_dut.u_mem_port.i_rd_req_valid[i] &&
                                      u_dut.u_mem_port.o_rd_req_ready[i]);
@@ -480,7 +480,7 @@
     line = {line, ", stall cycles"};
     for (int i = 0; i < FLOOR_STALLS; i++)
     line = {line, $sformatf(" %s %0d", FLOOR_STALL_NAME[i], floor_stall[i])};
-    line = {line, ", norm held by slot"};
+    line = {line, ", table queue held by slot"};
     foreach (floor_norm_slot[slot]) line = {line, $sformatf(" %0d", floor_norm_slot[slot])};
     $display("%s", line);
   endfunction

@@ -273,11 +273,26 @@ every endpoint of the joined netlist, are listed in the following table.
 | Result multiplexer (`u_result_mux`) | 3 | +1,619.1 ps | 0 |
 
 The worst path starts at a slot epoch register of the scheduler, runs through
-the merge tree's liveness compare into a buffer tree of the fetch unit that
+the hash table's chain liveness compare and the memory port's read grant into
+a buffer tree of the merge tree's fetch unit that
 fans out to every leaf, and ends in the feed's `second_filled_r` flags, 3.12 ns
 after the clock. The merge tree's slot liveness must be registered a bit a
 slot, as the column reader's is. The hash table, host interface and run writer
 meet timing with less than the aimed 10% of the period.
+
+The whole large build was synthesized again by `make synth` on the revision
+with the merge tree's fetch choosing the next block read only after the port
+takes the last, and its block event registered with the request, on a quiet
+machine: Yosys runs 20 minutes, 3,382,766 cells, 476,594 flip-flops, 165
+macros, 861,151 um2, worst setup slack -729.3 ps, total negative slack
+-3,845,333.2 ps and 13,524 failing endpoints, all in the merge tree; every
+other unit met timing (worst: run writer +268.1 ps, hash table +237.6 ps, host
+interface +211.6 ps). The worst path of that run starts at the feed's
+`taken_leaf_r` and ends in a pool RAM's `forward_data_r`, so the fetch path of
+the run before is gone and the feed's leaf pick into the pool write is now the
+longest. The per-unit flip-flop section of that run's report came out empty,
+so the table above is still the run before. This is the second attempt at the
+clock; the miss is listed under known issues.
 
 The previous whole-design run, before the merge cell of 24 records, gave
 3,377,296 cells, 515,521 flip-flops (309,954 in the merge tree), 868,123 um2,
@@ -441,13 +456,16 @@ test runner reports without failing the run.
   failure there until it passes. It passes on the small build, and
   `cq_pending` passes on both.
 - The whole large build misses the 400 MHz clock at the slow corner before
-  placement (`make synth`): worst setup slack -686.1 ps, 15,029 failing
-  endpoints, all in the merge tree, on the revision before the pending
-  completion entries, destination credits and result burst queue (see
-  Synthesis). The worst path runs from the scheduler's slot epoch through the
-  merge tree's liveness compare and the fetch unit's fan-out to every leaf.
-  The whole design was not synthesized again after those changes, and no
-  path of this run has been fixed yet.
+  placement (`make synth`) after two attempts. Best worst setup slack
+  -686.1 ps (15,029 failing endpoints) on the revision before the pending
+  completion entries, destination credits and result burst queue; the latest
+  run, with the fetch fix, gives -729.3 ps with 13,524 failing endpoints and
+  lower total negative slack, all in the merge tree, worst path from the
+  feed's leaf pick into a pool RAM write register (see Synthesis). The
+  per-unit flip-flop section of the latest run's report is empty, which the
+  report script does not yet treat as a failure.
+- The merge tree fetch change was tested by the merge tree's unit suites on
+  both builds; the top-level sort and probe rate tests were not run on it.
 - Each memory port client has a reserved floor of IDs and a cap, and the caps
   share what the floors leave (interface specification, section 14.2). The
   memory port's unit test (`floor`) shows column reads and result writes

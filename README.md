@@ -288,9 +288,8 @@ macros, 861,151 um2, worst setup slack -729.3 ps, total negative slack
 -3,845,333.2 ps and 13,524 failing endpoints, all in the merge tree; every
 other unit met timing (worst: run writer +268.1 ps, hash table +237.6 ps, host
 interface +211.6 ps). The worst path of that run starts at the feed's
-`taken_leaf_r` and ends in a pool RAM's `forward_data_r`, so the fetch path of
-the run before is gone and the feed's leaf pick into the pool write is now the
-longest. The per-unit flip-flop section of that run's report came out empty,
+`taken_leaf_r` and ends in a pool RAM's `forward_data_r`; only that worst path
+was read, so whether fetch paths still fail in that run is not known. The per-unit flip-flop section of that run's report came out empty,
 so the table above is still the run before. This is the second attempt at the
 clock; the miss is listed under known issues.
 

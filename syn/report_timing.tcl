@@ -37,7 +37,8 @@ puts $file "macros       $macros"
 foreach m [lsort [array names macro_count]] { puts $file "  $m $macro_count($m)" }
 puts $file [format "area         %.0f um2" $area]
 puts $file "flip-flops by instance:"
-foreach u [lsort [array names unit_flops]] { puts $file "  $u $unit_flops($u)" }
+foreach u [lsort [array names unit_flops]] { puts $file [format "  %-40s %8d" $u $unit_flops($u)] }
+puts $file "end of flip-flops by instance"
 close $file
 report_worst_slack -max -digits 1 >> $report
 report_tns -digits 1 >> $report

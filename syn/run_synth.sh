@@ -52,9 +52,27 @@ results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")
 grep -E "^(worst slack|tns|violations|instances|flip-flops|macros|area)" "$work/${top}_timing.rpt" \
   || { echo "timing report missing"; exit 1; }
 
+# Flip-flops by instance. The section must be there, every line must parse,
+# and its counts must add up to the report's flip-flop total.
+report="$work/${top}_timing.rpt"
+section=$(sed -n '/^flip-flops by instance:$/,/^end of flip-flops by instance$/p' "$report")
+grep -q '^end of flip-flops by instance$' <<<"$section" || { echo "flip-flops by instance missing"; exit 1; }
+counted=0
+while IFS= read -r line; do
+  case "$line" in "flip-flops by instance:" | "end of flip-flops by instance") continue ;; esac
+  if [[ $line =~ ^\ \ (.*[^\ ])\ +([0-9]+)$ ]]; then
+    counted=$((counted + BASH_REMATCH[2]))
+  else
+    echo "flip-flops by instance, unparsed line: $line"; exit 1
+  fi
+done <<<"$section"
+flops=$(sed -n 's/^flip-flops *\([0-9]*\)$/\1/p' "$report")
+[ -n "$flops" ] && [ "$flops" -gt 0 ] && [ "$counted" = "$flops" ] \
+  || { echo "flip-flops by instance count $counted, the report ${flops:-none}"; exit 1; }
+echo "$section"
+
 # Setup by instance. Every line of the section must parse, and its failing
 # endpoints must add up to the violation count.
-report="$work/${top}_timing.rpt"
 section=$(sed -n '/^setup by instance/,/^end of setup by instance$/p' "$report")
 grep -q '^end of setup by instance$' <<<"$section" || { echo "setup by instance missing"; exit 1; }
 failing=0

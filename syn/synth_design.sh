@@ -42,9 +42,26 @@ for m in $units mhj_top; do
 done >"$full"
 echo "Yosys runs took $(( ($(date +%s) - start) / 60 )) minutes"
 
+# Flip-flops of each unit netlist, the merge tree with its merge cells
+dffs() { grep -cE '^ *(ASYNC_)?DFF[A-Za-z0-9_]+ ' "$results/$1/base/1_2_yosys.v" || true; }
+cell_flops=$(dffs mhj_merge_cell)
+echo "flip-flops by unit netlist:"
+for m in $units mhj_top; do
+  [ "$m" = mhj_merge_cell ] && continue
+  n=$(dffs "$m")
+  if [ "$m" = mhj_merge_tree ]; then
+    cells=$(grep -cE '^ *mhj_merge_cell ' "$results/$m/base/1_2_yosys.v" || true)
+    [ "$cells" -gt 0 ] || { echo "no merge cell in the merge tree netlist"; exit 1; }
+    n=$((n + cells * cell_flops))
+  fi
+  printf '  %-20s %8d\n' "$m" "$n"
+done
+
 # Whole-design timing and counts. A unit synthesized with other parameters
 # than the top gives it shows up as a port width mismatch when linking.
-MHJ_BLACKBOXES="$(inner mhj_top)" MHJ_NETLIST=1_2_yosys_full.v "$root/syn/run_synth.sh" mhj_top
+# SYN_TIMING_PREFIX runs the timing under another command, such as a lock or
+# nice, because it needs about 17 GB.
+MHJ_BLACKBOXES="$(inner mhj_top)" MHJ_NETLIST=1_2_yosys_full.v ${SYN_TIMING_PREFIX:-} "$root/syn/run_synth.sh" mhj_top
 if grep -q "STA-0200" "$work/mhj_top.log"; then
   echo "a unit netlist's ports differ from the top's, see $work/mhj_top.log"; exit 1
 fi

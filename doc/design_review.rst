@@ -249,11 +249,13 @@ findings are listed below.
        loop of at least 10 cycles, capping probes near 2.8 a cycle
      - High
      - Each destination's credits cover the whole loop from the column
-       reader's pick back to the pick (architecture, section 6). Beats of a
-       killed slot reach their destination, are dropped and return their
-       credits. The RTL does not implement it yet
-     - ``hold_spill``, ``hold_sort``, ``kill_then_each`` (``make
-       regress``, not yet passing)
+       reader's pick back to the pick (architecture, section 6), 14 credits
+       and a queue of 14 beats a destination. Beats of a killed slot reach
+       their destination, are dropped and return their credits
+     - ``probe_rate_k8``, ``credit_kill`` and ``kill_then_each`` (passing);
+       ``hold_spill``, ``hold_sort``, ``credit_part_hold`` and
+       ``credit_sort_hold`` fail on the column reader's shared block pool and
+       are listed as known failures
    * - R4-3
      - The clear copied a level a cycle lets a sentinel from a level still
        clearing enter a cleared cell, and the next group loses the runs

@@ -309,9 +309,16 @@ module mhj_host_if
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The outputs are unknown before the first edge of the synchronous reset, so
+  // the check starts at the edge after it.
+  /* verilator lint_off PROCASSINIT */  // simulation only, known before the first edge
+  bit reset_edge_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge i_clk) if (!i_rst_n) reset_edge_seen <= 1'b1;
+
   // registered, so low from the first edge in reset to the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !$past(
+  assert property (@(posedge i_clk) reset_edge_seen && !$past(
       i_rst_n
   ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
 

@@ -186,7 +186,8 @@ were built. The findings are listed below.
      - High
      - Every join's bound includes its chain log, B / 128 + 1 pages, checked
        against the quota and the scratch size at commit
-     - Tests ``chain_quota`` (top) and ``quota`` (scheduler)
+     - Tests ``chain_quota`` (top, ``make regress``) and ``quota``
+       (scheduler)
    * - R3-2
      - A full outer join at the probe target wrote one match byte a chained
        match, about 37 writes outstanding against 32 IDs, and the probe rate
@@ -252,8 +253,8 @@ findings are listed below.
        reader's pick back to the pick (architecture, section 6). Beats of a
        killed slot reach their destination, are dropped and return their
        credits. The RTL does not implement it yet
-     - ``hold_spill``, ``hold_sort``, ``kill_then_each`` (``make
-       regress``, not yet passing)
+     - ``credit_kill``, and ``hold_spill``, ``hold_sort`` and
+       ``kill_then_each`` in ``make regress``
    * - R4-3
      - The clear copied a level a cycle lets a sentinel from a level still
        clearing enter a cleared cell, and the next group loses the runs
@@ -262,7 +263,8 @@ findings are listed below.
      - A clearing flag travels with the clear and closes every cell's
        handshakes while any level clears, and the leaf feed starts the next
        group only after the last level has cleared
-     - Merge tree ``two_groups``, top ``sort_two_pass``
+     - Merge tree ``two_groups``, top ``sort_rate_random`` and
+       ``sort_two_pass``
    * - R4-4
      - An abort holds another slot's pick for 30 cycles and its fence holds
        the hash window for 30 more, so each stage meets its bound and the
@@ -281,10 +283,14 @@ findings are listed below.
      - CI runs a list that covers every unit suite and every feature, error,
        reset and corner case once on each build, plus the target
        measurements, and aims at 20 minutes on 8 cores and under 90 minutes
-       with 2 jobs. Longer variants are marked for ``make regress``. A
+       with 2 jobs. Longer variants are marked for ``make regress`` (test
+       plan, section 4). Each build variant's tests start when its own build
+       ends, and unit testbenches with short tests are built without C++
+       optimization. A
        mutant runs against the tests that kill it, and a recorded
        equivalence proof is run again only when its file or row changes
-     - ``.ci/run`` timed on a clean clone with 8 and with 2 jobs (README)
+     - ``.ci/run`` timed on a clean clone with 8 jobs and with 2 jobs, not
+       yet timed on the present CI list (README, Continuous integration)
    * - R4-6
      - A generation bump that wraps a bank starts a sweep of 256 cycles
        while the owner's lookups still enter the dispatch window. They fill

@@ -10,7 +10,8 @@
 # regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
 # names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
 # quicker local turnaround, and FAST_BUILD=units does so for the unit suites
-# only, whose tests are short next to their builds. COVERAGE=1 builds with
+# only, whose tests are short next to their builds, and builds those with the
+# shortest tests without any. COVERAGE=1 builds with
 # line, branch and cover-point coverage and writes each test's <test>.dat
 # beside its log, for make coverage.
 set -u
@@ -25,6 +26,11 @@ fast=${FAST_BUILD:-0}
 coverage=${COVERAGE:-0}
 build=${BUILD_DIR:-build/test}
 mkdir -p "$build"
+
+# Unit variants whose tests take more than about 10 s of CPU keep some C++
+# optimization with FAST_BUILD=units. The others are compiled without any,
+# which roughly halves their builds and costs less than that in their tests.
+long_units="unit-hash_table unit-hash_table_small unit-merge_tree unit-mem_port unit-result_writer"
 
 # ----------------------------------------------------------------------------
 # collect build variants
@@ -86,54 +92,57 @@ build_one() {
   case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
   local opt=(-O2) start=$SECONDS
   case "$fast:$variant" in
-    1:* | units:unit-*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
+    1:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
+    units:unit-*)
+      if grep -qw -- "$variant" <<<"$long_units"; then
+        opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+      else
+        opt=(-O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+      fi ;;
   esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
   # The top-level builds take longest, so they start first and split their
-  # C++ into more groups to compile side by side.
+  # C++ into at least as many groups as there are jobs, which also gives them
+  # a larger share of a loaded machine.
   local threads=2
-  [ "$(basename "$suite_dir")" = top ] && threads=4
-  if verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
+  [ "$(basename "$suite_dir")" = top ] && threads=$((jobs > 4 ? jobs : 4))
+  local TIMEFORMAT='%U %S'
+  if { time verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -f "$files" $extra \
-      -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then
+      -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; } 2>"$dir/build.cpu"; then
     echo ok >"$dir/build.status"
   else
     echo failed >"$dir/build.status"
   fi
   echo $((SECONDS - start)) >"$dir/build.seconds"
 }
-export -f build_one
-export build fast coverage
 
-# ----------------------------------------------------------------------------
-# build in parallel
-# ----------------------------------------------------------------------------
-printf '%s\n' "${variants[@]}" | xargs -P "$jobs" -I{} bash -c 'build_one "$@"' _ {}
+# a test's own +wall_seconds=N replaces the default wall-clock limit
+wall_limit() {
+  case " $1 " in
+    *" +wall_seconds="*) sed -n 's/.*+wall_seconds=\([0-9]*\).*/\1/p' <<<"$1" ;;
+    *) echo "${TEST_TIMEOUT:-600}" ;;
+  esac
+}
 
-# ----------------------------------------------------------------------------
-# run every test, in parallel, each under a wall-clock limit
-# ----------------------------------------------------------------------------
 run_one() {
   local variant=$1 name=$2 args=$3 dir="$build/$1"
   local log="$dir/$name.log"
   if [ "$(cat "$dir/build.status" 2>/dev/null)" != ok ]; then
     echo "FAIL $variant/$name (build failed, see $dir/build.log)" >"$dir/$name.result"; return
   fi
-  # a test's own +wall_seconds=N replaces the default wall-clock limit
-  local limit=${TEST_TIMEOUT:-600}
-  case " $args " in
-    *" +wall_seconds="*) limit=$(sed -n 's/.*+wall_seconds=\([0-9]*\).*/\1/p' <<<"$args") ;;
-  esac
+  local limit
+  limit=$(wall_limit "$args")
   local cover=()
   if [ "$coverage" = 1 ]; then
     rm -f "$dir/$name.dat"
     cover=(+verilator+coverage+file+"$dir/$name.dat")
   fi
-  local start=$SECONDS
+  local start=$SECONDS TIMEFORMAT='%U %S'
   # shellcheck disable=SC2086
-  timeout "$limit" "$dir/obj/sim" $args +test="$name" \
-    +verilator+rand+reset+2 "${cover[@]}" >"$log" 2>&1
+  { time timeout "$limit" "$dir/obj/sim" $args +test="$name" \
+    +verilator+rand+reset+2 "${cover[@]}" >"$log" 2>&1; } 2>"$dir/$name.cpu"
   local rc=$? took=$((SECONDS - start))
   if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
     echo "PASS $variant/$name" >"$dir/$name.result"
@@ -144,15 +153,53 @@ run_one() {
   fi
   echo "$took" >"$dir/$name.seconds"
 }
-export -f run_one
 
+# ----------------------------------------------------------------------------
+# build and run in one pool of jobs
+# ----------------------------------------------------------------------------
+# A variant's tests start as soon as its own build ends, so the unit tests and
+# the small build's tests run while the large top level still compiles. Every
+# build starts before any test, in list order, and the ready test with the
+# longest wall-clock limit goes next, to keep long tests off the end of the run.
+work=()
+order=0
 for entry in "${variants[@]}"; do
   list=${entry%%:*}; variant=${entry##*:}
-  selected "$list" | while IFS=$'\t' read -r name args; do
+  while IFS=$'\t' read -r name args; do
     rm -f "$build/$variant/$name.result"
-    printf '%s\t%s\t%s\n' "$variant" "$name" "$args"
+    work+=("$(wall_limit "$args")"$'\t'"$order"$'\t'"$variant"$'\t'"$name"$'\t'"$args")
+    order=$((order + 1))
+  done < <(selected "$list")
+done
+mapfile -t work < <(printf '%s\n' "${work[@]}" | sort -t $'\t' -k1,1nr -k2,2n)
+
+declare -A running=() built=()
+next_build=0
+while true; do
+  while [ ${#running[@]} -lt "$jobs" ]; do
+    if [ "$next_build" -lt ${#variants[@]} ]; then
+      entry=${variants[$next_build]}
+      next_build=$((next_build + 1))
+      build_one "$entry" &
+      running[$!]="build ${entry##*:}"
+      continue
+    fi
+    ready=""
+    for index in "${!work[@]}"; do
+      IFS=$'\t' read -r _ _ variant name args <<<"${work[$index]}"
+      if [ -n "${built[$variant]:-}" ]; then ready=$index; break; fi
+    done
+    [ -n "$ready" ] || break
+    unset "work[$ready]"
+    run_one "$variant" "$name" "$args" &
+    running[$!]=test
   done
-done | xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r v n a <<<"$1"; run_one "$v" "$n" "$a"' _ {}
+  [ ${#running[@]} -gt 0 ] || break
+  wait -n -p finished
+  kind=${running[$finished]}
+  unset "running[$finished]"
+  [[ $kind == build* ]] && built[${kind#build }]=1
+done
 
 # ----------------------------------------------------------------------------
 # summary

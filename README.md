@@ -94,15 +94,27 @@ plan, section 4. A release passes `make regress`.
 
 ## Continuous integration
 
-`.ci/run` installs the packages it uses, then runs `make lint`, `make test`
-with coverage built in, `make coverage`, `make elab`, `make formal` and the
-mutants, prints the wall time of each phase and fails if any phase fails.
-`JOBS` follows `nproc`. Unit testbenches are built with less C++
-optimization (`FAST_BUILD=units`), because their builds take longer than their
-tests, and the top-level testbenches are built first with their C++ split
-into four groups, because they take longest. Mutant copies are built with
-less C++ optimization too. Without any, a fault that hangs a test reached the
-wall-clock limit of 600 s, which is no kill, before the cycle watchdog.
+`.ci/run` runs `apt-get update` and installs the packages it uses, then runs
+`make lint`, `make test` with coverage built in, `make coverage`, `make elab`,
+`make formal` and the mutants. It prints the wall time of each phase, goes on
+after a failed phase and fails at the end if any phase failed. `JOBS` follows
+`nproc`, and `JOBS=2 .ci/run` makes the run with two jobs. Nothing is read
+from or written to the home folder, so a clean clone with an empty one works.
+
+`make test` runs the CI list of the test plan, section 4. `dv/run_tests.sh`
+builds and runs from one pool of `JOBS` jobs. Every build starts before any
+test, the top-level ones first, and a variant's tests start as soon as its own
+build ends, so unit tests and the small build's tests run while the large top
+level still compiles. Among the tests that are ready, the one with the longest
+wall-clock limit goes next. The top-level builds split their C++ into as many
+groups as there are jobs, four at least. Unit testbenches are built with less
+C++ optimization (`FAST_BUILD=units`), because their builds take longer than
+their tests, and those whose tests take less than about 10 s of CPU are built
+with none. That halves their builds and makes their tests about six times
+slower, which costs less. Every build and test writes its CPU seconds
+(`build.cpu`, `<test>.cpu`) beside its log. Mutant copies are built with less C++ optimization too. Without any, a
+fault that hangs a test reached the wall-clock limit of 600 s, which is no
+kill, before the cycle watchdog.
 
 Each mutant row names the tests that kill it, and only their build variants
 are built and run. Those tests must pass on the unmodified tree. A row whose
@@ -117,25 +129,48 @@ waiver already says that no test can kill them;
 `dv/mutants/run_mutants.sh --suite` runs every row against its whole suite and
 `--find` finds each row's shortest killing test.
 
-`.ci/run` was run once on a clean clone with an empty home folder and 8
-jobs, on the revision before the top-level builds were moved to the front and
-before the mutant copies went back to some C++ optimization, while the machine
-also ran a whole-design synthesis and another engineer's simulations (load
-average 9 to 22). Its phase times are in the following table. The run was
-stopped in its mutant phase, so it has no total. The aim of 20 minutes with 8
-jobs is missed, and the aim of under 90 minutes with 2 jobs was not measured.
+### Run time
 
-| Phase | Wall time, 8 jobs |
-|---|---|
-| lint | 1 min 30 s, passed |
-| test, with coverage (406 passed, 14 listed as known) | 72 min 51 s, passed |
-| coverage | 0 min 14 s, failed on the listed failing tests, which write no data; passed on the same data once they were left out |
-| elab | 2 min 39 s, passed |
-| formal | 0 min 35 s, passed |
-| mutants | stopped after 38 minutes, with copies built without C++ optimization, in which hash table faults that hang a test ran to the 600 s wall-clock limit |
+The aim is 20 minutes with 8 jobs and under 90 minutes with 2 (design review,
+R4-5). The last `.ci/run` on a clean clone, before the present CI list and
+test runner, took 2,164 s with 8 jobs. An earlier run, on a machine with
+load average 9 to 22, took 72 min 51 s in its test phase, of which the
+top-level builds with coverage took 1,994 s (large) and 1,425 s (small), and
+`equal_keys` on the large build was its longest test (1,073 s).
 
-The top-level testbench builds took 1,994 s (large) and 1,425 s (small) of
-that run, and the longest test was `equal_keys` on the large build (1,073 s).
+The present CI list has not been timed. The estimate below is made from parts
+measured on a shared machine under heavy load (load average 30 to 57), with
+each figure taken as CPU seconds where the load made wall times meaningless.
+It is an estimate, and the timed `.ci/run` with 8 and with 2 jobs replaces
+it.
+
+The parts of the estimate are given in the following table. CPU seconds are
+summed over every process of a part. Unit builds and tests were measured in
+CPU seconds. Top-level tests were scaled from a loaded run without coverage
+by four tests measured both ways, and `equal_keys` and `chain_match_bytes`
+were measured alone. The factor for coverage (about 1.3) comes from the
+chain engine's unit tests. The top-level builds and the mutant rows are
+judged from the loaded runs above. Each figure may be off by a third.
+
+| Part | CPU seconds | 8 jobs | 2 jobs |
+|---|---|---|---|
+| lint, elab, formal and coverage phases | about 550 | 5 min | 7 min |
+| Unit builds, 34 variants with coverage | about 2,100 | | |
+| Unit tests, 320 | about 650 | | |
+| Top-level builds with coverage, both builds | about 3,100 | | |
+| Top-level tests with coverage, 45 large and 46 small | about 2,600 | | |
+| test phase, all of the above | about 8,500 | 19 min | 71 min |
+| mutants, 27 rows run against their whole suites | about 4,900 | 10 min | 41 min |
+| Whole run | | about 34 min | about 2 h |
+
+With 8 jobs the test phase is held by its longest chain, the large top-level
+build with coverage followed by `equal_keys` (about 250 s of CPU without
+coverage), and by its total work. With 2 jobs every phase is bound by its
+work. Neither aim is met by this estimate. The tiers and the runner removed
+about 320 CPU seconds of top-level tests, about 1,200 of unit builds and the
+wait of every test for the last build. What remains is mostly the mutant
+rows that still run whole suites, because `run_mutants.sh --find` has not
+named their killing tests, and the top-level builds with coverage.
 
 ## Measured results
 
@@ -158,7 +193,7 @@ The figures below were measured by the testbenches named in the last column.
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
 | Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 68 (45) `iso_commit`, 66 (84) `iso_abort`, 103 (309) `iso_part`, 61 (159) `abort_reclaim`, 53 (199) `abort_spill`; small build: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`, `chain_abort`), `make regress` (top `abort_spill`, `iso_abort`, `iso_part`) |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`), `make regress` (top `chain_abort`, `abort_spill`, `iso_abort`, `iso_part`) |
 
 ## Coverage
 
@@ -566,10 +601,12 @@ test runner reports without failing the run.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.
-- `.ci/run` misses its aim of 20 minutes with 8 jobs (see Continuous
-  integration for the one timed run, whose mutant phase was stopped), and a
-  run with 2 jobs has not been timed. The top-level builds and tests with
-  coverage take most of it.
+- `.ci/run` is estimated at about 34 minutes with 8 jobs and about 2 hours
+  with 2, against aims of 20 and 90 minutes (see Continuous integration). The
+  present CI list has not been timed. The mutant rows that still run their
+  whole suite and the top-level builds with coverage take most of it.
+  `equal_keys` on the large build reached its wall-clock limit of 1,800 s
+  in a run without coverage on a machine with load average above 30.
   `dv/mutants/proved.tsv` records the proofs of M10, M14, M30, M31, M32 and
   M36, so CI runs them again only when their files or rows change. Only M07,
   M08 and M44 name their killing tests; the other rows run against their

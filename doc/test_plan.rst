@@ -13,7 +13,8 @@ across IDs, ready backpressure on every channel and SLVERR injection. Expected
 join output comes from the reference model in ``dv/top/mhj_ref_pkg.sv`` and is
 compared as a multiset, and completions are compared field by field. Every test
 runs on a fixed seed with random initial state, assertions on and a cycle
-watchdog. ``make test`` runs all of them on both builds.
+watchdog. ``make test`` runs the CI list of section 4 on both builds, and
+``make regress`` runs all of them.
 
 2 Tests in the suite
 ====================

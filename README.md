@@ -164,8 +164,9 @@ judged from the loaded runs above. Each figure may be off by a third.
 | Whole run | | about 34 min | about 2 h |
 
 With 8 jobs the test phase is held by its longest chain, the large top-level
-build with coverage followed by `equal_keys` (about 250 s of CPU without
-coverage), and by its total work. With 2 jobs every phase is bound by its
+build with coverage followed by `equal_keys` (about 310 s of CPU without
+coverage), and by its total work. `equal_keys` has a wall-clock limit of
+3,600 s on the large build, so it starts first among that build's tests. With 2 jobs every phase is bound by its
 work. Neither aim is met by this estimate. The tiers and the runner removed
 about 320 CPU seconds of top-level tests, about 1,200 of unit builds and the
 wait of every test for the last build. What remains is mostly the mutant
@@ -605,8 +606,9 @@ test runner reports without failing the run.
   with 2, against aims of 20 and 90 minutes (see Continuous integration). The
   present CI list has not been timed. The mutant rows that still run their
   whole suite and the top-level builds with coverage take most of it.
-  `equal_keys` on the large build reached its wall-clock limit of 1,800 s
-  in a run without coverage on a machine with load average above 30.
+  `equal_keys` on the large build reached its former wall-clock limit of
+  1,800 s in a run without coverage on a machine with load average above
+  30, and now has 3,600 s.
   `dv/mutants/proved.tsv` records the proofs of M10, M14, M30, M31, M32 and
   M36, so CI runs them again only when their files or rows change. Only M07,
   M08 and M44 name their killing tests; the other rows run against their

@@ -160,14 +160,15 @@ judged from the loaded runs above. Each figure may be off by a third.
 | Top-level builds with coverage, both builds | about 3,100 | | |
 | Top-level tests with coverage, 45 large and 46 small | about 2,600 | | |
 | test phase, all of the above | about 8,500 | 19 min | 71 min |
-| mutants, 27 rows run against their whole suites | about 4,900 | 10 min | 41 min |
+| mutants, 29 rows run against their whole suites | about 4,900 | 10 min | 41 min |
 | Whole run | | about 34 min | about 2 h |
 
 With 8 jobs the test phase is held by its longest chain, the large top-level
 build with coverage followed by `equal_keys` (about 310 s of CPU without
 coverage), and by its total work. `equal_keys` has a wall-clock limit of
-3,600 s on the large build, so it starts first among that build's tests. With 2 jobs every phase is bound by its
-work. Neither aim is met by this estimate. The tiers and the runner removed
+3,600 s on the large build, so it starts first among that build's tests.
+With 2 jobs every phase is bound by its work. Neither aim is met by this
+estimate. The tiers and the runner removed
 about 320 CPU seconds of top-level tests, about 1,200 of unit builds and the
 wait of every test for the last build. What remains is mostly the mutant
 rows that still run whole suites, because `run_mutants.sh --find` has not

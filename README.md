@@ -109,8 +109,8 @@ level still compiles. Among the tests that are ready, the one with the longest
 wall-clock limit goes next. The top-level builds split their C++ into as many
 groups as there are jobs, four at least. Unit testbenches are built with less
 C++ optimization (`FAST_BUILD=units`), because their builds take longer than
-their tests, and those whose tests take less than about 10 s of CPU are built
-with none. That halves their builds and makes their tests about six times
+their tests, and those whose tests take less than about 10 s of CPU in all
+and 3 s in one are built with none. That halves their builds and makes their tests about six times
 slower, which costs less. Every build and test writes its CPU seconds
 (`build.cpu`, `<test>.cpu`) beside its log. Mutant copies are built with less C++ optimization too. Without any, a
 fault that hangs a test reached the wall-clock limit of 600 s, which is no

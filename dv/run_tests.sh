@@ -11,9 +11,9 @@
 # names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
 # quicker local turnaround, and FAST_BUILD=units does so for the unit suites
 # only, whose tests are short next to their builds, and builds those with the
-# shortest tests without any. COVERAGE=1 builds with
-# line, branch and cover-point coverage and writes each test's <test>.dat
-# beside its log, for make coverage.
+# shortest tests without any. COVERAGE=1 builds with line, branch and
+# cover-point coverage and writes each test's <test>.dat beside its log, for
+# make coverage.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"

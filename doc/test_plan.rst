@@ -418,7 +418,7 @@ same feature. A test is on both builds unless the table says otherwise.
      - Reason
      - CI tests of the same feature
    * - ``random_sizes``
-     - Random sizes of every join, a soak of the features below
+     - Random sizes of every join type, a soak of the on-chip join
      - ``join_types``, ``multi_key``, ``dup_keys``
    * - ``probe_rate``, ``probe_rate_k12``, ``probe_rate_k16``,
        ``probe_rate_full``

@@ -104,10 +104,10 @@ build_one() {
   esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
   # The top-level builds take longest, so they start first and split their
-  # C++ into at least as many groups as there are jobs, which also gives them
-  # a larger share of a loaded machine.
+  # C++ into four groups. More groups would run over 20 GB with both top
+  # builds compiling at once.
   local threads=2
-  [ "$(basename "$suite_dir")" = top ] && threads=$((jobs > 4 ? jobs : 4))
+  [ "$(basename "$suite_dir")" = top ] && threads=4
   local TIMEFORMAT='%U %S'
   if { time verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

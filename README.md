@@ -106,8 +106,8 @@ builds and runs from one pool of `JOBS` jobs. Every build starts before any
 test, the top-level ones first, and a variant's tests start as soon as its own
 build ends, so unit tests and the small build's tests run while the large top
 level still compiles. Among the tests that are ready, the one with the longest
-wall-clock limit goes next. The top-level builds split their C++ into as many
-groups as there are jobs, four at least. Unit testbenches are built with less
+wall-clock limit goes next. The top-level builds split their C++ into four
+groups, because more would need over 20 GB with both compiling at once. Unit testbenches are built with less
 C++ optimization (`FAST_BUILD=units`), because their builds take longer than
 their tests, and those whose tests take less than about 10 s of CPU in all
 and 3 s in one are built with none. That halves their builds and makes their tests about six times

@@ -690,20 +690,6 @@ queue of that input has a free entry and comes from flops only. A cell's
 ready is not used for the choice, because it follows the cell's compares of
 the same cycle. A beat read for a leaf enters the cell on ready.
 
-Shared blocks are lent in the order of the leaves' forecast keys, smallest
-first, found by a pipelined tournament over the leaves. A leaf's forecast key
-stands for the last record of every block it holds, buffered or in flight.
-It is raised to the last record of each block that arrives, and every block
-read issued for the leaf moves it on by the distance between the last records
-of the leaf's two newest arrived blocks, saturating at the largest record. A
-leaf is lent blocks only after two of its blocks have arrived. Without the
-step a leaf's key would stand still for a memory latency after each lend, so
-the leaf with the smallest key would win every lend until its data returned
-and the shared part would fill with blocks of a few leaves while the others
-ran dry on their reserved two. With equal or presorted keys the step is one
-block's distance in row id or key, so the run being drained still wins the
-lends ahead of the next run.
-
 The fetch unit offers one block read at a time and chooses the next one only
 in the cycle after the memory port has taken it, so the port's grant, which
 follows the other clients' requests of the same cycle, drives the request

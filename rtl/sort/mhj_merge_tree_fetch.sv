@@ -74,9 +74,6 @@ module mhj_merge_tree_fetch
   held_t     [  WAYS-1:0]       held_r;
   sort_rec_t [  WAYS-1:0]       key_r;
   logic      [  WAYS-1:0]       key_known_r;
-  sort_rec_t [  WAYS-1:0]       last_r;
-  sort_rec_t [  WAYS-1:0]       span_r;
-  logic      [  WAYS-1:0]       span_known_r;
   logic      [HELD_W-1:0]       shared_used_r;
 
   logic      [  WAYS-1:0]       has_more;
@@ -98,7 +95,7 @@ module mhj_merge_tree_fetch
       needs_next[leaf]    = has_more[leaf] && !next_known_r[leaf] && !lookup_wait_r[leaf]
                             && (left_r[leaf] > 32'(9'd256 - {1'b0, pos_r[leaf]}));
       needs_own[leaf]     = has_more[leaf] && !page_blocked[leaf] && (held_r[leaf] < HELD_W'(unsigned'(2)));
-      lend_ok[leaf]       = has_more[leaf] && !page_blocked[leaf] && span_known_r[leaf]
+      lend_ok[leaf]       = has_more[leaf] && !page_blocked[leaf] && key_known_r[leaf]
                             && (held_r[leaf] >= HELD_W'(unsigned'(2)));
     end
   end
@@ -349,6 +346,7 @@ module mhj_merge_tree_fetch
       next_known_r  <= '0;
       lookup_wait_r <= '0;
       held_r        <= '0;
+      key_known_r   <= '0;
       shared_used_r <= '0;
     end else begin
       for (int entry = 0; entry < ENTRY_BEAT; entry++) begin
@@ -381,82 +379,17 @@ module mhj_merge_tree_fetch
       if (issue) held_r[issue_leaf] <= issue_new;
       if (push_count != '0) held_r[i_free_leaf] <= free_new;
       shared_used_r <= shared_nxt;
-    end
-  end
 
-  // ===========================================================================
-  // Forecast keys
-  // ===========================================================================
-
-  // A leaf's forecast key stands for the last record of every block it holds,
-  // in flight included. Each issue moves it on by the distance between the
-  // leaf's last two arrived blocks, because a key that stays put until the
-  // data returns lets one leaf win every lend for a whole memory latency.
-  function automatic sort_rec_t saturating_add(sort_rec_t key, sort_rec_t span);
-    logic [REC_W:0] sum;
-    sum = {1'b0, key} + {1'b0, span};
-    return sum[REC_W] ? '1 : sum[REC_W-1:0];
-  endfunction
-
-  logic      arrive_r;
-  leaf_t     arrive_leaf_r;
-  sort_rec_t arrive_rec_r;
-  logic      newer;
-  logic      bump_sel_r;
-  leaf_t     bump_leaf_r;
-  sort_rec_t bump_key_r;
-  sort_rec_t bump_span_r;
-  logic      bump_r;
-  leaf_t     bump_to_r;
-  sort_rec_t bump_sum_r;
-  logic      bump_hit;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_reset) begin
-      arrive_r   <= 1'b0;
-      bump_sel_r <= 1'b0;
-      bump_r     <= 1'b0;
-    end else begin
-      arrive_r   <= i_key_valid;
-      bump_sel_r <= o_issue_valid && span_known_r[o_issue_leaf];
-      bump_r     <= bump_sel_r;
-    end
-  end
-
-  // bump in two stages, the leaf's entries and then the sum
-  always_ff @(posedge i_clk) begin
-    arrive_leaf_r <= i_key_leaf;
-    arrive_rec_r  <= i_key_rec;
-    bump_leaf_r   <= o_issue_leaf;
-    bump_key_r    <= key_r[o_issue_leaf];
-    bump_span_r   <= span_r[o_issue_leaf];
-    bump_to_r     <= bump_leaf_r;
-    bump_sum_r    <= saturating_add(bump_key_r, bump_span_r);
-  end
-
-  assign newer    = !key_known_r[arrive_leaf_r] || arrive_rec_r > last_r[arrive_leaf_r];
-  assign bump_hit = bump_r && bump_to_r == arrive_leaf_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_reset) begin
-      key_known_r  <= '0;
-      span_known_r <= '0;
-    end else if (arrive_r && newer) begin
-      key_known_r[arrive_leaf_r] <= 1'b1;
-      if (key_known_r[arrive_leaf_r]) span_known_r[arrive_leaf_r] <= 1'b1;
+      if (i_key_valid && (!key_known_r[i_key_leaf] || i_key_rec > key_r[i_key_leaf])) begin
+        key_known_r[i_key_leaf] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arrive_r && newer) begin
-      last_r[arrive_leaf_r] <= arrive_rec_r;
-      span_r[arrive_leaf_r] <= key_known_r[arrive_leaf_r] ? arrive_rec_r - last_r[arrive_leaf_r] : '0;
+    if (i_key_valid && (!key_known_r[i_key_leaf] || i_key_rec > key_r[i_key_leaf])) begin
+      key_r[i_key_leaf] <= i_key_rec;
     end
-    // A bump of the same leaf in the same cycle wins over the arrival.
-    if (arrive_r && !bump_hit && (!key_known_r[arrive_leaf_r] || arrive_rec_r > key_r[arrive_leaf_r])) begin
-      key_r[arrive_leaf_r] <= arrive_rec_r;
-    end
-    if (bump_r) key_r[bump_to_r] <= bump_sum_r;
   end
 
   // ===========================================================================

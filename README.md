@@ -145,9 +145,9 @@ The figures below were measured by the testbenches named in the last column.
 |---|---|---|---|
 | Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.25 with 8-byte keys (met, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
-| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.27 random (missed, read 0.80, write 0.82), 3.87 all-equal (met, read 0.93, write 0.97), 3.87 presorted (met, read 0.93, write 0.97); 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
-| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
+| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.83 random (met, read 0.94, write 0.96), 3.89 all-equal (met, read 0.93, write 0.97), 3.89 presorted (met, read 0.93, write 0.97); 3.27 random, 3.87 equal and presorted under the earlier merge read cap of 60, before the ID floors and the fetch change; 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.69 random, 3.76 equal, 3.77 presorted (3.73, 3.73 and 3.66 before the fetch change, 3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
+| Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.56 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.58, 3.60 and 3.60 before the fetch change, 3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -370,21 +370,34 @@ test runner reports without failing the run.
   probes a cycle against one (0.95 as a full outer join), counted from its
   first column read to its last output write, which includes one memory
   latency.
-- The sort target is met with all-equal and presorted keys (3.87 records a
-  cycle) and missed with random keys (3.27 against 3.5, `sort_rate_random`).
-  The result writer used to raise a burst's request only when the burst's
-  first beat was read out of its buffer, so W idled for the memory port's
-  request path at every 1 KiB burst and the root was blocked on about 22% of
-  the final pass (2.96 random, 3.03 equal and presorted). The writer now
-  queues requests up to two bursts ahead, and its W data waits for the port on
-  under 2% of the final pass (23% before). With random keys the stall counters
-  of `+sort_stats` now show the root starved on 18% of the cycles and blocked
-  on none, the merge read credits (60) at their limit on 31% and the merge
-  read request waiting on 27%, so the leaf feed is the next limit. The merge
-  tree's own testbench reaches 3.67 under the same credit limit
-  (`rate_port_random`). The run writer still raises a request with its burst's
-  first beat, which limits run generation and intermediate merge passes but
-  not the measured final pass.
+- The sort target is met (3.83 records a cycle with random keys, 3.89 with
+  all-equal and presorted keys), with a thin margin on the merge tree's read
+  credits. Over the final pass of `sort_rate_random` the stall counters of
+  `+sort_stats` show the root starved on 4.3% of the cycles and blocked on
+  none, and the merge tree holding 51.7 of its 54 read credits on average and
+  all 54 on 71% of the cycles, each block read holding its credit about 223
+  cycles. The rate under the cap falls with the time a read holds its credit.
+  The merge tree's testbench (`rate_random` of `make test`, seed 43, with
+  `+credit_limit=54` and `+rate_latency=N`) gives 3.56 records a cycle at 235
+  cycles, 3.37 at 250 and 3.14 at 270. Without the cap it gives 3.58, 3.44 and
+  3.35, because a leaf's forecast key is the last record of its last arrived
+  block and does not move while the leaf's lent blocks are in flight. The leaf
+  with the smallest key then wins every lend until its data returns, and at
+  270 cycles the shared part was full with up to 20 blocks on one leaf while
+  the other leaves ran on their two reserved blocks. Moving the key on by the
+  distance between the leaf's last two arrived blocks at each issue gave 3.66
+  instead of 3.44 at 250 cycles without the cap, 3.71 instead of 3.72 at 200
+  cycles (3.78 instead of 3.69 with the listed seed 40), and equal and
+  presorted keys unchanged, but changed nothing under the cap. Reads of two
+  blocks under one ID on top of that step were issued for fewer than one read
+  in ten, most likely because the shared part stays full, and gave 3.67 at 235
+  cycles and 3.39 at 270 under the cap (3.56 and 3.14 without either change)
+  but 3.66 instead of 3.71 at 200 cycles without it. Neither change was run at
+  the top level, so neither is in the RTL. The rise from the earlier 3.27 came
+  with the ID floors and the fetch change, and its cause was not isolated. The
+  run writer still raises a request with its burst's first beat, which limits
+  run generation and intermediate merge passes but not the measured final
+  pass.
 - Partitioned joins run end to end. The partitioner's page sequencer takes one
   full buffer at a time (three
   cycles without a draw). The
@@ -464,7 +477,8 @@ test runner reports without failing the run.
   per-unit flip-flop section of the latest run's report is empty, which the
   report script does not yet treat as a failure.
 - The merge tree fetch change was tested by the merge tree's unit suites on
-  both builds; the top-level sort and probe rate tests were not run on it.
+  both builds and by the top-level sort rate tests; the top-level probe rate
+  tests were not run on it.
 - Each memory port client has a reserved floor of IDs and a cap, and the caps
   share what the floors leave (interface specification, section 14.2). The
   memory port's unit test (`floor`) shows column reads and result writes
@@ -479,7 +493,8 @@ test runner reports without failing the run.
   of 52 and 3.52 to 3.53 at 53, where 5 of 8 other seeds of random keys fell
   below 3.5. At 54 it gives 3.58 to 3.60 (`rate_port_random`,
   `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
-  gave 3.52 to 3.61. The top-level sort rate tests were not run again. The
+  gave 3.52 to 3.61. The top-level sort rate tests give 3.83 to 3.89 under
+  the cap of 54 (see the sort target above). The
   top-level test `id_floors` fails on both builds. On the large build the
   chain walk of its first round (2,000 equal keys, 64 probes) holds all 64
   chain engine entries for about 140,000 cycles. Walks that arrive later wait

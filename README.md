@@ -370,34 +370,34 @@ test runner reports without failing the run.
   probes a cycle against one (0.95 as a full outer join), counted from its
   first column read to its last output write, which includes one memory
   latency.
-- The sort target is met (3.83 records a cycle with random keys, 3.89 with
-  all-equal and presorted keys), with a thin margin on the merge tree's read
-  credits. Over the final pass of `sort_rate_random` the stall counters of
-  `+sort_stats` show the root starved on 4.3% of the cycles and blocked on
-  none, and the merge tree holding 51.7 of its 54 read credits on average and
-  all 54 on 71% of the cycles, each block read holding its credit about 223
-  cycles. The rate under the cap falls with the time a read holds its credit.
-  The merge tree's testbench (`rate_random` of `make test`, seed 43, with
-  `+credit_limit=54` and `+rate_latency=N`) gives 3.56 records a cycle at 235
-  cycles, 3.37 at 250 and 3.14 at 270. Without the cap it gives 3.58, 3.44 and
-  3.35, because a leaf's forecast key is the last record of its last arrived
-  block and does not move while the leaf's lent blocks are in flight. The leaf
-  with the smallest key then wins every lend until its data returns, and at
-  270 cycles the shared part was full with up to 20 blocks on one leaf while
-  the other leaves ran on their two reserved blocks. Moving the key on by the
-  distance between the leaf's last two arrived blocks at each issue gave 3.66
-  instead of 3.44 at 250 cycles without the cap, 3.71 instead of 3.72 at 200
-  cycles (3.78 instead of 3.69 with the listed seed 40), and equal and
-  presorted keys unchanged, but changed nothing under the cap. Reads of two
-  blocks under one ID on top of that step were issued for fewer than one read
-  in ten, most likely because the shared part stays full, and gave 3.67 at 235
-  cycles and 3.39 at 270 under the cap (3.56 and 3.14 without either change)
-  but 3.66 instead of 3.71 at 200 cycles without it. Neither change was run at
-  the top level, so neither is in the RTL. The rise from the earlier 3.27 came
-  with the ID floors and the fetch change, and its cause was not isolated. The
-  run writer still raises a request with its burst's first beat, which limits
-  run generation and intermediate merge passes but not the measured final
-  pass.
+- The sort target is met (3.83 records a cycle with random keys, 3.85 with the
+  random keys of `+seed=7` and `+seed=11`, 3.89 with all-equal and presorted
+  keys), with a thin margin on the merge tree's read credits. Over the final
+  pass of `sort_rate_random` the stall counters of `+sort_stats` show the root
+  starved on 4.3% of the cycles and blocked on none, and the merge tree
+  holding 51.7 of its 54 read credits on average and all 54 on 71% of the
+  cycles, each block read holding its credit about 223 cycles. The rate under
+  the cap falls with the time a read holds its credit. The merge tree's
+  testbench (`rate_random` of `make test`, seed 43, with `+credit_limit=54`
+  and `+rate_latency=N`) gives 3.56 records a cycle at 235 cycles, 3.37 at 250
+  and 3.14 at 270. Without the cap it gives 3.58, 3.44 and 3.35, because a
+  leaf's forecast key is the last record of its last arrived block and does
+  not move while the leaf's lent blocks are in flight. The leaf with the
+  smallest key then wins every lend until its data returns, and at 270 cycles
+  the shared part was full with up to 20 blocks on one leaf while the other
+  leaves ran on their two reserved blocks. Moving the key on by the distance
+  between the leaf's last two arrived blocks at each issue gave 3.66 instead
+  of 3.44 at 250 cycles without the cap, 3.71 instead of 3.72 at 200 cycles
+  (3.78 instead of 3.69 with the listed seed 40), and equal and presorted keys
+  unchanged, but changed nothing under the cap. Reads of two blocks under one
+  ID on top of that step were issued for fewer than one read in ten, most
+  likely because the shared part stays full, and gave 3.67 at 235 cycles and
+  3.39 at 270 under the cap (3.56 and 3.14 without either change) but 3.66
+  instead of 3.71 at 200 cycles without it. Neither change was run at the top
+  level, so neither is in the RTL. The rise from the earlier 3.27 came with
+  the ID floors and the fetch change, and its cause was not isolated. The run
+  writer still raises a request with its burst's first beat, which limits run
+  generation and intermediate merge passes but not the measured final pass.
 - The host interface's `a_no_ready_in_reset` fails at the first clock edge
   under some random initial states, for example the top-level `smoke` test
   run with `+verilator+rand+reset+2 +verilator+seed+11` (seed 12 passes). The

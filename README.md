@@ -435,14 +435,6 @@ test runner reports without failing the run.
   the ID floors and the fetch change, and its cause was not isolated. The run
   writer still raises a request with its burst's first beat, which limits run
   generation and intermediate merge passes but not the measured final pass.
-- The host interface's `a_no_ready_in_reset` fails at the first clock edge
-  under some random initial states, for example the top-level `smoke` test
-  run with `+verilator+rand+reset+2 +verilator+seed+11` (seed 12 passes). The
-  assertion checks the AXI4-Lite ready and valid outputs at the first edge in
-  reset, when their flops still hold their initial values because no reset
-  edge has been seen. The large build's top-level tests run on the default
-  seed and do not show it. Whether the assertion or the outputs should change
-  was not decided.
 - Partitioned joins run end to end. The partitioner's page sequencer takes one
   full buffer at a time (three
   cycles without a draw). The

@@ -515,8 +515,18 @@ scan of section 8.4 reads the log through the same engine.
 Right and full outer joins scan every owned bucket and, at the same time,
 the chain log from its start to its write pointer. Every node in the log was
 written whole, so the scan never meets stale bytes. The scan starts after
-every match-bit write of the probe phase has retired. The log scan holds up to
-40 engine entries (16 on the small build), one node read each.
+every match-bit write of the probe phase has retired.
+
+The log scan reads the log in bursts of up to 1 KiB, eight nodes aligned to
+eight within a page, so no burst crosses a page. A burst takes one read ID
+and an aligned group of eight engine entries, one for each of its nodes, and
+its beats go to the entry of their node. Walks take the lowest free entry and
+the scan takes the highest free group, so walks reach the scan's groups last.
+The scan holds up to 40 engine entries in five groups (16 in two on the small
+build), and so at most five read IDs (two), within the chain engine's floor
+and cap. Each entry is freed when its node has been processed, and a group is
+taken again only once all eight of its entries are free. The entries bound
+the scan to about 40 nodes in flight, not the read IDs.
 
 The bucket scan enters the dispatch window LANES buckets at a time and takes
 every other cycle of the window's write port while input beats wait, so a

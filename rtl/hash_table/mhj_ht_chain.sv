@@ -66,10 +66,29 @@ module mhj_ht_chain
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int BEATS = mhj_pkg::NODE_BYTES / (AXI_DW / 8);
   localparam int BEAT_W = $clog2(BEATS);
+  localparam int GROUPS = ENTRIES / SCAN_BURST_NODES;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int BURST_BIT = ENTRY_W + GEN_W;
+  localparam int SCAN_GROUPS = scan_entries(BUILD) / SCAN_BURST_NODES;
+  localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS + 2);
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [SCAN_BURST_W-1:0] member_t;
+
+  function automatic group_t group_of(int entry);
+    return group_t'(entry / SCAN_BURST_NODES);
+  endfunction
+
+  function automatic member_t member_of(int entry);
+    return member_t'(entry % SCAN_BURST_NODES);
+  endfunction
+
+  function automatic logic [mhj_pkg::MEM_LEN_W-1:0] burst_len(burst_nodes_t nodes);
+    return mhj_pkg::MEM_LEN_W'({nodes - 1'b1, {BEAT_W{1'b1}}});
+  endfunction
 
   typedef enum logic [1:0] {
     E_FREE   = 2'd0,
@@ -105,35 +124,48 @@ module mhj_ht_chain
   // Allocation
   // ===========================================================================
 
-  logic                             alloc_avail_r;
-  entry_t                           alloc_idx_r;
-  logic                             scan_turn_r;
-  logic                             scan_alloc_req;
-  mhj_pkg::node_ptr_t               scan_alloc_ptr;
-  mhj_pkg::job_tag_t                scan_alloc_tag;
-  logic                             scan_alloc_grant;
-  logic                             walk_take;
-  logic                             walk_live;
-  logic                             walk_keep;
-  logic                             alloc_fire;
-  logic               [ENTRIES-1:0] free_vec;
-  logic                             free_any;
-  entry_t                           free_idx;
+  logic                                  alloc_avail_r;
+  entry_t                                alloc_idx_r;
+  logic                                  scan_turn_r;
+  logic                                  scan_alloc_req;
+  mhj_pkg::node_ptr_t                    scan_alloc_ptr;
+  burst_nodes_t                          scan_alloc_nodes;
+  mhj_pkg::job_tag_t                     scan_alloc_tag;
+  logic                                  scan_alloc_grant;
+  logic                                  walk_take;
+  logic                                  walk_live;
+  logic                                  walk_keep;
+  logic               [     ENTRIES-1:0] group_take;
+  logic               [     ENTRIES-1:0] free_vec;
+  logic                                  free_any;
+  entry_t                                free_idx;
+  logic                                  group_avail_r;
+  group_t                                group_idx_r;
+  logic               [      GROUPS-1:0] group_free;
+  group_t                                group_pick;
+  gen_t                                  burst_gen_r      [GROUPS];
+  burst_nodes_t                          burst_nodes_r    [GROUPS];
+  logic               [SCAN_GROUP_W-1:0] scan_held;
+  logic                                  scan_room_r;
 
   assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
 
   // Semi and anti walks are only needed when the bucket gave no match.
-  assign o_walk_ready = i_rst_n && alloc_avail_r && !(scan_alloc_req && scan_turn_r);
+  // Walks wait for the scan's turn only while a group is free to take.
+  assign o_walk_ready = i_rst_n && alloc_avail_r &&
+      !(scan_alloc_req && group_avail_r && scan_room_r && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
       !(i_walk.matched && i_walk.join_type inside {mhj_pkg::JT_SEMI, mhj_pkg::JT_ANTI});
-  assign scan_alloc_grant = scan_alloc_req && alloc_avail_r && !walk_take;
-  assign alloc_fire = walk_keep || scan_alloc_grant;
+  assign scan_alloc_grant = scan_alloc_req && group_avail_r && scan_room_r && !walk_take;
 
+  // A burst takes the first entries of its group, one a node.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
+      group_take[entry] = scan_alloc_grant && group_idx_r == group_of(entry) &&
+          int'(member_of(entry)) < int'(scan_alloc_nodes);
       free_vec[entry] = (state_r[entry] == E_FREE) &&
-          !(alloc_fire && alloc_idx_r == entry_t'(entry));
+          !(walk_keep && alloc_idx_r == entry_t'(entry)) && !group_take[entry];
     end
     free_any = |free_vec;
     free_idx = '0;
@@ -142,18 +174,50 @@ module mhj_ht_chain
     end
   end
 
+  // Walks take the lowest free entry and the scan the highest free group.
+  // A group counts against the scan until its last node is processed, so the
+  // scan never holds more read IDs than groups.
+  always_comb begin
+    group_pick = '0;
+    scan_held  = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      logic held;
+      held = 1'b0;
+      group_free[group] = &free_vec[group*SCAN_BURST_NODES+:SCAN_BURST_NODES];
+      if (group_free[group]) group_pick = group_t'(group);
+      for (int member = 0; member < SCAN_BURST_NODES; member++) begin
+        if (scan_r[group*SCAN_BURST_NODES+member] &&
+            state_r[group*SCAN_BURST_NODES+member] != E_FREE)
+          held = 1'b1;
+      end
+      scan_held = scan_held + SCAN_GROUP_W'(held);
+    end
+  end
+
   // Every entry is free after reset, so entry 0 is offered in the first cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_avail_r <= 1'b1;
       alloc_idx_r   <= '0;
+      group_avail_r <= 1'b1;
+      group_idx_r   <= group_t'(GROUPS - 1);
+      scan_room_r   <= 1'b1;
       scan_turn_r   <= 1'b0;
+      for (int group = 0; group < GROUPS; group++) burst_gen_r[group] <= '0;
     end else begin
       alloc_avail_r <= free_any;
       alloc_idx_r   <= free_idx;
+      group_avail_r <= |group_free;
+      group_idx_r   <= group_pick;
+      scan_room_r   <= int'(scan_held) + int'(scan_alloc_grant) < SCAN_GROUPS;
       if (walk_take) scan_turn_r <= 1'b1;
       else if (scan_alloc_grant) scan_turn_r <= 1'b0;
+      if (scan_alloc_grant) burst_gen_r[group_idx_r] <= burst_gen_r[group_idx_r] + 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_alloc_grant) burst_nodes_r[group_idx_r] <= scan_alloc_nodes;
   end
 
   // ===========================================================================
@@ -227,17 +291,23 @@ module mhj_ht_chain
     end
   end
 
+  // A scan entry waiting for issue leads its group, and its request reads the
+  // whole burst.
   always_ff @(posedge i_clk) begin
     if (pick_move) begin
-      req_entry_r     <= pick_idx_r;
-      req_r.addr      <= mhj_pkg::node_addr(i_scratch_base, ptr_r[pick_idx_r]);
-      req_r.len       <= mhj_pkg::MEM_LEN_W'(BEATS - 1);
-      req_r.tag.slot  <= mhj_pkg::slot_t'(slot_r[pick_idx_r]);
+      req_entry_r <= pick_idx_r;
+      req_r.addr <= mhj_pkg::node_addr(i_scratch_base, ptr_r[pick_idx_r]);
+      req_r.len <= scan_r[pick_idx_r] ? burst_len(
+          burst_nodes_r[group_of(int'(pick_idx_r))]
+      ) : mhj_pkg::MEM_LEN_W'(BEATS - 1);
+      req_r.tag.slot <= mhj_pkg::slot_t'(slot_r[pick_idx_r]);
       req_r.tag.epoch <= epoch_r[pick_idx_r];
-      req_r.ctx       <= i_slot_job[slot_r[pick_idx_r]].ctx;
-      req_r.host      <= 1'b0;
-      req_r.scratch   <= 1'b1;
-      req_r.user      <= mhj_pkg::MEM_USER_W'({gen_r[pick_idx_r], pick_idx_r});
+      req_r.ctx <= i_slot_job[slot_r[pick_idx_r]].ctx;
+      req_r.host <= 1'b0;
+      req_r.scratch <= 1'b1;
+      req_r.user <= scan_r[pick_idx_r] ? mhj_pkg::MEM_USER_W'({1'b1, burst_gen_r[group_of(
+          int'(pick_idx_r)
+      )], pick_idx_r}) : mhj_pkg::MEM_USER_W'({1'b0, gen_r[pick_idx_r], pick_idx_r});
     end
   end
 
@@ -245,14 +315,24 @@ module mhj_ht_chain
   // Read beats
   // ===========================================================================
 
-  entry_t beat_entry;
-  gen_t   beat_gen;
-  logic   beat_ok;
-  logic   beat_last;
+  entry_t  beat_entry;
+  gen_t    beat_gen;
+  logic    beat_burst;
+  group_t  beat_group;
+  member_t beat_member;
+  logic    beat_gen_ok;
+  logic    beat_ok;
+  logic    beat_last;
 
-  assign beat_entry = i_rd_user[ENTRY_W-1:0];
+  // A burst beat goes to the entry of its node within the group.
+  assign beat_burst = i_rd_user[BURST_BIT];
+  assign beat_group = i_rd_user[ENTRY_W-1-:GROUP_W];
+  assign beat_member = i_rd_beat[BEAT_W+:SCAN_BURST_W];
+  assign beat_entry = beat_burst ? {beat_group, beat_member} : i_rd_user[ENTRY_W-1:0];
   assign beat_gen = i_rd_user[ENTRY_W+:GEN_W];
-  assign beat_ok = i_rd_valid && state_r[beat_entry] == E_ISSUED && gen_r[beat_entry] == beat_gen &&
+  assign beat_gen_ok = (scan_r[beat_entry] == beat_burst) &&
+      (beat_burst ? burst_gen_r[beat_group] == beat_gen : gen_r[beat_entry] == beat_gen);
+  assign beat_ok = i_rd_valid && state_r[beat_entry] == E_ISSUED && beat_gen_ok &&
       !killed_r[beat_entry];
   assign beat_last = (beats_r[beat_entry] == beat_t'(BEATS - 1));
 
@@ -373,9 +453,15 @@ module mhj_ht_chain
 
         // one transition source applies to each state
         if (state_r[entry] == E_FREE) begin
-          if (alloc_fire && alloc_idx_r == entry_t'(entry)) begin
+          if (walk_keep && alloc_idx_r == entry_t'(entry)) begin
             state_r[entry]  <= E_WAIT;
             killed_r[entry] <= 1'b0;
+          end else if (group_take[entry]) begin
+            // the other nodes of a burst are issued with its first
+            state_r[entry]  <= (member_of(entry) == '0) ? E_WAIT : E_ISSUED;
+            killed_r[entry] <= 1'b0;
+            beats_r[entry]  <= '0;
+            err_r[entry]    <= 1'b0;
           end
         end else if (kill_free[entry]) begin
           state_r[entry] <= E_FREE;
@@ -406,20 +492,18 @@ module mhj_ht_chain
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (state_r[entry] == E_FREE && alloc_fire && alloc_idx_r == entry_t'(entry)) begin
-        if (walk_keep) begin
-          slot_r[entry]    <= slot_idx_t'(i_walk.tag.slot);
-          epoch_r[entry]   <= i_walk.tag.epoch;
-          ptr_r[entry]     <= i_walk.head;
-          matched_r[entry] <= i_walk.matched;
-          scan_r[entry]    <= 1'b0;
-        end else begin
-          slot_r[entry]    <= slot_idx_t'(scan_alloc_tag.slot);
-          epoch_r[entry]   <= scan_alloc_tag.epoch;
-          ptr_r[entry]     <= scan_alloc_ptr;
-          matched_r[entry] <= 1'b0;
-          scan_r[entry]    <= 1'b1;
-        end
+      if (state_r[entry] == E_FREE && walk_keep && alloc_idx_r == entry_t'(entry)) begin
+        slot_r[entry]    <= slot_idx_t'(i_walk.tag.slot);
+        epoch_r[entry]   <= i_walk.tag.epoch;
+        ptr_r[entry]     <= i_walk.head;
+        matched_r[entry] <= i_walk.matched;
+        scan_r[entry]    <= 1'b0;
+      end else if (state_r[entry] == E_FREE && group_take[entry]) begin
+        slot_r[entry]    <= slot_idx_t'(scan_alloc_tag.slot);
+        epoch_r[entry]   <= scan_alloc_tag.epoch;
+        ptr_r[entry]     <= scan_alloc_ptr + mhj_pkg::node_ptr_t'(member_of(entry));
+        matched_r[entry] <= 1'b0;
+        scan_r[entry]    <= 1'b1;
       end else if (state_r[entry] == E_DONE && upd_valid && upd_entry == entry_t'(entry) &&
                    upd_continue) begin
         ptr_r[entry]     <= upd_ptr;
@@ -545,6 +629,7 @@ module mhj_ht_chain
       .i_slot_clear     (i_slot_clear),
       .o_alloc_req      (scan_alloc_req),
       .o_alloc_ptr      (scan_alloc_ptr),
+      .o_alloc_nodes    (scan_alloc_nodes),
       .o_alloc_tag      (scan_alloc_tag),
       .i_alloc_grant    (scan_alloc_grant),
       .i_node_done      (scan_node_done),
@@ -563,11 +648,10 @@ module mhj_ht_chain
   // Unused inputs
   // ===========================================================================
 
-  // Beats are counted per entry, and a request never exceeds one node.
   /* verilator lint_off UNUSEDSIGNAL */  // beats are counted per entry
   logic unused_inputs;
-  assign unused_inputs = i_rd_last ^ (|i_rd_user[15:ENTRY_W+GEN_W]) ^
-      (|i_rd_beat[mhj_pkg::RD_BEAT_W-1:BEAT_W]) ^ (|arb_grant);
+  assign unused_inputs = i_rd_last ^ (|i_rd_user[15:BURST_BIT+1]) ^
+      (|({1'b0, i_rd_beat} >> (BEAT_W + SCAN_BURST_W))) ^ (|arb_grant);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -575,9 +659,14 @@ module mhj_ht_chain
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] free_now;
+
   always_comb begin
     done_vec = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) done_vec[entry] = (state_r[entry] == E_DONE);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      done_vec[entry] = (state_r[entry] == E_DONE);
+      free_now[entry] = (state_r[entry] == E_FREE);
+    end
   end
 
   // verilog_format: off
@@ -589,7 +678,7 @@ module mhj_ht_chain
   // beats may find the entry gone.
   a_beat_for_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid && !i_rd_err |-> state_r[beat_entry] == E_ISSUED && gen_r[beat_entry] == beat_gen);
+      i_rd_valid && !i_rd_err |-> state_r[beat_entry] == E_ISSUED && beat_gen_ok);
 
   a_done_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -597,7 +686,15 @@ module mhj_ht_chain
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_fire |-> state_r[alloc_idx_r] == E_FREE);
+      walk_keep |-> state_r[alloc_idx_r] == E_FREE);
+
+  a_group_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (group_take & ~free_now) == '0);
+
+  a_burst_read_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid |-> int'(o_rd_req.len) < SCAN_BURST_NODES * BEATS);
 
   a_update_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

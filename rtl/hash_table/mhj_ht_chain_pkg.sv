@@ -27,12 +27,17 @@ package mhj_ht_chain_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 32 : 64;
   endfunction
 
-  // Entries one log scan may hold at a time. A node read holds its entry
-  // about 234 cycles, so 40 entries scan about one node every 6 cycles and
-  // leave the other slots a quarter of the engine.
+  // Entries one log scan may hold at a time, whole burst groups. A node read
+  // holds its entry about 234 cycles, so 40 entries scan about one node every
+  // 6 cycles and leave the other slots a quarter of the engine.
   function automatic int scan_entries(mhj_pkg::build_e build);
     return (build == mhj_pkg::BUILD_SMALL) ? 16 : 40;
   endfunction
+
+  // Log scan bursts: 1 KiB, eight nodes on an aligned group of eight entries
+  localparam int SCAN_BURST_NODES = 8;
+  localparam int SCAN_BURST_W = $clog2(SCAN_BURST_NODES);
+  typedef logic [SCAN_BURST_W:0] burst_nodes_t;
 
   // ===========================================================================
   // Walk fields kept in the entry RAM

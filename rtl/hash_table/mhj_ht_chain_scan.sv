@@ -19,9 +19,10 @@ module mhj_ht_chain_scan
     input  logic                 [SLOTS-1:0] i_emit_busy,
     input  mhj_pkg::slot_state_t             i_slot_state     [SLOTS],
     input  logic                 [SLOTS-1:0] i_slot_clear,
-    // entries for log nodes
+    // entry groups for log bursts
     output logic                             o_alloc_req,
     output mhj_pkg::node_ptr_t               o_alloc_ptr,
+    output burst_nodes_t                     o_alloc_nodes,
     output mhj_pkg::job_tag_t                o_alloc_tag,
     input  logic                             i_alloc_grant,
     input  logic                             i_node_done,
@@ -44,8 +45,9 @@ module mhj_ht_chain_scan
   typedef logic [INFLIGHT_W-1:0] inflight_t;
   typedef logic [PAGE_NODE_W-1:0] page_node_t;
 
-  localparam page_node_t LAST_NODE = page_node_t'(PAGE_NODES - 1);
   localparam logic [6:0] PAGE_COUNT = 7'(PAGE_NODES);
+  localparam burst_nodes_t BURST = burst_nodes_t'(SCAN_BURST_NODES);
+  localparam logic [31:0] BURST_LEFT = SCAN_BURST_NODES;
 
   // ===========================================================================
   // Start requests
@@ -128,6 +130,8 @@ module mhj_ht_chain_scan
   logic                      node_back;
   logic                      kill;
   logic               [ 6:0] page_left;
+  burst_nodes_t              burst;
+  logic                      burst_ends_page;
 
   assign act_live = mhj_pkg::beat_live(
       i_slot_state[slot_idx_t'(tag_r.slot)], tag_r.epoch
@@ -139,9 +143,15 @@ module mhj_ht_chain_scan
   assign look_need = act_r && act_live && !next_have_r && !look_req_r && !look_wait_r &&
       (left_r > 32'(page_left));
 
-  assign o_alloc_req = act_r && act_live && left_r != '0 && inflight_r != inflight_t'(LIMIT) &&
-      (node_r != LAST_NODE || left_r == 32'd1 || next_have_r);
+  // Bursts start at node 0 of a page and step by eight, so none crosses a page.
+  assign burst = (left_r < BURST_LEFT) ? burst_nodes_t'(left_r) : BURST;
+  assign burst_ends_page = (7'(node_r) + 7'(burst)) == PAGE_COUNT;
+
+  assign o_alloc_req = act_r && act_live && left_r != '0 &&
+      (int'(inflight_r) + int'(burst) <= LIMIT) &&
+      (!burst_ends_page || left_r == 32'(burst) || next_have_r);
   assign o_alloc_ptr = {page_r, node_r};
+  assign o_alloc_nodes = burst;
   assign o_alloc_tag = tag_r;
   assign node_back = act_r && i_node_done && i_node_tag == tag_r;
   assign finish = act_r && act_live && left_r == '0 && inflight_r == '0 &&
@@ -163,9 +173,9 @@ module mhj_ht_chain_scan
       end else if (finish || kill) begin
         act_r <= 1'b0;
       end else begin
-        if (i_alloc_grant && !node_back) inflight_r <= inflight_r + 1'b1;
-        else if (node_back && !i_alloc_grant) inflight_r <= inflight_r - 1'b1;
-        if (i_alloc_grant && node_r == LAST_NODE) next_have_r <= 1'b0;
+        inflight_r <= inflight_r + (i_alloc_grant ? inflight_t'(burst) : '0) -
+            inflight_t'(node_back);
+        if (i_alloc_grant && burst_ends_page) next_have_r <= 1'b0;
         else if (i_next_resp_valid && look_wait_r && !look_stale_r) next_have_r <= 1'b1;
       end
 
@@ -185,9 +195,9 @@ module mhj_ht_chain_scan
       node_r <= '0;
       left_r <= pend_nodes_r[arb_idx];
     end else if (i_alloc_grant) begin
-      left_r <= left_r - 1'b1;
-      node_r <= node_r + 1'b1;
-      if (node_r == LAST_NODE) page_r <= next_page_r;
+      left_r <= left_r - 32'(burst);
+      node_r <= node_r + page_node_t'(burst);
+      if (burst_ends_page) page_r <= next_page_r;
     end
     if (look_need) look_page_r <= page_r;
     if (i_next_resp_valid && look_wait_r) next_page_r <= i_next_resp_page;
@@ -215,6 +225,10 @@ module mhj_ht_chain_scan
 
   a_inflight_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(inflight_r) <= LIMIT);
+
+  a_burst_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_req |-> (int'(node_r) % SCAN_BURST_NODES) == 0 && burst != '0);
 
   a_node_back_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_back |-> inflight_r != '0);

@@ -18,6 +18,8 @@ module tb_mhj_ht_chain #(
   localparam int ONCHIP_NODES = 8192;
   localparam int POOL_PAGES = 2048;
   localparam page_t SCRATCH_BASE = 52'h0_0000_0004_2000;
+  localparam int BURST_NODES = 8;
+  localparam int SCAN_READS = SMALL ? 2 : 5;
 
   // {slot, epoch, kind, unit}
   typedef logic [SLOT_W+EPOCH_W+3+OUT_UNIT_W-1:0] pair_key_t;
@@ -26,7 +28,9 @@ module tb_mhj_ht_chain #(
     addr_t       addr;
     job_tag_t    tag;
     logic [15:0] user;
+    int          beats;
     int          beat;
+    bit          scan;
     longint      due;
   } rd_pend_t;
 
@@ -519,6 +523,12 @@ module tb_mhj_ht_chain #(
 
   rd_pend_t rd_pend[$];
 
+  // log scan reads: count, nodes, most outstanding at once
+  longint scan_reads = 0;
+  longint scan_nodes = 0;
+  int     scan_reads_peak = 0;
+  bit     scanning [SLOTS];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_req_ready <= 1'b0;
@@ -529,30 +539,38 @@ module tb_mhj_ht_chain #(
         longint node;
         int page;
         int slot;
-        node = longint'(rd_req.addr >> 7);
-        page = int'((rd_req.addr >> 12) - addr_t'(SCRATCH_BASE));
-        slot = int'(rd_req.tag.slot);
+        int nodes;
+        int index;
+        int outstanding;
+        node  = longint'(rd_req.addr >> 7);
+        page  = int'((rd_req.addr >> 12) - addr_t'(SCRATCH_BASE));
+        slot  = int'(rd_req.tag.slot);
+        nodes = (int'(rd_req.len) + 1) / BEATS;
+        index = -1;
         if (!log_acked[slot])
           fail($sformatf("slot %0d read before its log was acknowledged", slot));
         if (!rd_req.scratch || rd_req.host) fail("chain read not marked scratch");
         if (rd_req.addr[6:0] != 0) fail($sformatf("chain read address %h", rd_req.addr));
-        if (int'(rd_req.len) != BEATS - 1) fail($sformatf("chain read len %0d", rd_req.len));
+        if ((int'(rd_req.len) + 1) % BEATS != 0 || nodes > BURST_NODES)
+          fail($sformatf("chain read len %0d", rd_req.len));
+        if (!scanning[slot] && nodes != 1) fail($sformatf("walk read of %0d nodes", nodes));
+        if (int'(node % NODES_PER_PAGE) + nodes > NODES_PER_PAGE)
+          fail($sformatf("chain read at %h of %0d nodes crosses a page", rd_req.addr, nodes));
         if (rd_req.ctx != slot_job[slot].ctx) fail("chain read context");
         if (page < 0 || page >= POOL_PAGES || page_owner[page] != slot) begin
           fail($sformatf("slot %0d read of page %0d it does not hold", slot, page));
         end else begin
-          int index;
-          index = -1;
           for (int position = 0; position < log_pages[slot].size(); position++) begin
             if (log_pages[slot][position] == page) begin
               index = position * NODES_PER_PAGE + int'(node % NODES_PER_PAGE);
             end
           end
-          if (index < 0 || index >= log_count[slot]) begin
+          if (index < 0 || index + nodes > log_count[slot]) begin
             fail($sformatf(
-                 "slot %0d read of node %0d past its log (addr %h page %0d pages %p count %0d)",
+                 "slot %0d read of nodes %0d to %0d past its log (addr %h page %0d pages %p count %0d)",
                  slot,
                  index,
+                 index + nodes - 1,
                  rd_req.addr,
                  page,
                  log_pages[slot],
@@ -560,8 +578,25 @@ module tb_mhj_ht_chain #(
                  ));
           end
         end
-        rd_pend.push_back('{addr: rd_req.addr, tag: rd_req.tag, user: rd_req.user, beat: 0,
+
+        // a scan burst is short only at the end of the log
+        if (scanning[slot]) begin
+          scan_reads++;
+          scan_nodes += nodes;
+          if (index % BURST_NODES != 0)
+            fail($sformatf("scan burst at log node %0d not aligned to %0d", index, BURST_NODES));
+          if (nodes < BURST_NODES && index + nodes != log_count[slot])
+            fail($sformatf("scan burst of %0d nodes at log node %0d of %0d", nodes, index,
+                           log_count[slot]));
+        end
+        rd_pend.push_back('{addr: rd_req.addr, tag: rd_req.tag, user: rd_req.user,
+                          beats: nodes * BEATS, beat: 0, scan: scanning[slot],
                           due: cycle + rnd_range(rd_lat_min, rd_lat_max)});
+        outstanding = 0;
+        foreach (rd_pend[pend]) if (rd_pend[pend].scan) outstanding++;
+        if (outstanding > scan_reads_peak) scan_reads_peak = outstanding;
+        if (outstanding > SCAN_READS)
+          fail($sformatf("%0d scan reads outstanding, more than %0d", outstanding, SCAN_READS));
       end
       rd_req_ready <= chance(rd_ready_pct);
 
@@ -581,14 +616,14 @@ module tb_mhj_ht_chain #(
           // copied first, because the entry may be deleted below
           pick = ready[rnd_range(0, ready.size()-1)];
           item = rd_pend[pick];
-          node = mem[longint'(item.addr>>7)];
+          node = mem[longint'(item.addr>>7)+longint'(item.beat/BEATS)];
           rd_valid <= 1'b1;
-          rd_data  <= node[AXI_DW*item.beat+:AXI_DW];
+          rd_data  <= node[AXI_DW*(item.beat%BEATS)+:AXI_DW];
           rd_err   <= 1'b0;
           rd_user  <= item.user;
           rd_beat  <= RD_BEAT_W'(item.beat);
-          rd_last  <= (item.beat == BEATS - 1);
-          if (item.beat == BEATS - 1) rd_pend.delete(pick);
+          rd_last  <= (item.beat == item.beats - 1);
+          if (item.beat == item.beats - 1) rd_pend.delete(pick);
           else rd_pend[pick].beat = item.beat + 1;
         end
       end
@@ -807,6 +842,7 @@ module tb_mhj_ht_chain #(
     log_first_page[slot] <= page_idx_t'(log_pages[slot][0]);
     log_nodes[slot]      <= log_count[slot];
     scan_start[slot]     <= 1'b1;
+    scanning[slot] = 1'b1;
     @(posedge clk);
     scan_start[slot] <= 1'b0;
     start = cycle;
@@ -814,9 +850,11 @@ module tb_mhj_ht_chain #(
       @(posedge clk);
       if (cycle - start > limit) begin
         fail($sformatf("slot %0d: scan did not end", slot));
+        scanning[slot] = 1'b0;
         return;
       end
     end
+    scanning[slot] = 1'b0;
     if (scan_done_seen[slot] != seen + 1) fail("more than one scan done pulse");
   endtask
 
@@ -1024,6 +1062,7 @@ module tb_mhj_ht_chain #(
       walks_sent[slot]     = 0;
       walks_taken[slot]    = 0;
       scan_done_seen[slot] = 0;
+      scanning[slot]       = 1'b0;
       job_on[slot]         = 1'b0;
       ack_due[slot]        = -1;
     end
@@ -1065,6 +1104,9 @@ module tb_mhj_ht_chain #(
       fail($sformatf("%0d expected pairs never checked", exp_count.size()));
     if (obs_count.size() != 0) fail($sformatf("%0d observed pairs of no job", obs_count.size()));
     $display("- %0d results, %0d match byte writes, %0d cycles", results_seen, match_writes, cycle);
+    $display("- log scan: %0d nodes in %0d reads, at most %0d reads outstanding", scan_nodes,
+             scan_reads, scan_reads_peak);
+    if (scan_nodes > 2 * BURST_NODES && scan_reads_peak < 2) fail("scan bursts never overlapped");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

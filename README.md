@@ -143,7 +143,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.25 with 8-byte keys (met, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, with the AXI read channel's beats a cycle over the probe phase | 3.0 | 3.08 with 8-byte keys (met, read 0.79; 3.25 before the read ID floors); 2.60 with 12-byte (read 0.84), 2.29 with 16-byte (read 0.87), 2.53 as a full outer join counted to its last output write, outer scan included, read 0.71, measured before the log scan read in bursts (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.27 random (missed, read 0.80, write 0.82), 3.87 all-equal (met, read 0.93, write 0.97), 3.87 presorted (met, read 0.93, write 0.97); 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -355,21 +355,58 @@ Each line names a feature not built, a missed or unmeasured target, or a weaknes
 with its reason. Tests that fail are listed in `dv/known_failures.txt`, which the
 test runner reports without failing the run.
 
-- The probe target is met with 8-byte keys (3.25 probes a cycle) and missed
-  with 12- and 16-byte keys (2.69 and 2.35) and as a full outer join (2.64)
-  (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after a second
-  attempt (chain read credits raised from 40 to 52, the log scan run beside
-  the bucket scan). Column reads of 1 KiB were also tried and gave lower
-  figures than 512 B (3.24, 2.56, 2.20, 2.63). With 12- and 16-byte keys the
-  column reader runs dry on about a third of the probe cycles, and the cause
-  was not found. A node read of 128 B adds about 8.3 B a probe, so
-  with a 16-byte key the 64-byte read bus allows at most about 2.6 probes a
-  cycle. The full outer join spends about 3,500 cycles on its log scan after
-  the probe phase, because a scan reads one 128-byte node an ID. The build of
-  12,288 uniform rows takes about 4,400 cycles. The small build reaches 0.99
-  probes a cycle against one (0.95 as a full outer join), counted from its
-  first column read to its last output write, which includes one memory
-  latency.
+- The probe target is met with 8-byte keys (3.08 probes a cycle) and missed
+  with 12- and 16-byte keys (2.60 and 2.29) and as a full outer join
+  (2.53) (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`). The
+  8-byte figure was 3.25 before the read ID floors. The probe phase is
+  bound by read IDs. Chain node reads hold their ID about 220 cycles and
+  column reads 225 to 315, and the two clients can hold 60 of the 64 read
+  IDs, because the floors of the host interface, scheduler, merge tree and
+  partition reader stay reserved. With 12-byte keys (`+probe_stats`) chain
+  reads held 40.5 IDs and column reads 15.7 on average. The chain engine's
+  requests waited at the port on 75% of the cycles, its 64 entries were full
+  and walks were refused on 73%, the hash table had no room for the next
+  beat on 31% and the column reader had no destination credit on 31%. The
+  column reader's empty output (34% of the cycles) is therefore this
+  backpressure and not missing column data. At 3.0 probes a cycle and these
+  holds, 12-byte keys need about 64 IDs for chain and column reads and
+  16-byte keys about 74, so the target needs shorter read holds or more IDs
+  for these two clients. Column reads of 1 KiB would halve the column reads'
+  share, but they were measured lower before the floors (3.24, 2.56, 2.20
+  and 2.63), and the column block pool they draw from is being changed, so
+  they were not tried again. With 16-byte keys
+  the read channel carries 0.87 beats a cycle, and 16 bytes of key and about
+  8.3 bytes of node reads a probe allow at most about 2.6 probes a cycle. No
+  RTL change was made for these two cases.
+- The outer log scan reads the chain log in 1 KiB bursts, at most five at a
+  time (two on the small build), so it holds at most five read IDs where it
+  held 40. Its speed is bound by the 40 chain engine entries it may hold,
+  one a node in flight for about 230 cycles. Before the bursts the log scan
+  of 763 nodes in `probe_rate_full` took 4,574 cycles and the bucket scan
+  1,026, both started when the probe stream had left the hash table.
+  The bursts leave this bound as it was, and `probe_rate_full` and the
+  top-level outer join tests have not been run with them (see the next
+  item). Reading the log takes at least 1,526 cycles of the read channel,
+  so a faster scan alone would bring the full outer join to about 2.8
+  probes a cycle at the 8-byte probe rate.
+- The log scan in bursts was tested by the chain engine's unit suite on
+  both builds, whose read model now checks burst size, alignment, page
+  crossing, the log bounds and at most five scan reads outstanding (two on
+  the small build). No top-level test has been run with it, because no
+  top-level build could be made in the time available. The burst logic is
+  idle unless a right or full outer join scans, so inner join figures are
+  unchanged by it. The change has not had a design review.
+- The small build reaches 0.99 probes a cycle against one with 8-, 12- and
+  16-byte keys, and 0.95 as a full outer join. The measured window starts at
+  the first probe column read and ends at the last output write. On the
+  large build with 8-byte keys that window is 233 cycles longer than the
+  span in which the hash table takes probe beats (`+probe_stats`), so the
+  memory latency at the start and the drain at the end cost about 233
+  cycles. On the small build that is about 0.35% of 65,536 cycles, which
+  would give 1.00 when rounded, so most of the missing 1% is lost inside the
+  probe stream and was not found, because no small-build binary could be
+  made in the time available. As a full outer join the small build also
+  waits for its log scan, which may hold 16 engine entries.
 - The sort target is met with all-equal and presorted keys (3.87 records a
   cycle) and missed with random keys (3.27 against 3.5, `sort_rate_random`).
   The result writer used to raise a burst's request only when the burst's

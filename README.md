@@ -359,7 +359,7 @@ test runner reports without failing the run.
   with 12- and 16-byte keys (2.60 and 2.29) and as a full outer join
   (2.53) (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`). The
   8-byte figure was 3.25 before the read ID floors. The probe phase is
-  bound by read IDs. Chain node reads hold their ID about 220 cycles and
+  bound by read IDs. Chain node reads hold their ID 220 to 230 cycles and
   column reads 225 to 315, and the two clients can hold 60 of the 64 read
   IDs, because the floors of the host interface, scheduler, merge tree and
   partition reader stay reserved. With 12-byte keys (`+probe_stats`) chain

@@ -915,6 +915,14 @@ module tb_mhj_ht_chain #(
         run_job(slot, types[(slot+round)%4], rnd_range(200, 320), 1, 1, rnd_range(6, 12), 90,
                 rnd_range(0, 50));
       end
+      "scan_kill": begin
+        if (slot != round % SLOTS) begin
+          run_job(slot, any_join_type(), rnd_range(20, 120), rnd_range(2, 10), 2, rnd_range(40, 120
+                  ), 60, rnd_range(0, 40));
+        end else begin
+          scan_kill_job(slot);
+        end
+      end
       "kill": begin
         if (slot != round % SLOTS) begin
           run_job(slot, any_join_type(), rnd_range(20, 120), rnd_range(2, 10), 2, rnd_range(40, 120
@@ -964,6 +972,44 @@ module tb_mhj_ht_chain #(
     start = cycle;
     wait_idle(slot, 100_000);
     $display("- slot %0d idle %0d cycles after the kill", slot, cycle - start);
+    end_job(slot, 1'b1);
+  endtask
+
+  // A full outer join is killed while its log scan has bursts outstanding.
+  int scan_kills = 0;
+
+  task automatic scan_kill_job(int slot);
+    longint start;
+    int     seen;
+    start_job(slot, JT_FULL);
+    build_log(slot, rnd_range(150, 400), rnd_range(2, 8), 2, 0, 0);
+    log_acked[slot] <= 1'b1;
+    for (int count = 0; count < 40; count++) queue_walk(slot, 70, 20);
+    wait_idle(slot, 400_000);
+    seen = scan_done_seen[slot];
+    model_scan(slot);
+    log_first_page[slot] <= page_idx_t'(log_pages[slot][0]);
+    log_nodes[slot]      <= log_count[slot];
+    scan_start[slot]     <= 1'b1;
+    scanning[slot] = 1'b1;
+    @(posedge clk);
+    scan_start[slot] <= 1'b0;
+    wait_cycles(rnd_range(20, 300));
+    if (scan_done_seen[slot] == seen) scan_kills++;
+    if (chance(50)) begin
+      slot_state[slot].kill       <= 1'b1;
+      slot_state[slot].kill_epoch <= slot_state[slot].epoch;
+      @(posedge clk);
+    end else begin
+      slot_clear[slot]        <= 1'b1;
+      slot_state[slot].active <= 1'b0;
+      @(posedge clk);
+      slot_clear[slot] <= 1'b0;
+    end
+    start = cycle;
+    wait_idle(slot, 100_000);
+    scanning[slot] = 1'b0;
+    $display("- slot %0d idle %0d cycles after the scan kill", slot, cycle - start);
     end_job(slot, 1'b1);
   endtask
 
@@ -1095,6 +1141,11 @@ module tb_mhj_ht_chain #(
         rd_lat_max = 200;
         run_rounds(test_name, 4);
       end
+      "scan_kill": begin
+        rd_lat_min = 20;
+        rd_lat_max = 200;
+        run_rounds(test_name, 2 * SLOTS);
+      end
       default:          $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1107,6 +1158,10 @@ module tb_mhj_ht_chain #(
     $display("- log scan: %0d nodes in %0d reads, at most %0d reads outstanding", scan_nodes,
              scan_reads, scan_reads_peak);
     if (scan_nodes > 2 * BURST_NODES && scan_reads_peak < 2) fail("scan bursts never overlapped");
+    if (test_name == "scan_kill") begin
+      $display("- %0d kills in mid-scan", scan_kills);
+      if (scan_kills == 0) fail("no kill met a scan in progress");
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -389,11 +389,13 @@ test runner reports without failing the run.
   item). Reading the log takes at least 1,526 cycles of the read channel,
   so a faster scan alone would bring the full outer join to about 2.8
   probes a cycle at the 8-byte probe rate.
-- The log scan in bursts was tested by the chain engine's unit suite on
-  both builds, whose read model now checks burst size, alignment, page
-  crossing, the log bounds and at most five scan reads outstanding (two on
-  the small build). No top-level test has been run with it, because no
-  top-level build could be made in the time available. The burst logic is
+- The log scan in bursts was tested by the chain engine's and the hash
+  table's unit suites on both builds. The chain engine's read model checks
+  burst size, alignment, page crossing, the log bounds and at most five scan
+  reads outstanding (two on the small build), and its test `scan_kill`
+  kills full outer joins while their scans have bursts outstanding. No
+  top-level test has been run with it, because no top-level build could be
+  made in the time available. The burst logic is
   idle unless a right or full outer join scans, so inner join figures are
   unchanged by it. The change has not had a design review.
 - The small build reaches 0.99 probes a cycle against one with 8-, 12- and

@@ -522,11 +522,11 @@ eight within a page, so no burst crosses a page. A burst takes one read ID
 and an aligned group of eight engine entries, one for each of its nodes, and
 its beats go to the entry of their node. Walks take the lowest free entry and
 the scan takes the highest free group, so walks reach the scan's groups last.
-The scan holds up to 40 engine entries in five groups (16 in two on the small
-build), and so at most five read IDs (two), within the chain engine's floor
-and cap. Each entry is freed when its node has been processed, and a group is
-taken again only once all eight of its entries are free. The entries bound
-the scan to about 40 nodes in flight, not the read IDs.
+The scan holds at most five groups (two on the small build), and a group
+counts against it until the last of its nodes has been processed. It
+therefore holds at most 40 engine entries and five read IDs (16 and two on
+the small build), well within the chain engine's read cap. The entries, not
+the read IDs, bound the scan to about 40 nodes in flight.
 
 The bucket scan enters the dispatch window LANES buckets at a time and takes
 every other cycle of the window's write port while input beats wait, so a

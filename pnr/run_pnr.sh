@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_pnr.sh : ASAP7 layout of units at reduced sizes
+# =============================================================================
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1
+fi
+
+# Runs and their parameters
+runs="mhj_result_mux mhj_rac mhj_page_alloc mhj_key_norm"
+params() {
+  case $1 in
+    mhj_page_alloc) echo "BUILD mhj_pkg::BUILD_SMALL NEXT_PORTS 2" ;;
+    *)              echo "BUILD mhj_pkg::BUILD_SMALL" ;;
+  esac
+}
+# Core utilization in percent. A unit with many ports for its logic gets a
+# lower figure, because its pins need the longer die edge.
+utilization() {
+  case $1 in
+    mhj_result_mux) echo 15 ;;
+    *)              echo 40 ;;
+  esac
+}
+
+expand() {
+  while read -r entry path; do
+    case "$entry" in
+      -f) expand <"$root/$path" ;;
+      ""|"#"*) ;;
+      *) echo "$root/$entry" ;;
+    esac
+  done
+}
+files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
+
+# One layout, synthesis to final report, then the corner report and its check
+layout() {
+  local unit=$1 work=${PNR_WORK:-$root/build/pnr}/$1 start=$SECONDS
+  mkdir -p "$work"
+  cd "$work"
+  local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+    DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit"
+    MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
+    VERILOG_TOP_PARAMS="$(params "$unit")" CORE_UTILIZATION="$(utilization "$unit")"
+    NUM_CORES="${NUM_CORES:-2}")
+  echo "layout of $unit in $work"
+  "${flow[@]}" >"$work/flow.log" 2>&1 || { echo "flow of $unit failed, see $work/flow.log"; return 1; }
+  "${flow[@]}" run RUN_SCRIPT="$root/pnr/report_corners.tcl" RUN_LOG_NAME_STEM=6_corners \
+    >>"$work/flow.log" 2>&1 || { echo "corner report of $unit failed, see $work/flow.log"; return 1; }
+  echo "run time $(( (SECONDS - start) / 60 )) min" >"$work/run_time.txt"
+  local reports logs
+  reports=$("${flow[@]}" print-REPORTS_DIR | sed -n "s/^REPORTS_DIR: //p")
+  logs=$("${flow[@]}" print-LOG_DIR | sed -n "s/^LOG_DIR: //p")
+  "$root/pnr/check_pnr.sh" "$reports" "$logs" "$work/run_time.txt"
+}
+
+# One run at a time, every run attempted
+failed=""
+for unit in ${PNR_UNIT:-$runs}; do
+  (layout "$unit") || failed="$failed $unit"
+done
+[ -z "$failed" ] || { echo "layout failed:$failed"; exit 1; }

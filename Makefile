@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress elab coverage formal grant_plant synth model mutants pnr clean
+.PHONY: all lint test regress elab coverage formal grant_plant synth model mutants pnr gate clean
 
 all: lint test elab
 
@@ -102,6 +102,11 @@ synth:
 # ----------------------------------------------------------------------------
 pnr:
 	@PNR_UNIT="$(UNIT)" pnr/run_pnr.sh
+
+# gate: routed netlist of a unit (UNIT=, the result mux by default) from
+# unknown state in Icarus
+gate:
+	@dv/gate/run_gate.sh $(or $(UNIT),mhj_result_mux)
 
 # ----------------------------------------------------------------------------
 # model: Murphi models, outside CI

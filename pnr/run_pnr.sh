@@ -45,7 +45,7 @@ layout() {
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit"
     MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
     VERILOG_TOP_PARAMS="$(params "$unit")" CORE_UTILIZATION="$(utilization "$unit")"
-    NUM_CORES="${NUM_CORES:-2}")
+    PRE_CTS_TCL="$root/pnr/cts_repair.tcl" NUM_CORES="${NUM_CORES:-2}")
   echo "layout of $unit in $work"
   "${flow[@]}" >"$work/flow.log" 2>&1 || { echo "flow of $unit failed, see $work/flow.log"; return 1; }
   "${flow[@]}" run RUN_SCRIPT="$root/pnr/report_corners.tcl" RUN_LOG_NAME_STEM=6_corners \

@@ -3,14 +3,14 @@
 # check_pnr.sh : routed run's figures and pass or fail
 # =============================================================================
 set -euo pipefail
-reports=$1 logs=$2 time_file=$3
+reports=$1 logs=$2 elapsed=$3
 fail() { echo "FAIL: $*"; exit 1; }
 
 need() { [ -s "$1" ] || fail "report $1 missing or empty"; }
 need "$reports/6_corners.rpt"
 need "$reports/6_finish.rpt"
 need "$logs/5_2_route.json"
-need "$time_file"
+need "$elapsed"
 [ -f "$reports/5_route_drc.rpt" ] || fail "report $reports/5_route_drc.rpt missing"
 
 # Corner report, every line parsed
@@ -44,11 +44,12 @@ setup_count=$(sed -n 's/^setup violation count \([0-9][0-9]*\)$/\1/p' "$reports/
 hold_count=$(sed -n 's/^hold violation count \([0-9][0-9]*\)$/\1/p' "$reports/6_finish.rpt")
 [ -n "$setup_count" ] && [ -n "$hold_count" ] || fail "6_finish.rpt lacks its violation counts"
 
-minutes=$(sed -n 's/^run time \([0-9][0-9]*\) min$/\1/p' "$time_file")
-[ -n "$minutes" ] || fail "run time unparsed"
+# Stage times and peak memory, summed by the flow
+read -r seconds memory < <(sed -n 's/^Total  *\([0-9][0-9]*\)  *\([0-9][0-9]*\) *$/\1 \2/p' "$elapsed") || true
+[ -n "${seconds:-}" ] && [ -n "${memory:-}" ] || fail "stage time total missing from $elapsed"
 
 printf '%-10s %s\n' cells "$cells" area "$area um2" unrouted "$unrouted" drc "$drc_metric" \
-  "run time" "$minutes min"
+  "run time" "$((seconds / 60)) min $((seconds % 60)) s" memory "$memory MB"
 for key in WC_setup WC_hold BC_setup BC_hold; do
   printf '%-10s %s ps, %s failing\n' "$key" "${slack[$key]}" "${failing[$key]}"
 done

@@ -38,7 +38,7 @@ files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
 
 # One layout, synthesis to final report, then the corner report and its check
 layout() {
-  local unit=$1 work=${PNR_WORK:-$root/build/pnr}/$1 start=$SECONDS
+  local unit=$1 work=${PNR_WORK:-$root/build/pnr}/$1
   mkdir -p "$work"
   cd "$work"
   local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
@@ -50,11 +50,13 @@ layout() {
   "${flow[@]}" >"$work/flow.log" 2>&1 || { echo "flow of $unit failed, see $work/flow.log"; return 1; }
   "${flow[@]}" run RUN_SCRIPT="$root/pnr/report_corners.tcl" RUN_LOG_NAME_STEM=6_corners \
     >>"$work/flow.log" 2>&1 || { echo "corner report of $unit failed, see $work/flow.log"; return 1; }
-  echo "run time $(( (SECONDS - start) / 60 )) min" >"$work/run_time.txt"
+  # Run time is the sum of the stage times, so a run resumed after a stop
+  # counts every stage once.
+  "${flow[@]}" elapsed >"$work/elapsed.txt" 2>&1
   local reports logs
   reports=$("${flow[@]}" print-REPORTS_DIR | sed -n "s/^REPORTS_DIR: //p")
   logs=$("${flow[@]}" print-LOG_DIR | sed -n "s/^LOG_DIR: //p")
-  "$root/pnr/check_pnr.sh" "$reports" "$logs" "$work/run_time.txt"
+  "$root/pnr/check_pnr.sh" "$reports" "$logs" "$work/elapsed.txt"
 }
 
 # One run at a time, every run attempted

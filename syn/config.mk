@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : ASAP7 flow configuration for mhj_top
+# config.mk : ASAP7 flow configuration, synthesis and layout
 # =============================================================================
 
 export DESIGN_NAME        = mhj_top

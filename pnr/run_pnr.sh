@@ -9,7 +9,7 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 
 # Runs and their parameters
-runs="mhj_result_mux mhj_rac mhj_page_alloc mhj_key_norm"
+runs="mhj_result_mux mhj_ht_beat_arb mhj_rac mhj_page_alloc mhj_key_norm mhj_part_reader"
 params() {
   case $1 in
     mhj_page_alloc) echo "BUILD mhj_pkg::BUILD_SMALL NEXT_PORTS 2" ;;

@@ -87,6 +87,8 @@ Yosys 0.69 with `read_slang` on the path.
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
 | `make grant_plant` | Plants a starvation in the round robin of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
+| `make pnr` | Lays out units of the small build one at a time with the ASAP7 flow and checks each routed result (`UNIT=<module>` for one), outside CI |
+| `make gate` | Runs a routed unit netlist from unknown state in Icarus (`UNIT=`, the result multiplexer by default), outside CI |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
 The test lists and the tests only in `make regress` are given in the test
@@ -349,6 +351,91 @@ endpoints, read from every endpoint of the netlist. `syn/run_synth.sh`
 fails if a line of that list does not parse or if its failing endpoints do
 not add up to the report's violation count.
 
+## Layout
+
+`make pnr` (`pnr/run_pnr.sh`) takes units of `mhj_top` one at a time through
+the stock OpenROAD flow on ASAP7, with the configuration (`syn/config.mk`) and
+constraints (`syn/constraint.sdc`) that `make synth` uses. The whole design is
+far past the 40,000 cells a run may hold, so each unit is laid out alone with
+the small build's parameters (`BUILD=BUILD_SMALL`). One 2.5 ns clock serves the
+engine and both AXI ports, and every input and output has 500 ps maximum and
+50 ps minimum delay. Setup and hold are timed at the slow (WC) and fast (BC)
+corners. Arrays over 4,096 bits are fakeram macros behind the RAM wrapper
+(architecture, section 15). `UNIT=<module>` runs one unit, `PNR_WORK` names
+the work folder (`build/pnr` by default) and `NUM_CORES` defaults to 2.
+
+After the flow, `pnr/report_corners.tcl` reads the final database with its
+extracted parasitics and reports the cells, the area, the unrouted nets and
+the worst setup and hold slack and failing endpoints at each corner.
+`pnr/check_pnr.sh` reads that report, the router's DRC report and metrics, the
+flow's final report and its stage times. It prints the figures and fails on a
+missing report or section, a line it cannot parse, an unrouted net, a router
+DRC violation or a negative slack.
+
+The flow's timing repair after clock tree synthesis runs with a larger buffer
+budget (`pnr/cts_repair.tcl`). The minimum input delay is counted from the
+ideal clock edge, while the clock reaches the flip-flops about 140 ps later at
+the slow corner, so nearly every input path needs delay cells. With the
+default budget the repair stopped on the reconfiguration and abort controller
+with hold still failing. The fakeram Liberty files have one corner, so a
+macro's timing is the same at both corners.
+
+The routed runs are listed in the following table. Cells exclude fill and
+tap cells, slack is the worst at each corner, and the run time is the sum of
+the flow's stage times with NUM_CORES=2, on a machine shared with other
+builds (load average 30 to 47), so it is not that of a quiet machine.
+
+| Unit | Parameters | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Router DRC | Run time | Result | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| Result multiplexer (`mhj_result_mux`) | `BUILD_SMALL`, core utilization 15% for its 700 pins | 1,144 | 102.8 | +851.8 ps | +20.3 ps | +1,177.0 ps | +5.8 ps | 0 | 2 min 27 s | passed | `make pnr UNIT=mhj_result_mux` |
+| Reconfiguration and abort controller (`mhj_rac`) | `BUILD_SMALL` | 3,368 | 391.1 | +1,212.0 ps | +23.1 ps | +1,340.2 ps | +2.6 ps | 0 | 12 min 32 s | passed | `make pnr UNIT=mhj_rac` |
+| Page allocator (`mhj_page_alloc`) | `BUILD_SMALL`, `NEXT_PORTS=2` | 6,179 synthesized, 2,309 hold cells added | | | | | | 1,699 after the first pass | stopped after 33 min of detailed routing | not finished | `make pnr UNIT=mhj_page_alloc` |
+| Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 757 synthesized | | | | | | | | failed in hold repair | `make pnr UNIT=mhj_ht_beat_arb` |
+
+Every net of the two passing runs is routed, and neither has a failing
+endpoint at either corner. The page allocator's four fakeram7_2048x39 macros
+set a die of 191 um square at 40% utilization. Its detailed routing was
+stopped with 1,251 violations part-way through the second pass, after 33
+minutes, so that other units could run. In the beat arbiter, hold repair
+after the clock tree found 210 failing endpoints, added 1,477 delay cells
+(56% of its area), reached the resizer's buffer limit and stopped with
+-55.5 ps of hold slack at `o_beat_lane`, so the flow ended there.
+
+The units not laid out are listed below with their reasons. Cell counts are
+from the flow's synthesis of the unit alone at the small build, before the
+hold repair, which added 72% to the controller's synthesized cells and 37% to
+the page allocator's.
+
+| Unit | Cells at the small build | Reason |
+|---|---|---|
+| Host interface (`mhj_host_if`) | 27,156 | Fits, not run yet for lack of time |
+| Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Fits, not run yet for lack of time |
+| Run writer (`mhj_run_writer`) | 22,816 | Fits, not run yet for lack of time |
+| Result writer (`mhj_result_writer`) | 31,662 | Not run yet for lack of time. The hold repair may take it past 40,000 cells |
+| Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. No parameter besides the build reduces it |
+| Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. No parameter besides the build reduces it |
+| Run generator (`mhj_run_gen`) | 131,967 | Past 40,000 cells. Its other parameter sets the compare levels a pipeline stage, which would change the design the top uses |
+| Memory port (`mhj_mem_port`) | not synthesized | 184,530 cells at the large build (`syn/run_synth.sh`) |
+| Column reader (`mhj_col_reader`) | not synthesized | 174,289 cells at the large build (`syn/run_synth.sh`) |
+| Hash table (`mhj_hash_table`) | not synthesized | 465,583 cells at the large build (`syn/run_synth.sh`) |
+| Merge tree (`mhj_merge_tree`) | not synthesized | 245,007 flip-flops at the large build (`make synth`). The small build's 16-way tree has 15 merge cells, and one cell of the large build has 20,612 cells alone |
+
+`make gate` (`dv/gate/run_gate.sh`) runs a routed netlist of `make pnr` in
+Icarus with the ASAP7 `*RVT*.v` cell models and `empty.v`, from the unknown
+state in which every flip-flop starts. The testbench holds reset for four
+cycles with known inputs and checks that every control output is known in
+the last reset cycle and in every cycle after it.
+
+The gate-level runs are listed in the following table.
+
+| Unit | Stimulus after reset | Checked | Result | Make target |
+|---|---|---|---|---|
+| Result multiplexer | 400 cycles of random valids, ready and data (102 hash table and 111 record beats taken) | control outputs known, valid is the OR of the sources, one source taken a beat, a hash table beat passed through unchanged | passed | `make gate` |
+| Reconfiguration and abort controller | 20 idle cycles, then 600 cycles of random job ends with busy and idle inputs, page releases answered the next cycle (112 job ends taken, 111 completions) | control outputs known, an idle slot takes a job end, job ends complete | passed | `make gate UNIT=mhj_rac` |
+
+The top-level test on a synthesized netlist, which sign-off also asks for,
+is not run, because the whole design is not laid out.
+
 ## Known issues
 
 Each line names a feature not built, a missed or unmeasured target, or a weakness,
@@ -562,7 +649,19 @@ test runner reports without failing the run.
   (`c_sort_no_records`, `c_commit_doorbell_race`, `c_match_bits_spill`) and are
   listed in `dv/known_failures.txt`. The first is written on a run of zero
   records, which a sort of zero records never makes, and must be rewritten on
-  the job's end. The layout (`make pnr`) is not run.
+  the job's end.
+- The layout (`make pnr`) covers only the units listed under Layout, each at
+  the small build's sizes. Eleven units are not laid out, three of them
+  because they exceed 40,000 cells at the small build and have no parameter
+  that reduces them further, and the rest for lack of time (see Layout). The
+  top-level test on a synthesized netlist is not run.
+- Hold repair puts delay cells on nearly every input path of a laid-out unit,
+  because the 50 ps minimum input delay is counted from the ideal clock edge
+  while the clock reaches the flip-flops about 140 ps later at the slow
+  corner. In the whole design every such input is driven by a flip-flop on
+  the same clock tree, so these cells are not needed there. The fakeram
+  Liberty files have one corner, so macro paths are timed alike at both
+  corners.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.

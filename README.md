@@ -372,12 +372,14 @@ flow's final report and its stage times. It prints the figures and fails on a
 missing report or section, a line it cannot parse, an unrouted net, a router
 DRC violation or a negative slack.
 
-The flow's timing repair after clock tree synthesis runs with a larger buffer
-budget (`pnr/cts_repair.tcl`). The minimum input delay is counted from the
-ideal clock edge, while the clock reaches the flip-flops about 140 ps later at
-the slow corner, so nearly every input path needs delay cells. With the
-default budget the repair stopped on the reconfiguration and abort controller
-with hold still failing. The fakeram Liberty files have one corner, so a
+The flow's timing repair after clock tree synthesis runs with the largest
+buffer budget the resizer takes, and is called again while hold still fails,
+up to four times (`pnr/cts_repair.tcl`). The minimum input delay is counted
+from the ideal clock edge, while the clock reaches the flip-flops about 140 ps
+later at the slow corner, so nearly every input path needs delay cells. With
+the default budget the repair stopped on the reconfiguration and abort
+controller with hold still failing, and one call with the largest budget
+stopped on the hash table beat arbiter. The fakeram Liberty files have one corner, so a
 macro's timing is the same at both corners.
 
 The routed runs are listed in the following table. Cells exclude fill and

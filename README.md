@@ -379,10 +379,10 @@ from the ideal clock edge, while the clock reaches the flip-flops about 140 ps
 later at the slow corner, so nearly every input path needs delay cells. With
 the default budget the repair stopped on the reconfiguration and abort
 controller with hold still failing, and one call with the largest budget
-stopped on the hash table beat arbiter. The fakeram Liberty files have one corner, so a
-macro's timing is the same at both corners.
+stopped on the hash table beat arbiter. The fakeram Liberty files have one
+corner, so a macro's timing is the same at both corners.
 
-The routed runs are listed in the following table. Cells exclude fill and
+The runs are listed in the following table. Cells exclude fill and
 tap cells, slack is the worst at each corner, and the run time is the sum of
 the flow's stage times with NUM_CORES=2, on a machine shared with other
 builds (load average 30 to 47), so it is not that of a quiet machine.
@@ -410,6 +410,8 @@ the page allocator's.
 
 | Unit | Cells at the small build | Reason |
 |---|---|---|
+| Key normalizer (`mhj_key_norm`) | 14,029 | In the run list of `make pnr`, stopped in floorplanning for lack of time |
+| Partition reader (`mhj_part_reader`) | 11,112 | In the run list of `make pnr`, not run yet for lack of time |
 | Host interface (`mhj_host_if`) | 27,156 | Fits, not run yet for lack of time |
 | Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Fits, not run yet for lack of time |
 | Run writer (`mhj_run_writer`) | 22,816 | Fits, not run yet for lack of time |
@@ -652,18 +654,22 @@ test runner reports without failing the run.
   listed in `dv/known_failures.txt`. The first is written on a run of zero
   records, which a sort of zero records never makes, and must be rewritten on
   the job's end.
-- The layout (`make pnr`) covers only the units listed under Layout, each at
-  the small build's sizes. Eleven units are not laid out, three of them
-  because they exceed 40,000 cells at the small build and have no parameter
-  that reduces them further, and the rest for lack of time (see Layout). The
-  top-level test on a synthesized netlist is not run.
+- The layout (`make pnr`) is finished for few units (see Layout). The page
+  allocator's detailed routing was stopped unfinished. Of the thirteen units
+  not laid out, three exceed 40,000 cells at the small build and have no
+  parameter that reduces them further, four were not synthesized at the
+  small build and are far larger at the large one, and six fit but were not
+  run for lack of time. The top-level test on a synthesized netlist is not
+  run.
 - Hold repair puts delay cells on nearly every input path of a laid-out unit,
   because the 50 ps minimum input delay is counted from the ideal clock edge
   while the clock reaches the flip-flops about 140 ps later at the slow
   corner. In the whole design every such input is driven by a flip-flop on
-  the same clock tree, so these cells are not needed there. The fakeram
-  Liberty files have one corner, so macro paths are timed alike at both
-  corners.
+  the same clock tree, so most of these cells would not be needed there. Referencing the
+  port delays to a clock with the tree's latency would model those drivers,
+  but it changes the constraints that `make synth` shares and has not been
+  done. The fakeram Liberty files have one corner, so macro paths are timed
+  alike at both corners.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.

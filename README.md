@@ -391,17 +391,18 @@ builds (load average 30 to 47), so it is not that of a quiet machine.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | Result multiplexer (`mhj_result_mux`) | `BUILD_SMALL`, core utilization 15% for its 700 pins | 1,144 | 102.8 | +851.8 ps | +20.3 ps | +1,177.0 ps | +5.8 ps | 0 | 2 min 27 s | passed | `make pnr UNIT=mhj_result_mux` |
 | Reconfiguration and abort controller (`mhj_rac`) | `BUILD_SMALL` | 3,368 | 391.1 | +1,212.0 ps | +23.1 ps | +1,340.2 ps | +2.6 ps | 0 | 12 min 32 s | passed | `make pnr UNIT=mhj_rac` |
+| Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 3,013 | 308.7 | +1,181.1 ps | +14.7 ps | +1,335.4 ps | +2.3 ps | 0 | 8 min 25 s | passed | `make pnr UNIT=mhj_ht_beat_arb` |
 | Page allocator (`mhj_page_alloc`) | `BUILD_SMALL`, `NEXT_PORTS=2` | 6,179 synthesized, 2,309 hold cells added | | | | | | 1,699 after the first pass | stopped after 33 min of detailed routing | not finished | `make pnr UNIT=mhj_page_alloc` |
-| Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 757 synthesized | | | | | | | | failed in hold repair | `make pnr UNIT=mhj_ht_beat_arb` |
 
-Every net of the two passing runs is routed, and neither has a failing
-endpoint at either corner. The page allocator's four fakeram7_2048x39 macros
-set a die of 191 um square at 40% utilization. Its detailed routing was
-stopped with 1,251 violations part-way through the second pass, after 33
-minutes, so that other units could run. In the beat arbiter, hold repair
-after the clock tree found 210 failing endpoints, added 1,477 delay cells
-(56% of its area), reached the resizer's buffer limit and stopped with
--55.5 ps of hold slack at `o_beat_lane`, so the flow ended there.
+Every net of the three passing runs is routed, and none has a failing
+endpoint at either corner. In the beat arbiter, hold repair after the clock
+tree found 210 failing endpoints. Its first call added 1,477 delay cells
+(56% of the area), reached the resizer's buffer limit with -55.5 ps left at
+`o_beat_lane`, and the second call added 201 more and met hold. The page
+allocator's four fakeram7_2048x39 macros set a die of 191 um square at 40%
+utilization. Its detailed routing was stopped with 1,251 violations
+part-way through the second pass, after 33 minutes, so that other units
+could run. It ran before the repeated hold repair, which it did not need.
 
 The units not laid out are listed below with their reasons. Cell counts are
 from the flow's synthesis of the unit alone at the small build, before the
@@ -654,7 +655,7 @@ test runner reports without failing the run.
   listed in `dv/known_failures.txt`. The first is written on a run of zero
   records, which a sort of zero records never makes, and must be rewritten on
   the job's end.
-- The layout (`make pnr`) is finished for few units (see Layout). The page
+- The layout (`make pnr`) is finished for three units (see Layout). The page
   allocator's detailed routing was stopped unfinished. Of the thirteen units
   not laid out, three exceed 40,000 cells at the small build and have no
   parameter that reduces them further, four were not synthesized at the
@@ -665,10 +666,10 @@ test runner reports without failing the run.
   because the 50 ps minimum input delay is counted from the ideal clock edge
   while the clock reaches the flip-flops about 140 ps later at the slow
   corner. In the whole design every such input is driven by a flip-flop on
-  the same clock tree, so most of these cells would not be needed there. Referencing the
-  port delays to a clock with the tree's latency would model those drivers,
-  but it changes the constraints that `make synth` shares and has not been
-  done. The fakeram Liberty files have one corner, so macro paths are timed
+  the same clock tree, so most of these cells would not be needed there.
+  Referencing the port delays to a clock with the tree's latency would model
+  those drivers, but it changes the constraints that `make synth` shares and
+  has not been done. The fakeram Liberty files have one corner, so macro paths are timed
   alike at both corners.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written

@@ -328,9 +328,35 @@ macros, 861,151 um2, worst setup slack -729.3 ps, total negative slack
 other unit met timing (worst: run writer +268.1 ps, hash table +237.6 ps, host
 interface +211.6 ps). The worst path of that run starts at the feed's
 `taken_leaf_r` and ends in a pool RAM's `forward_data_r`; only that worst path
-was read, so whether fetch paths still fail in that run is not known. The per-unit flip-flop section of that run's report came out empty,
-so the table above is still the run before. This is the second attempt at the
-clock; the miss is listed under known issues.
+was read, so whether fetch paths still fail in that run is not known. The
+report's per-unit flip-flop section came out empty in that run and the script
+did not fail on it. The section now ends in a closing line, and
+`syn/run_synth.sh` fails if it is missing, if a line does not parse or if its
+counts do not add up to the flip-flop total (checked on a run of the
+reconfiguration and abort controller alone). `syn/synth_design.sh` also lists
+the flip-flops of each unit netlist after the Yosys runs. A third run on the
+same revision was stopped in its Yosys phase because the machine ran out of
+memory. The worst setup slack of each unit in the second run is given in the
+following table, with the flip-flops of the three unit netlists that the third
+run finished. This is the second attempt at the clock, and the miss is listed
+under known issues.
+
+| Unit | Flip-flops | Worst setup slack |
+|---|---|---|
+| Merge tree (`u_merge_tree`) | 63 merge cells of 3,114 each, the rest not counted | -729.3 ps |
+| Hash table (`u_hash_table`) | not counted | +237.6 ps |
+| Memory port (`u_mem_port`) | 28,663 | +371.8 ps |
+| Column reader (`u_col_reader`) | 17,258 | +346.8 ps |
+| Host interface (`u_host_if`) | not counted | +211.6 ps |
+| Run writer (`u_run_writer`) | not counted | +268.1 ps |
+| Run generator (`u_run_gen`) | not counted | +520.6 ps |
+| Partitioner (`u_partitioner`) | not counted | +520.7 ps |
+| Scheduler (`u_sched`) | not counted | +637.8 ps |
+| Page allocator (`u_page_alloc`) | not counted | +880.6 ps |
+| Partition reader (`u_part_reader`) | not counted | +919.7 ps |
+| Result writer (`u_result_writer`) | not counted | +1,032.2 ps |
+| Reconfiguration and abort controller (`u_rac`) | not counted | +1,266.9 ps |
+| Key normalizer (`u_key_norm`) | not counted | +1,446.5 ps |
 
 The previous whole-design run, before the merge cell of 24 records, gave
 3,377,296 cells, 515,521 flip-flops (309,954 in the merge tree), 868,123 um2,
@@ -638,11 +664,12 @@ test runner reports without failing the run.
   run, with the fetch fix, gives -729.3 ps with 13,524 failing endpoints and
   lower total negative slack, all in the merge tree, worst path from the
   feed's leaf pick into a pool RAM write register (see Synthesis). The
-  per-unit flip-flop section of the latest run's report is empty, which the
-  report script does not yet treat as a failure.
+  second run's flip-flops by unit were not read, because its report section
+  was empty, and the units other than the memory port, column reader and
+  merge cell have not been counted on that revision.
 - The merge tree fetch change was tested by the merge tree's unit suites on
-  both builds and by the top-level sort rate tests; the top-level probe rate
-  tests were not run on it.
+  both builds and by the top-level sort and probe rate tests
+  (`sort_rate_*`, `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`).
 - Each memory port client has a reserved floor of IDs and a cap, and the caps
   share what the floors leave (interface specification, section 14.2). The
   memory port's unit test (`floor`) shows column reads and result writes

@@ -155,6 +155,21 @@ normalized beats, which enter the hash table beside the normalizer's. The
 hash table, the run generator and the merge tree feed the result writer,
 which writes the output buffer.
 
+Each key column has a pool of 32 blocks of 512 B on the large build (16 on
+the small build), shared by the slots. A stream reads one block at a time
+into a free block of its column's pool and returns each block when its pick
+passes the block's last beat, or all of them when its slot finishes or is
+cleared. Every slot keeps two blocks of each pool reserved, because a group
+of rows spans at most two blocks. A stream takes a block beyond its own two
+only while the free blocks still cover every other slot's reservation, and
+it never holds more than half a pool. A stream whose destination gives no
+credit therefore stops with at most half of each pool, and a job started
+beside it gets its two blocks at once and the rest of the other half as
+blocks free up. Half a pool is what one 8-byte column needs in flight to
+keep four rows a cycle at 200 cycles of memory latency, so the cap costs a
+stream running alone nothing. The RAM cost of the pool size is given in
+section 15.
+
 Column blocks land in banked pools and a group of rows that straddles two
 beats is read as an even/odd beat pair, so only the output slice is held in
 flops. Validity bitmaps are read from their own RAM in 32-bit chunks, and a
@@ -911,6 +926,10 @@ The stages below were read and hold nothing of another slot:
   response takes the same R or B beat that a live one would.
 * Window copies and weights are flops written at the grant, so a window or
   weight write holds no stage.
+* A column block pool keeps two blocks of each column for every slot and
+  gives no slot more than half of it (section 4). A slot whose destination
+  gives no credit stops only its own streams, and another slot's stream
+  keeps at least its two blocks whatever the held slot has fetched.
 * The partitioner, partition reader, run generator, run writer and merge tree
   serve only the job that holds their lock. The cycles they lose to the page
   allocator are the allocator's holds.
@@ -1017,7 +1036,8 @@ specification already describes or by the change named.
        for as long as the writes are held, and the page draws of the
        partitioner and the run writer carry the allocator's holds to every
        slot
-     - Destination credits (section 6)
+     - Destination credits (section 6), and the reservations and cap of
+       the column block pools (section 4)
 
 13.6 Hold signals and checker
 -----------------------------
@@ -1183,8 +1203,9 @@ The large build's RAMs are listed below.
        of two beat-interleaved banks each, so a leaf read may start at any
        record
    * - Column reader buffers
-     - 128 beats a key column, even and odd banks
-     - 16 × fakeram7_64x256, and 4 more for validity bitmaps
+     - 256 beats a key column, even and odd banks
+     - 16 × fakeram7_256x256 used at half depth, and 4 × fakeram7_64x256
+       for validity bitmaps
    * - Chain log buffer
      - 6 KiB
      - 12 × fakeram7_64x256
@@ -1200,6 +1221,17 @@ The large build's RAMs are listed below.
    * - Page owners
      - 16,384 pages
      - 8 × fakeram7_2048x39
+
+The column pools are twice what one stream needs, so that a slot held at
+half a pool leaves the other half to the rest (section 4). A bank of 128
+beats of 512 bits takes two fakeram7_256x256 at half depth (5,586 um2),
+less than four fakeram7_64x256 (6,224 um2). The 16 buffer macros grow from
+24,898 um2 to 44,688 um2 against a pool of 16 blocks, and the block tables
+from 448 to 1,024 flops. A pool of 64 blocks would fill the same macros,
+but its block table and the free-block search in the take path would
+double again, and one stream needs no more than 16 blocks. The small
+build's banks of 128 beats of 256 bits take one fakeram7_256x256 each,
+eight in all.
 
 16 Verification
 ===============

@@ -1515,6 +1515,8 @@ every unit is idle.
      - At the slot clear, behind the fence
    * - Read reorder blocks, AXI IDs and client credits
      - As each response is taken or discarded
+   * - Column reader blocks
+     - As the job's stream passes each block, and the rest at the slot clear
    * - Chain engine entries
      - When the walk ends, or when the read of a killed walk returns
    * - Merge leaf blocks
@@ -1671,6 +1673,10 @@ beat past the last shared stage of its path while a shared stage is held by
 the event or the delay is still in transit. The engine's hold signals give
 these cycles (architecture, section 13), and the figure must not exceed 32
 cycles for any event and any other context.
+
+A job whose scratch or output writes wait for their responses is not an
+event. It stops only its own streams, and the jobs of other contexts keep
+moving their column reads and output writes beside it.
 
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.

@@ -569,6 +569,15 @@ beat within one 200-cycle round trip, and the step from build to probe reads
 costs at most one more, so the bound is 500 cycles. A join held behind the
 other context's writes stops for the whole hold of 8,000 cycles.
 
+The column reader's unit test ``rate_held`` leaves one slot with four
+8-byte columns and no destination credit for 4,000 cycles, then streams one
+8-byte column of 16,384 rows on another slot at a fixed 200-cycle latency.
+The held slot must leave a free block in every pool, and the stream must
+reach the probe target of 3.0 rows a cycle on the large build (0.95 rows
+on the small build, which reads one row a cycle). A held slot that kept
+every block beyond the reservations would leave the stream two blocks, about
+0.3 rows a cycle.
+
 The floor check of ``id_floors`` assumes that the reorder buffer has room,
 which the testbench cannot see. A wait below the floor that is caused by a
 full reorder buffer fails the test as well.

@@ -59,7 +59,7 @@ module mhj_col_reader
   localparam int READ_BYTES = 512;
   localparam int BLOCK_BEATS = READ_BYTES / BEAT_BYTES;
   localparam int BLOCK_LOG2 = $clog2(BLOCK_BEATS);
-  localparam int COL_BEATS = 128;
+  localparam int COL_BEATS = 256;
   localparam int COL_BLOCKS = COL_BEATS / BLOCK_BEATS;
   localparam int BLOCK_W = $clog2(COL_BLOCKS);
   localparam int BITMAP_RING = 4;
@@ -225,7 +225,6 @@ module mhj_col_reader
   logic                                              bitmap_valid;
   logic [    DSTREAM_W-1:0]                          bitmap_stream;
   logic [      CHUNK_W-1:0]                          bitmap_data;
-  logic [     DSTREAMS-1:0]                          need;
   logic [     DSTREAMS-1:0]                          take_ok;
   logic [     KEY_COLS-1:0][BLOCK_W-1:0]             free_block;
   logic                                              take;
@@ -294,7 +293,6 @@ module mhj_col_reader
       .i_slot_live   (live_now),
       .i_slot_reset  (slot_reset),
       .i_pop         (pop),
-      .o_need        (need),
       .i_take_ok     (take_ok),
       .i_free_block  (free_block),
       .o_take        (take),
@@ -318,7 +316,6 @@ module mhj_col_reader
       .i_load_start   (load_start),
       .i_slot_reset   (slot_reset),
       .i_slot_finish  (finish),
-      .i_need         (need),
       .o_take_ok      (take_ok),
       .o_free_block   (free_block),
       .i_take         (take),

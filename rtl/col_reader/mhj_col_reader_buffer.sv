@@ -26,7 +26,6 @@ module mhj_col_reader_buffer
     input  logic [     SLOTS-1:0]                             i_slot_reset,
     input  logic [     SLOTS-1:0]                             i_slot_finish,
     // block pool toward the fetch
-    input  logic [  DSTREAMS-1:0]                             i_need,
     output logic [  DSTREAMS-1:0]                             o_take_ok,
     output logic [  KEY_COLS-1:0][   BLOCK_W-1:0]             o_free_block,
     input  logic                                              i_take,
@@ -100,15 +99,19 @@ module mhj_col_reader_buffer
   // Block pools
   // ===========================================================================
 
-  // A stream holding fewer than two blocks may take any free one. Others take
-  // only what leaves the pool able to bring every reading stream of the
-  // column to two blocks, because a group needs at most two and slots must
-  // not starve each other's columns.
+  // Every slot keeps two blocks of each column reserved, because a group
+  // needs at most two. A stream takes beyond its two only from blocks that
+  // leave every other slot's reservation free, and never beyond half the
+  // pool, so a slot whose beats are held cannot take the blocks of a job
+  // that starts after it.
+  localparam int RESERVED = 2;
+  localparam int SLOT_CAP = COL_BLOCKS / 2;
+
   logic   [KEY_COLS-1:0][COL_BLOCKS-1:0]                 free_r;
   logic   [KEY_COLS-1:0][COL_BLOCKS-1:0][SLOT_IDX_W-1:0] owner_r;
   block_t [KEY_COLS-1:0][COL_BLOCKS-1:0]                 next_r;
   logic   [KEY_COLS-1:0][    HELD_W-1:0]                 free_count;
-  logic   [KEY_COLS-1:0][    HELD_W+1:0]                 deficit;
+  logic   [KEY_COLS-1:0][    HELD_W+1:0]                 reserve;
 
   always_comb begin
     for (int col = 0; col < KEY_COLS; col++) begin
@@ -118,12 +121,12 @@ module mhj_col_reader_buffer
         free_count[col] = free_count[col] + HELD_W'(free_r[col][block]);
         if (free_r[col][block]) o_free_block[col] = block_t'(block);
       end
-      deficit[col] = '0;
+      reserve[col] = '0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         int stream;
         stream = slot * KEY_COLS + col;
-        if (i_need[stream] && held_r[stream] < held_t'(2)) begin
-          deficit[col] = deficit[col] + (HELD_W + 2)'(held_t'(2) - held_r[stream]);
+        if (held_r[stream] < held_t'(RESERVED)) begin
+          reserve[col] = reserve[col] + (HELD_W + 2)'(held_t'(RESERVED) - held_r[stream]);
         end
       end
     end
@@ -131,7 +134,8 @@ module mhj_col_reader_buffer
       int col;
       col = stream % KEY_COLS;
       o_take_ok[stream] = active_r[stream] && (free_count[col] != '0)
-          && (held_r[stream] < held_t'(2) || (HELD_W + 2)'(free_count[col]) > deficit[col]);
+          && (held_r[stream] < held_t'(SLOT_CAP))
+          && (held_r[stream] < held_t'(RESERVED) || (HELD_W + 2)'(free_count[col]) > reserve[col]);
     end
   end
 
@@ -629,7 +633,20 @@ module mhj_col_reader_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pick |-> (o_ready[int'(i_pick_slot)*KEY_COLS+:KEY_COLS] & i_pick_used) == i_pick_used);
 
+  // A block passed at the pick returns at the issue, so it counts as free
+  // in between.
+  for (genvar col = 0; col < KEY_COLS; col++) begin : g_pool_check
+    a_reserve_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (HELD_W + 2)'(free_count[col]) + (HELD_W + 2)'(issue_release_r[col] && !issue_dead_r)
+        >= reserve[col]);
+  end
+
   for (genvar stream = 0; stream < DSTREAMS; stream++) begin : g_stream_check
+    a_slot_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(held_r[stream]) <= SLOT_CAP);
+
     a_landed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         int'(landed_r[stream]) <= COL_BLOCKS * BLOCK_BEATS);

@@ -34,7 +34,6 @@ module mhj_col_reader_fetch
     // bitmap beats leaving their ring
     input  logic     [ALL_STREAMS-1:0]                  i_pop,
     // column blocks
-    output logic     [   DSTREAMS-1:0]                  o_need,
     input  logic     [   DSTREAMS-1:0]                  i_take_ok,
     input  logic     [   KEY_COLS-1:0][    BLOCK_W-1:0] i_free_block,
     output logic                                        o_take,
@@ -102,11 +101,6 @@ module mhj_col_reader_fetch
       stream_live[stream]  = i_slot_live[stream/STREAMS];
       stream_reset[stream] = i_slot_reset[stream/STREAMS];
       stream_load[stream]  = i_load && (int'(i_load_slot) == stream / STREAMS);
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int col = 0; col < KEY_COLS; col++) begin
-        o_need[slot*KEY_COLS+col] = active_r[slot*STREAMS+col] && (left_r[slot*STREAMS+col] != '0);
-      end
     end
   end
 

@@ -795,6 +795,56 @@ module tb_mhj_col_reader
     end
   endtask
 
+  // A slot whose destination takes nothing fills all it may of every pool,
+  // then one 8-byte column streams on another slot at a fixed 200-cycle
+  // latency. The held slot keeps at most half of each pool, so the stream
+  // must reach the probe target of 3.0 rows a cycle on the large build and
+  // 0.95 rows on the small one.
+  task automatic test_rate_held();
+    int       held_slot = 0;
+    int       stream_slot = SLOTS - 1;
+    real      min_rate = (LANES > 1) ? 3.0 : 0.95;
+    real      rate;
+    col_cmd_t command;
+    latency_min = 200;
+    latency_max = 200;
+    req_ready_pct = 100;
+    resp_gap_pct = 0;
+    beat_ready_pct = 100;
+    for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = 100;
+    dest_pct[2] = 0;
+    command = random_cmd(held_slot, 20000);
+    command.kind = KIND_SORT;
+    command.num_cols = 3'(KEY_COLS);
+    for (int col = 0; col < KEY_COLS; col++) command.width_log2[col] = 2'd3;
+    cmd_q.push_back(command);
+    repeat (4000) @(posedge clk);
+    for (int col = 0; col < KEY_COLS; col++) begin
+      if (int'(u_dut.u_buffer.free_count[col]) == 0)
+        $fatal(1, "held slot took every block of column %0d", col);
+    end
+    command = random_cmd(stream_slot, 16384);
+    command.kind = KIND_PROBE;
+    command.num_cols = 3'd1;
+    command.width_log2[0] = 2'd3;
+    command.cols[0].data_addr = 64'h0000_4000_0000 + 64'd13;
+    command.cols[0].valid_addr = '0;
+    first_beat_cycle = -1;
+    cmd_q.push_back(command);
+    while (view[stream_slot].busy || done_due[stream_slot] != 0 || cmd_q.size() != 0 || cmd_valid)
+    begin
+      @(posedge clk);
+      if (cycle > 400000) $fatal(1, "stream beside held slot %0d did not finish", held_slot);
+    end
+    if (!view[held_slot].busy) $fatal(1, "held slot %0d finished with no credits", held_slot);
+    rate = 16384.0 / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display("rate_held: slot %0d held, slot %0d at %.2f rows a cycle (at least %.2f)", held_slot,
+             stream_slot, rate, min_rate);
+    if (rate < min_rate) $fatal(1, "rate %.2f rows a cycle beside a held slot", rate);
+    dest_pct[2] = 100;
+    wait_all_done(1000000);
+  endtask
+
   // Key column mixes at a fixed 200-cycle latency with no backpressure. The
   // target is min(LANES, beat bytes / tuple bytes) rows a cycle.
   task automatic test_rate_mix();
@@ -860,11 +910,12 @@ module tb_mhj_col_reader
       "rate_mix": test_rate_mix();
       "credits": test_credits(6);
       "credits_late": test_credits_late(3);
+      "rate_held": test_rate_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     if (rows_out == 0 || streams_done == 0) $fatal(1, "no tuples came out");
-    if (test_name != "rate" && test_name != "rate_mix" && nulls_out == 0)
+    if (test_name != "rate" && test_name != "rate_mix" && test_name != "rate_held" && nulls_out == 0)
       $fatal(1, "no null rows seen");
     if (test_name == "kill" && kills < 5) $fatal(1, "only %0d streams were killed", kills);
     if (test_name == "kill" && dead_beats == 0) $fatal(1, "no beat of a killed job left the reader");

@@ -57,7 +57,7 @@ active-low reset serve the whole block.
 | Weighted round robin into plan slots, shadow loading, epochs, commit checks | Built |
 | Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
-| Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, four rows a cycle with one to four key columns | Built |
+| Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, with two blocks a column reserved for every slot and at most half a pool a slot, four rows a cycle with one to four key columns | Built |
 | Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |
 | Hash table: 16 banks, 12-entry dispatch window, hazards, all six join types on chip, match-bit scan | Built |
 | Overflow chains: bucket spill to a chain log in 1 KiB bursts, 256-bit chain filter, chain engine with 64 walks, chain match bits, log scan | Built |
@@ -150,6 +150,7 @@ The figures below were measured by the testbenches named in the last column.
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
+| Column reader rows a cycle of one 8-byte column beside a slot whose destination gives no credit, 200-cycle latency | 3.0 large, 0.95 small (test plan, section 6) | 3.42 large, 1.00 small | `make test` (column reader `rate_held`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 | `make test` (run generator `throughput`) |
 | Result writer W beats a cycle | none | 0.95 to 0.97; with the memory port's request path modelled as seven cycles from request to first data pull, 0.95 large and 0.96 small (0.71 and 0.82 when a request waited for its first beat) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput_port`) |
@@ -524,7 +525,13 @@ test runner reports without failing the run.
   were left as they are.
 - A weight written during a context's turn applies from its next turn
   (interface specification, section 12.2), because the turn's length is fixed
-  at its first grant. No test checks it yet.
+  at its first grant. The scheduler unit test `wrr_weight_turn` checks it on
+  both builds with the weights driven at the round robin's input: writes in
+  the middle of a turn and between turns give turns of 5, 1, 3, 9 and 2
+  grants. A copy whose turn follows the live weight stops on the round
+  robin's turn assertion in that test. The path from a
+  WEIGHT register write to the round robin, and the rule for a write in the
+  cycle of a turn's first grant, are not checked by a top-level test.
 - The column reader keeps 17,033 flip-flops, of which the assembler holds
   4,034 (synthesis of the unit). The validity bitmaps are read from their RAM
   in 32-bit chunks, but 4,096 flip-flops of kept beats and about 2,600 of
@@ -532,6 +539,12 @@ test runner reports without failing the run.
   straight from the macro outputs, without kept beats, reached only 3.41 to
   3.78 rows a cycle (0.85 to 0.96 on the small build), because a write to a
   bank changes its macro's output, so writes to a bank still being cut wait.
+- The column block pools hold 32 blocks a column on the large build and 16 on
+  the small (architecture, sections 4 and 15). Their banks map to
+  fakeram7_256x256 used at half depth, 16 macros on the large build in place
+  of 16 fakeram7_64x256, and the block tables grow from 448 to 1,024 flops.
+  The column reader has not been synthesized with them, so the flip-flop,
+  area and timing figures above are of the pools of 16 blocks.
 - In the hash table alone a 12,288-row build takes 3,992 cycles against the
   architecture's estimate of about 3,100 (memory model latency 20 to 200 cycles),
   and builds in several slots at once share one log buffer and make short

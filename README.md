@@ -437,20 +437,26 @@ test runner reports without failing the run.
   cycles before delivery; it now checks again in the last stage.
 - Destination credits at the key normalizer's output are built (architecture,
   section 6), so a held partitioner or run generator no longer stops the
-  normalizer. A held job still stops jobs started after it, through the
-  column reader's block pool (16 blocks of 512 B a column on the large build,
-  8 on the small). The held slot keeps fetching until the pool is full and
-  frees no block while its destination has no credit, so a later job's
-  stream gets no block until the hold ends. The held-writer tests
-  (`hold_spill`, `credit_part_hold`, `credit_sort_hold` on both builds,
-  `hold_sort` on the large one) and the column reader's `credits_late` fail
-  for this reason and are listed as known failures. The pool needs a
-  reservation for every slot, which its size does not allow at the probe
-  rate, so the fix waits for a decision on the pool size. `kill_then_each`
-  (every job within 1.3% of its rate alone after a kill of each kind) and
-  `credit_kill` pass on both builds. The three destination queues hold 14
-  beats each in flops, about 33,000 on the large build, and have not been
-  synthesized.
+  normalizer. A held job used to stop jobs started after it through the
+  column reader's block pool, which it filled and did not free while its
+  destination had no credit. The pools now hold 32 blocks of 512 B a column
+  on the large build (16 on the small), every slot keeps two blocks of each
+  reserved, and no slot holds more than half a pool (architecture, section
+  4). The column reader's `credits_late` passes on both builds, and
+  `rate_held` streams one 8-byte column at 3.42 rows a cycle beside a held
+  slot (1.00 on the small build). A copy with the reservations but no cap
+  gives 0.31 rows a cycle in that test, and the earlier pool stops it on its
+  check that the held slot left a free block. The rate tests `rate` and
+  `rate_mix` give the same figures as with the pool of 16 blocks. The
+  top-level held-writer tests (`hold_spill`, `credit_part_hold`,
+  `credit_sort_hold` on both builds, `hold_sort` on the large one) and
+  `probe_rate_k8`, `credit_kill` and `kill_then_each` have not been run on
+  this change, because no top-level build could be made in the time
+  available, and the held-writer tests stay listed as known failures until
+  they pass. Before it, `kill_then_each` (every job within 1.3% of its rate
+  alone after a kill of each kind) and `credit_kill` passed on both builds.
+  The three destination queues hold 14 beats each in flops, about 33,000 on
+  the large build, and have not been synthesized.
 - `cpl_pending` has not been run on the large build since its check that
   another context takes the released slot was corrected, and stays a known
   failure there until it passes. It passes on the small build, and
@@ -584,7 +590,11 @@ test runner reports without failing the run.
   run with 2 jobs has not been timed. The top-level builds and tests with
   coverage take most of it.
   `dv/mutants/proved.tsv` records the proofs of M10, M14, M30, M31, M32 and
-  M36, so CI runs them again only when their files or rows change. Only M07,
+  M36, so CI runs them again only when their files or rows change. The
+  record of M14 is of the column reader before its pools grew, so CI runs
+  that proof again. Run again after the change, it passed on the small build
+  in 130 s, and the large build's run was stopped when the machine ran out
+  of memory, so no new record was written. Only M07,
   M08 and M44 name their killing tests; the other rows run against their
   whole suite until `run_mutants.sh --find` has named theirs, which was
   started but not run to its end. `make grant_plant` has not yet been run to

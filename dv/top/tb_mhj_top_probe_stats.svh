@@ -19,6 +19,20 @@
     probe_stats[name] += value;
   endfunction
 
+  // A key column stream with beats left to read that the pool refuses a block
+  function automatic logic col_pool_wait();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int col = 0; col < mhj_pkg::KEY_COLS; col++) begin
+        int fetch_stream = slot * 2 * mhj_pkg::KEY_COLS + col;
+        if (u_dut.u_col_reader.u_fetch.active_r[fetch_stream]
+            && u_dut.u_col_reader.u_fetch.left_r[fetch_stream] != '0
+            && !u_dut.u_col_reader.take_ok[slot*mhj_pkg::KEY_COLS+col])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   logic table_take;
 
   assign table_take = u_dut.dest_valid[mhj_pkg::DEST_TABLE] && u_dut.dest_ready[mhj_pkg::DEST_TABLE];
@@ -87,8 +101,7 @@
         probe_stat_add("rd.col.inflight", longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_COL]));
         probe_stat_add("rd.chain.inflight",
                        longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_CHAIN]));
-        probe_stat_add("col.pool_wait", longint'((u_dut.u_col_reader.need &
-                                                  ~u_dut.u_col_reader.take_ok) != '0));
+        probe_stat_add("col.pool_wait", longint'(col_pool_wait()));
       end
       if (u_dut.ht_done_valid && u_dut.ht_done_kind == mhj_pkg::KIND_PROBE && probe_stats_on) begin
         probe_stats_on = 1'b0;

@@ -164,8 +164,8 @@ of rows spans at most two blocks. A stream takes a block beyond its own two
 only while the free blocks still cover every other slot's reservation, and
 it never holds more than half a pool. A stream whose destination gives no
 credit therefore stops with at most half of each pool, and a job started
-beside it gets its two blocks at once and the rest of the other half as
-blocks free up. Half a pool is what one 8-byte column needs in flight to
+beside it gets its two blocks at once and, as blocks free up, the other
+half less the reservations of the remaining slots. Half a pool is what one 8-byte column needs in flight to
 keep four rows a cycle at 200 cycles of memory latency, so the cap costs a
 stream running alone nothing. The RAM cost of the pool size is given in
 section 15.
@@ -1226,8 +1226,8 @@ The column pools are twice what one stream needs, so that a slot held at
 half a pool leaves the other half to the rest (section 4). A bank of 128
 beats of 512 bits takes two fakeram7_256x256 at half depth (5,586 um2),
 less than four fakeram7_64x256 (6,224 um2). The 16 buffer macros grow from
-24,898 um2 to 44,688 um2 against a pool of 16 blocks, and the block tables
-from 448 to 1,024 flops. A pool of 64 blocks would fill the same macros,
+24,898 um2 (pools of 16 blocks) to 44,688 um2, and the block tables from
+448 to 1,024 flops. A pool of 64 blocks would fill the same macros,
 but its block table and the free-block search in the take path would
 double again, and one stream needs no more than 16 blocks. The small
 build's banks of 128 beats of 256 bits take one fakeram7_256x256 each,

@@ -557,14 +557,85 @@
         "isolation stall=%0d away=%0d events=%0d judged=%0d stream_stall=%0d stream_gap=%0d stream_base=%0d (%s)",
         near, away, iso_events.size(), judged, stream_stall, stream_gap, stream_base, what);
     if (judged == 0) $fatal(1, "%s: no event fell while another context was streaming", test_name);
-    if (near > ISO_STALL_LIMIT)
-      $fatal(
-          1,
-          "%s: no other context moved a beat for %0d cycles near an event, over %0d",
-          test_name,
-          near,
-          ISO_STALL_LIMIT
-      );
+    iso_hold_judge(what);
+  endtask
+
+  // ===========================================================================
+  // Hold checker results
+  // ===========================================================================
+
+  localparam int ISO_STAGES = 6;
+  localparam int ISO_TYPES = 4;
+  localparam int ISO_EV_END = 0;
+
+  // hold_t bits from the least significant
+  localparam int HOLD_CPL = 0;
+  localparam int HOLD_LOAD = 1;
+  localparam int HOLD_FLUSH = 2;
+  localparam int HOLD_LIST = 3;
+  localparam int HOLD_PAGES = 4;
+  localparam int HOLD_SWEEP = 5;
+  localparam int HOLD_KILL = 6;
+  localparam int HOLD_CMD = 7;
+
+  string iso_type_name[ISO_TYPES] = '{"job end", "shadow load", "partition restart",
+                                      "merge pass end"};
+  string iso_stage_name[ISO_STAGES] = '{"command arbiter", "column reader", "hash table",
+                                        "page allocator", "result writer", "memory port"};
+  string iso_bit_name[mhj_pkg::HOLD_BITS] = '{"cpl", "load", "flush", "list", "pages", "sweep",
+                                              "kill", "cmd"};
+
+  // longest hold of each stage and cause, from the architecture's table of holds
+  function automatic int iso_stage_bound(int stage, int bit_index);
+    case (stage)
+      0: return bit_index == HOLD_CMD ? 4 : 0;
+      1: return bit_index == HOLD_CMD ? 4 : bit_index == HOLD_KILL ? 1 : 0;
+      2: return bit_index == HOLD_KILL ? 2 : 0;
+      3: return bit_index == HOLD_PAGES ? 5 : bit_index == HOLD_LIST ? 3 : 0;
+      4: return bit_index == HOLD_FLUSH ? 1 : 0;
+      default: return bit_index == HOLD_LOAD ? (DW == 256 ? 12 : 8) : bit_index == HOLD_CPL ? 2 : 0;
+    endcase
+  endfunction
+
+  // The checker's own assertion stops the run on a count over the limit, so
+  // this judges the stage bounds and that some event met another stream.
+  task automatic iso_hold_judge(string what);
+    int worst = 0;
+    int over = 0;
+    for (int kind = 0; kind < ISO_TYPES; kind++) begin
+      string line;
+      line = $sformatf("isolation hold_max %s: events=%0d judged=%0d", iso_type_name[kind],
+                       u_dut.iso_events[kind], u_dut.iso_judged[kind]);
+      for (int c = 0; c < CTXS; c++) begin
+        line = {line, $sformatf(" ctx%0d=%0d", c, u_dut.iso_hold_max[kind][c])};
+        if (u_dut.iso_hold_max[kind][c] > worst) worst = u_dut.iso_hold_max[kind][c];
+      end
+      $display("%s", line);
+    end
+    for (int stage = 0; stage < ISO_STAGES; stage++) begin
+      for (int bit_index = 0; bit_index < mhj_pkg::HOLD_BITS; bit_index++) begin
+        int longest;
+        int bound;
+        longest = u_dut.iso_stage_max[stage][bit_index];
+        bound = iso_stage_bound(stage, bit_index);
+        if (longest == 0 && bound == 0) continue;
+        $display("isolation stage_hold %s %s=%0d (bound %0d)", iso_stage_name[stage],
+                 iso_bit_name[bit_index], longest, bound);
+        if (longest > bound) begin
+          over++;
+          $display("%s: %s holds %s for %0d cycles, over its bound of %0d", test_name,
+                   iso_stage_name[stage], iso_bit_name[bit_index], longest, bound);
+        end
+      end
+    end
+    $display("isolation hold=%0d limit=%0d stages_over=%0d (%s)", worst, ISO_STALL_LIMIT, over,
+             what);
+    if (u_dut.iso_judged[ISO_EV_END] == 0)
+      $fatal(1, "%s: no job end fell while another slot was ready", test_name);
+    if (worst > ISO_STALL_LIMIT)
+      $fatal(1, "%s: an event held another context for %0d cycles, over %0d", test_name, worst,
+             ISO_STALL_LIMIT);
+    if (over != 0) $fatal(1, "%s: %0d stage holds over their bounds", test_name, over);
   endtask
 
   // ===========================================================================

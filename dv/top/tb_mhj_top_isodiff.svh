@@ -692,8 +692,12 @@
     isodiff_run_index = -1;
     isodiff_check_prefix(ISODIFF_RUN_A);
     if (plant) isodiff_check_prefix(ISODIFF_RUN_PLANT);
-    if (plant) isodiff_judge_plant();
-    else isodiff_judge();
+    if (plant) begin
+      isodiff_judge_plant();
+    end else begin
+      iso_hold_judge("run A of the differential test");
+      isodiff_judge();
+    end
     sort_finish_any();
   endtask
 

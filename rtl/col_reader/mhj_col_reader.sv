@@ -37,7 +37,8 @@ module mhj_col_reader
     // slot control
     input  slot_state_t                 i_slot_state   [SLOTS],
     input  logic        [    SLOTS-1:0] i_slot_clear,
-    output logic        [    SLOTS-1:0] o_slot_idle
+    output logic        [    SLOTS-1:0] o_slot_idle,
+    output hold_t                       o_hold         [SLOTS]
 );
 
   // ===========================================================================
@@ -237,6 +238,7 @@ module mhj_col_reader
   logic [     KEY_COLS-1:0]                          pick_used;
   logic [     KEY_COLS-1:0]                          pick_pop;
   logic                                              issue_valid;
+  logic     [        SLOTS-1:0]                       kill_hold;
   logic                                              issue;
   logic                                              issue_stall;
   logic [     KEY_COLS-1:0][        1:0][AXI_DW-1:0] pair_data;
@@ -387,6 +389,7 @@ module mhj_col_reader
       .i_slot_reset     (slot_reset),
       .o_finish         (finish),
       .o_slot_idle      (assembler_idle),
+      .o_kill_hold      (kill_hold),
       .o_two            (two),
       .i_ready          (pair_ready),
       .o_pick           (pick),
@@ -417,6 +420,20 @@ module mhj_col_reader
   logic unused_status;
   assign unused_status = i_rd_err ^ i_rd_last;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  // The command in the load register keeps the next slot's command out.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_hold[slot]      = '0;
+      o_hold[slot].cmd  = cmd_valid_r && int'(cmd_slot) == slot && i_cmd_valid
+                          && int'(i_cmd.tag.slot) != slot;
+      o_hold[slot].kill = kill_hold[slot];
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -35,6 +35,7 @@ module mhj_col_reader_assembler
     input  logic         [     SLOTS-1:0]                             i_slot_reset,
     output logic         [     SLOTS-1:0]                             o_finish,
     output logic         [     SLOTS-1:0]                             o_slot_idle,
+    output logic         [     SLOTS-1:0]                             o_kill_hold,
     // column pair reads
     output logic         [  DSTREAMS-1:0]                             o_two,
     input  logic         [  DSTREAMS-1:0]                             i_ready,
@@ -497,6 +498,17 @@ module mhj_col_reader_assembler
           && !(read_valid_r && int'(SLOT_IDX_W'(read_r.hdr.tag.slot)) == slot)
           && !(group_valid_r && int'(SLOT_IDX_W'(group_r.hdr.tag.slot)) == slot)
           && !(out_valid_r && int'(SLOT_IDX_W'(out_hdr_r.tag.slot)) == slot);
+    end
+  end
+
+  // ===========================================================================
+  // Isolation hold
+  // ===========================================================================
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_kill_hold[slot] = issue_valid_r && int'(issue_slot) == slot && !i_slot_live[slot]
+                          && (slot_ready & ~(SLOTS'(1'b1) << slot)) != '0;
     end
   end
 

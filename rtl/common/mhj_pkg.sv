@@ -171,6 +171,25 @@ package mhj_pkg;
   endfunction
 
   // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  // One vector a slot and stage. A bit is raised while work of another slot
+  // waits on the stage because of that cause of the slot's event.
+  typedef struct packed {
+    logic cmd;
+    logic kill;
+    logic sweep;
+    logic pages;
+    logic list;
+    logic flush;
+    logic load;
+    logic cpl;
+  } hold_t;
+
+  localparam int HOLD_BITS = $bits(hold_t);
+
+  // ===========================================================================
   // Plan
   // ===========================================================================
 

@@ -83,7 +83,9 @@ module mhj_hash_table
     output mhj_pkg::page_idx_t                             o_next_page,
     input  logic                                           i_next_ready,
     input  logic                                           i_next_resp_valid,
-    input  mhj_pkg::page_idx_t                             i_next_resp_page
+    input  mhj_pkg::page_idx_t                             i_next_resp_page,
+    // isolation holds
+    output mhj_pkg::hold_t                                 o_hold               [SLOTS]
 );
 
   // ===========================================================================
@@ -195,6 +197,8 @@ module mhj_hash_table
   logic    [BANKS-1:0] bank_hold;
   logic                credit_ok;
   logic    [SLOTS-1:0] window_busy;
+  logic    [SLOTS-1:0] dead_held;
+  logic    [SLOTS-1:0] sweep_held;
   logic    [SLOTS-1:0] spill_ok;
   logic    [SLOTS-1:0] spill_ok_new;
 
@@ -217,7 +221,9 @@ module mhj_hash_table
       .o_port        (port),
       .o_bank_valid  (bank_valid),
       .o_bank_port   (bank_port),
-      .o_slot_busy   (window_busy)
+      .o_slot_busy   (window_busy),
+      .o_dead_held   (dead_held),
+      .o_sweep_held  (sweep_held)
   );
 
   // ===========================================================================
@@ -645,6 +651,20 @@ module mhj_hash_table
   // also gated with the reset input itself.
   assign o_res_valid  = i_rst_n && res_valid;
   assign o_done_valid = i_rst_n && done_valid_r;
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic other_waits;
+      other_waits        = i_beat_valid && !room && int'(i_beat_hdr.tag.slot) != slot;
+      o_hold[slot]       = '0;
+      o_hold[slot].kill  = other_waits && dead_held[slot];
+      o_hold[slot].sweep = other_waits && sweep_held[slot];
+    end
+  end
 
   // ===========================================================================
   // Assertions

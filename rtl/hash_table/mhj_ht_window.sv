@@ -26,7 +26,9 @@ module mhj_ht_window
     output lookup_t                          o_port        [LANES],
     output logic                 [BANKS-1:0] o_bank_valid,
     output port_t                            o_bank_port   [BANKS],
-    output logic                 [SLOTS-1:0] o_slot_busy
+    output logic                 [SLOTS-1:0] o_slot_busy,
+    output logic                 [SLOTS-1:0] o_dead_held,
+    output logic                 [SLOTS-1:0] o_sweep_held
 );
 
   localparam int N = WINDOW_ENTRIES;
@@ -413,6 +415,39 @@ module mhj_ht_window
       end
     end
   end
+
+  // ===========================================================================
+  // Entries counted in the room for isolation holds
+  // ===========================================================================
+
+  // Dead entries leave at once but stay in the room count for two cycles.
+  logic [SLOTS-1:0] dead_left;
+  logic [SLOTS-1:0] dead_left_r [2];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      dead_left[slot]    = 1'b0;
+      o_sweep_held[slot] = 1'b0;
+      for (int entry = 0; entry < N; entry++) begin
+        if (valid_r[entry] && entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot)) begin
+          if (!live[entry]) dead_left[slot] = 1'b1;
+          if (|(bank_oh_r[entry] & i_bank_hold)) o_sweep_held[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_left_r[0] <= '0;
+      dead_left_r[1] <= '0;
+    end else begin
+      dead_left_r[0] <= dead_left;
+      dead_left_r[1] <= dead_left_r[0];
+    end
+  end
+
+  assign o_dead_held = dead_left_r[0] | dead_left_r[1];
 
   // ===========================================================================
   // Assertions

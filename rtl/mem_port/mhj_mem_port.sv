@@ -124,7 +124,9 @@ module mhj_mem_port #(
     input  logic                 [ mhj_pkg::AXI_ID_W-1:0] i_axi_rid,
     input  logic                 [            AXI_DW-1:0] i_axi_rdata,
     input  logic                 [                   1:0] i_axi_rresp,
-    input  logic                                          i_axi_rlast
+    input  logic                                          i_axi_rlast,
+    // isolation holds
+    output mhj_pkg::hold_t                                o_hold          [SLOTS]
 );
 
   localparam int RD_IDS = mhj_pkg::num_rd_ids(BUILD);
@@ -168,10 +170,17 @@ module mhj_mem_port #(
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the copy is keyed by the tag alone
-  mhj_pkg::ctx_t win_ctx_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign win_ctx_unused = i_win_wr_ctx;
+  // The context of each slot's latest grant names the slot that a completion
+  // write holds for.
+  mhj_pkg::ctx_t slot_ctx_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) slot_ctx_r[slot] <= '0;
+    end else if (i_win_wr_valid && int'(i_win_wr_slot) < SLOTS) begin
+      slot_ctx_r[i_win_wr_slot[SLOT_IDX_W-1:0]] <= i_win_wr_ctx;
+    end
+  end
 
   // ===========================================================================
   // Read request path
@@ -522,6 +531,46 @@ module mhj_mem_port #(
   assign o_axi_arburst = AXI_BURST_INCR;
   assign o_axi_arcache = AXI_CACHE_MOD;
   assign o_axi_arprot  = AXI_PROT_DATA;
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  // Descriptor, plan and chunk table reads and completion writes are charged
+  // to their slot when they win the arbiter or W channel over another client.
+  logic          rd_load_take;
+  logic          rd_other_waits;
+  logic          cpl_take;
+  logic          cpl_beat;
+  logic          wr_other_waits;
+  mhj_pkg::ctx_t cpl_ctx_r;
+
+  assign rd_load_take   = (i_rd_req_valid[mhj_pkg::RD_HOST] && o_rd_req_ready[mhj_pkg::RD_HOST])
+                          || (i_rd_req_valid[mhj_pkg::RD_SCHED]
+                              && o_rd_req_ready[mhj_pkg::RD_SCHED]);
+  assign rd_other_waits = (i_rd_req_valid & ~o_rd_req_ready) != '0;
+  assign cpl_take       = i_wr_req_valid[mhj_pkg::WR_HOST] && o_wr_req_ready[mhj_pkg::WR_HOST];
+  assign cpl_beat       = i_wr_data_valid[mhj_pkg::WR_HOST] && o_wr_data_ready[mhj_pkg::WR_HOST];
+  assign wr_other_waits = ((i_wr_req_valid & ~o_wr_req_ready) != '0)
+                          || ((i_wr_data_valid & ~o_wr_data_ready) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cpl_ctx_r <= '0;
+    else if (cpl_take) cpl_ctx_r <= i_wr_req[mhj_pkg::WR_HOST].ctx;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      mhj_pkg::slot_t load_slot;
+      load_slot = o_rd_req_ready[mhj_pkg::RD_HOST] ? i_rd_req[mhj_pkg::RD_HOST].tag.slot :
+          i_rd_req[mhj_pkg::RD_SCHED].tag.slot;
+      o_hold[slot]      = '0;
+      o_hold[slot].load = rd_load_take && rd_other_waits && int'(load_slot) == slot;
+      o_hold[slot].cpl  = wr_other_waits && (
+          (cpl_take && i_wr_req[mhj_pkg::WR_HOST].ctx == slot_ctx_r[slot]) ||
+          (cpl_beat && cpl_ctx_r == slot_ctx_r[slot]));
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -33,7 +33,8 @@ module mhj_result_writer
     input  logic                       i_wr_resp_valid,
     input  logic                       i_wr_resp_err,
     input  logic        [        15:0] i_wr_resp_user,
-    output err_evt_t                   o_err
+    output err_evt_t                   o_err,
+    output hold_t                      o_hold          [SLOTS]
 );
 
   localparam int BEAT_UNITS = AXI_DW / OUT_UNIT_W;
@@ -61,6 +62,7 @@ module mhj_result_writer
   logic   [     SLOTS-1:0]       overflow_taken;
   logic   [     SLOTS-1:0]       pack_busy;
   logic   [     SLOTS-1:0]       pack_held;
+  logic   [     SLOTS-1:0]       flush_hold;
 
   mhj_result_writer_pack #(
       .BUILD(BUILD)
@@ -87,7 +89,8 @@ module mhj_result_writer
       .o_flush_taken   (flush_taken),
       .o_overflow_taken(overflow_taken),
       .o_slot_busy     (pack_busy),
-      .o_slot_held     (pack_held)
+      .o_slot_held     (pack_held),
+      .o_flush_hold    (flush_hold)
   );
 
   // ===========================================================================
@@ -208,6 +211,17 @@ module mhj_result_writer
           !error_pending_r[slot] && !error_sent_r[slot];
       o_rows_written[slot] = (i_slot_job[slot].plan.op == OP_SORT) ?
                              (units_written[slot] >> 1) : units_written[slot];
+    end
+  end
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_hold[slot]       = '0;
+      o_hold[slot].flush = flush_hold[slot];
     end
   end
 

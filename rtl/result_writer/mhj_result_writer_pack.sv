@@ -33,7 +33,8 @@ module mhj_result_writer_pack
     output logic        [     SLOTS-1:0]       o_flush_taken,
     output logic        [     SLOTS-1:0]       o_overflow_taken,
     output logic        [     SLOTS-1:0]       o_slot_busy,
-    output logic        [     SLOTS-1:0]       o_slot_held
+    output logic        [     SLOTS-1:0]       o_slot_held,
+    output logic        [     SLOTS-1:0]       o_flush_hold
 );
 
   localparam int UNITS_IN = LANES * OUT_UNITS;
@@ -441,6 +442,7 @@ module mhj_result_writer_pack
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_flush_taken[slot] = flush_op && flush_slot == slot_t'(slot) && flush_req_r[slot];
       o_overflow_taken[slot] = flush_op && flush_slot == slot_t'(slot) && overflow_req_r[slot];
+      o_flush_hold[slot] = o_flush_taken[slot] && piece_valid_r && piece_slot_r != slot_t'(slot);
       o_slot_held[slot] = (pending_r[slot] != '0) || (out_valid_r && o_beat_slot == slot_t'(slot));
       o_slot_busy[slot]      = o_slot_held[slot] || (queued_r[slot] != '0) ||
                                flush_req_r[slot] || overflow_req_r[slot] ||

@@ -115,7 +115,9 @@ module mhj_sched #(
     output mhj_pkg::cpl_t                             o_end_cpl         [  SLOTS],
     input  logic                         [ SLOTS-1:0] i_end_ready,
     input  logic                         [ SLOTS-1:0] i_slot_quiet,
-    input  logic                         [ SLOTS-1:0] i_slot_release
+    input  logic                         [ SLOTS-1:0] i_slot_release,
+    // isolation holds
+    output mhj_pkg::hold_t                            o_hold            [  SLOTS]
 );
 
   import mhj_pkg::*;
@@ -605,6 +607,21 @@ module mhj_sched #(
       .i_col_cmd_ready(i_col_cmd_ready),
       .o_col_cmd      (o_col_cmd)
   );
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  // A command held at the column reader's port keeps the other slots'
+  // commands in the arbiter.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_hold[slot]     = '0;
+      o_hold[slot].cmd = o_col_cmd_valid && !i_col_cmd_ready
+                         && int'(o_col_cmd.tag.slot) == slot
+                         && (col_req & ~(SLOTS'(1'b1) << slot)) != '0;
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -49,7 +49,9 @@ module mhj_page_alloc #(
     // counters
     output mhj_pkg::page_cnt_t                    o_pool_free,
     output mhj_pkg::page_cnt_t                    o_ctx_resv       [      CTXS],
-    output mhj_pkg::page_cnt_t                    o_ctx_drawn      [      CTXS]
+    output mhj_pkg::page_cnt_t                    o_ctx_drawn      [      CTXS],
+    // isolation holds
+    output mhj_pkg::hold_t                        o_hold           [     SLOTS]
 );
 
   localparam int PAGES = mhj_pkg::scratch_pages(BUILD);
@@ -680,6 +682,38 @@ module mhj_page_alloc #(
         o_ctx_resv[ctx]  <= resv_sum;
         o_ctx_drawn[ctx] <= drawn_sum;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Isolation holds
+  // ===========================================================================
+
+  // A release or list return holds draws of other slots from its pick to its
+  // finish, and next-page lookups while it owns the RAM.
+  logic [SLOTS-1:0] op_release;
+  logic [SLOTS-1:0] op_list_free;
+  logic [SLOTS-1:0] draw_waits;
+  logic             next_waits;
+
+  assign next_waits = (i_next_valid & ~o_next_ready) != '0;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic op_running;
+      op_running = (seq_r == SEQ_SPLICE || seq_r == SEQ_FINISH) && int'(op_slot_r) == slot;
+      op_release[slot] = (op_running && op_release_r)
+                         || (seq_start && release_any && int'(release_slot) == slot);
+      op_list_free[slot] = (op_running && !op_release_r)
+                           || (seq_start && !release_any && list_free_any
+                               && int'(list_free_slot) == slot);
+      draw_waits[slot] = 1'b0;
+      for (int port = 0; port < DRAW_PORTS; port++) begin
+        if (i_draw_valid[port] && int'(i_draw_slot[port]) != slot) draw_waits[slot] = 1'b1;
+      end
+      o_hold[slot]       = '0;
+      o_hold[slot].pages = op_release[slot] && (draw_waits[slot] || next_waits);
+      o_hold[slot].list  = op_list_free[slot] && (draw_waits[slot] || next_waits);
     end
   end
 

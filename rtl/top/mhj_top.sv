@@ -312,6 +312,13 @@ module mhj_top
 
   err_evt_t            errors       [4];
 
+  hold_t               hold_sched   [SLOTS];
+  hold_t               hold_col     [SLOTS];
+  hold_t               hold_table   [SLOTS];
+  hold_t               hold_pages   [SLOTS];
+  hold_t               hold_result  [SLOTS];
+  hold_t               hold_mem     [SLOTS];
+
   // ===========================================================================
   // Host interface
   // ===========================================================================
@@ -488,7 +495,8 @@ module mhj_top
       .o_end_cpl        (end_cpl),
       .i_end_ready      (end_ready),
       .i_slot_quiet     (slot_quiet),
-      .i_slot_release   (slot_release)
+      .i_slot_release   (slot_release),
+      .o_hold           (hold_sched)
   );
 
   // ===========================================================================
@@ -612,7 +620,8 @@ module mhj_top
       .i_axi_rid       (i_axi_rid),
       .i_axi_rdata     (i_axi_rdata),
       .i_axi_rresp     (i_axi_rresp),
-      .i_axi_rlast     (i_axi_rlast)
+      .i_axi_rlast     (i_axi_rlast),
+      .o_hold          (hold_mem)
   );
 
   // ===========================================================================
@@ -644,7 +653,8 @@ module mhj_top
       .i_credit_return(credit_return),
       .i_slot_state   (slot_state),
       .i_slot_clear   (slot_clear),
-      .o_slot_idle    (col_idle)
+      .o_slot_idle    (col_idle),
+      .o_hold         (hold_col)
   );
 
   // ===========================================================================
@@ -766,7 +776,8 @@ module mhj_top
       .o_next_page          (next_page[0]),
       .i_next_ready         (next_ready[0]),
       .i_next_resp_valid    (next_resp_valid[0]),
-      .i_next_resp_page     (next_resp_page)
+      .i_next_resp_page     (next_resp_page),
+      .o_hold               (hold_table)
   );
 
   // ===========================================================================
@@ -822,7 +833,8 @@ module mhj_top
       .o_own_held       (own_held),
       .o_pool_free      (pool_free),
       .o_ctx_resv       (ctx_resv),
-      .o_ctx_drawn      (ctx_drawn)
+      .o_ctx_drawn      (ctx_drawn),
+      .o_hold           (hold_pages)
   );
 
   // ===========================================================================
@@ -1085,7 +1097,8 @@ module mhj_top
       .i_wr_resp_valid (wr_resp_valid[WR_RESULT]),
       .i_wr_resp_err   (wr_resp_err),
       .i_wr_resp_user  (wr_resp_user),
-      .o_err           (errors[3])
+      .o_err           (errors[3]),
+      .o_hold          (hold_result)
   );
 
   // ===========================================================================
@@ -1288,6 +1301,264 @@ module mhj_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         void_recent_r == '0 |->
         jobs_held <= int'(u_host_if.u_cpl.g_entry_assert[ctx].unfilled_count));
+  end
+
+  // ===========================================================================
+  // Isolation hold checker
+  // ===========================================================================
+
+  // For each event of slot s and each other slot t, iso_count_r counts the
+  // cycles in which a hold of s was raised in the last 16 cycles, t moves no
+  // beat at the end of its path, and t waits at a place that passes no beat
+  // of a slot other than s. The count covers the event and the 16 cycles after
+  // its end, and starts again at the next event of s.
+  localparam int ISO_WINDOW = 16;
+  localparam int ISO_LIMIT  = 32;
+  localparam int ISO_STAGES = 6;
+  localparam int ISO_TYPES  = 4;
+  localparam int ISO_PLACES = 6;
+
+  // event types
+  localparam int EV_END     = 0;
+  localparam int EV_LOAD    = 1;
+  localparam int EV_RESTART = 2;
+  localparam int EV_MERGE   = 3;
+
+  // stages
+  localparam int ST_SCHED  = 0;
+  localparam int ST_COL    = 1;
+  localparam int ST_TABLE  = 2;
+  localparam int ST_PAGES  = 3;
+  localparam int ST_RESULT = 4;
+  localparam int ST_MEM    = 5;
+
+  hold_t            iso_hold       [ISO_STAGES][SLOTS];
+  logic [SLOTS-1:0] iso_raised;
+  logic [SLOTS-1:0] iso_kill;
+  logic [SLOTS-1:0] iso_kill_r;
+  logic [SLOTS-1:0] iso_end_r;
+  logic [SLOTS-1:0] iso_shadow_r;
+  logic [SLOTS-1:0] iso_restart_r;
+  logic [SLOTS-1:0] iso_list_r;
+  logic [SLOTS-1:0] iso_start;
+  int               iso_start_type [SLOTS];
+  logic [SLOTS-1:0] iso_finish;
+  logic [SLOTS-1:0] iso_open_r;
+  int               iso_type_r     [SLOTS];
+  int               iso_tail_r     [SLOTS];
+  int               iso_since_r    [SLOTS];
+  logic [SLOTS-1:0] iso_moved;
+  logic [ISO_PLACES-1:0] iso_waits [SLOTS];
+  logic [ISO_PLACES-1:0] iso_pass  [SLOTS];
+  logic [SLOTS-1:0] iso_ready;
+  logic [SLOTS-1:0] iso_stuck    [SLOTS];
+  int               iso_count_r    [SLOTS][SLOTS];
+
+  // results read by the isolation tests
+  int               iso_hold_max   [ISO_TYPES][CTXS];
+  int               iso_events     [ISO_TYPES];
+  int               iso_judged     [ISO_TYPES];
+  int               iso_run_r      [ISO_STAGES][SLOTS][HOLD_BITS];
+  int               iso_stage_max  [ISO_STAGES][HOLD_BITS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      iso_hold[ST_SCHED][slot]  = hold_sched[slot];
+      iso_hold[ST_COL][slot]    = hold_col[slot];
+      iso_hold[ST_TABLE][slot]  = hold_table[slot];
+      iso_hold[ST_PAGES][slot]  = hold_pages[slot];
+      iso_hold[ST_RESULT][slot] = hold_result[slot];
+      iso_hold[ST_MEM][slot]    = hold_mem[slot];
+      iso_raised[slot] = 1'b0;
+      for (int stage = 0; stage < ISO_STAGES; stage++) begin
+        if (iso_hold[stage][slot] != '0) iso_raised[slot] = 1'b1;
+      end
+    end
+  end
+
+  // event starts and ends
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic end_start;
+      logic load_start;
+      logic restart_start;
+      logic merge_start;
+      iso_kill[slot] = slot_state[slot].active && slot_state[slot].kill &&
+          slot_state[slot].kill_epoch == slot_state[slot].epoch;
+      // A kill and the end request of the same job are one event.
+      end_start = ((iso_kill[slot] && !iso_kill_r[slot]) || (end_valid[slot] && !iso_end_r[slot]))
+          && !(iso_open_r[slot] && iso_type_r[slot] == EV_END);
+      load_start = slot_shadow[slot] && !iso_shadow_r[slot];
+      restart_start = log_restart[slot] && !iso_restart_r[slot];
+      merge_start = list_free[slot] && !iso_list_r[slot]
+          && !(iso_open_r[slot] && iso_type_r[slot] == EV_RESTART);
+      iso_start[slot] = end_start || load_start || restart_start || merge_start;
+      iso_start_type[slot] = end_start ? EV_END : restart_start ? EV_RESTART :
+          merge_start ? EV_MERGE : EV_LOAD;
+      case (iso_type_r[slot])
+        EV_END:
+        iso_finish[slot] = col_cmd_valid && col_cmd_ready && int'(col_cmd.tag.slot) == slot;
+        EV_LOAD: iso_finish[slot] = !slot_shadow[slot];
+        EV_RESTART:
+        iso_finish[slot] = read_cmd_valid && read_cmd_ready && int'(read_cmd.tag.slot) == slot;
+        default: iso_finish[slot] = list_free_done[slot];
+      endcase
+    end
+  end
+
+  // Places where a slot waits: the column reader's pick, the hash table
+  // input, the hash table's results, the partitioner and run generator
+  // inputs and the merge tree's output. A place passes a beat of a slot when
+  // it takes one.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      iso_waits[slot][0] = u_col_reader.u_assembler.slot_ready[slot];
+      iso_waits[slot][1] = (ht_in_valid && int'(ht_in_hdr.tag.slot) == slot) ||
+          (dest_valid[DEST_TABLE] && int'(dest_hdr[DEST_TABLE].tag.slot) == slot) ||
+          (read_valid && int'(read_hdr.tag.slot) == slot);
+      iso_waits[slot][2] = ht_res_valid && int'(ht_res_hdr.tag.slot) == slot;
+      iso_waits[slot][3] = dest_valid[DEST_PART] && int'(dest_hdr[DEST_PART].tag.slot) == slot;
+      iso_waits[slot][4] = dest_valid[DEST_SORT] && int'(dest_hdr[DEST_SORT].tag.slot) == slot;
+      iso_waits[slot][5] = mt_valid && int'(mt_hdr.tag.slot) == slot;
+      iso_pass[slot][0] = u_col_reader.pick && int'(u_col_reader.pick_slot) == slot;
+      iso_pass[slot][1] = ht_in_valid && ht_in_ready && int'(ht_in_hdr.tag.slot) == slot;
+      iso_pass[slot][2] = ht_res_valid && ht_res_ready && int'(ht_res_hdr.tag.slot) == slot;
+      iso_pass[slot][3] = dest_valid[DEST_PART] && dest_ready[DEST_PART] &&
+          int'(dest_hdr[DEST_PART].tag.slot) == slot;
+      iso_pass[slot][4] = dest_valid[DEST_SORT] && dest_ready[DEST_SORT] &&
+          int'(dest_hdr[DEST_SORT].tag.slot) == slot;
+      iso_pass[slot][5] = mt_valid && mt_ready && int'(mt_hdr.tag.slot) == slot;
+      iso_moved[slot] = iso_pass[slot][ISO_PLACES-1:1] != '0;
+      iso_ready[slot] = iso_waits[slot] != '0;
+    end
+
+    // iso_stuck[s][t]: t waits at a place that passes nothing but beats of s
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [ISO_PLACES-1:0] passed;
+      passed = '0;
+      for (int other = 0; other < SLOTS; other++) begin
+        if (other != slot) passed = passed | iso_pass[other];
+      end
+      for (int other = 0; other < SLOTS; other++) begin
+        iso_stuck[slot][other] = other != slot && !iso_moved[other] &&
+            (iso_waits[other] & ~passed) != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iso_kill_r    <= '0;
+      iso_end_r     <= '0;
+      iso_shadow_r  <= '0;
+      iso_restart_r <= '0;
+      iso_list_r    <= '0;
+      iso_open_r    <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        iso_type_r[slot]  <= EV_END;
+        iso_tail_r[slot]  <= 0;
+        iso_since_r[slot] <= ISO_WINDOW;
+        for (int other = 0; other < SLOTS; other++) iso_count_r[slot][other] <= 0;
+      end
+      for (int kind = 0; kind < ISO_TYPES; kind++) begin
+        iso_events[kind] <= 0;
+        iso_judged[kind] <= 0;
+        for (int ctx = 0; ctx < CTXS; ctx++) iso_hold_max[kind][ctx] <= 0;
+      end
+    end else begin
+      iso_kill_r    <= iso_kill;
+      iso_end_r     <= end_valid;
+      iso_shadow_r  <= slot_shadow;
+      iso_restart_r <= log_restart;
+      iso_list_r    <= list_free;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic counting;
+        logic recent;
+        logic [1:0] type_now;
+        recent = iso_raised[slot] || iso_since_r[slot] < ISO_WINDOW;
+        iso_since_r[slot] <= iso_raised[slot] ? 0 :
+            (iso_since_r[slot] < ISO_WINDOW ? iso_since_r[slot] + 1 : ISO_WINDOW);
+
+        // window of the current event
+        if (iso_start[slot]) begin
+          iso_open_r[slot] <= 1'b1;
+          iso_type_r[slot] <= iso_start_type[slot];
+          iso_tail_r[slot] <= ISO_WINDOW;
+        end else if (iso_open_r[slot] && iso_finish[slot]) begin
+          iso_open_r[slot] <= 1'b0;
+        end else if (!iso_open_r[slot] && iso_tail_r[slot] != 0) begin
+          iso_tail_r[slot] <= iso_tail_r[slot] - 1;
+        end
+        counting = iso_start[slot] || iso_open_r[slot] || iso_tail_r[slot] != 0;
+        type_now = 2'(unsigned'(iso_start[slot] ? iso_start_type[slot] : iso_type_r[slot]));
+
+        for (int other = 0; other < SLOTS; other++) begin
+          int count;
+          count = iso_start[slot] ? 0 : iso_count_r[slot][other];
+          if (counting && recent && iso_stuck[slot][other]) begin
+            count = count + 1;
+            if (count > iso_hold_max[type_now][int'(slot_job[other].ctx)]) begin
+              iso_hold_max[type_now][int'(slot_job[other].ctx)] <= count;
+            end
+          end
+          iso_count_r[slot][other] <= count;
+        end
+
+        if (iso_start[slot]) begin
+          iso_events[iso_start_type[slot]] <= iso_events[iso_start_type[slot]] + 1;
+          if ((iso_ready & ~(SLOTS'(1'b1) << slot)) != '0) begin
+            iso_judged[iso_start_type[slot]] <= iso_judged[iso_start_type[slot]] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // longest run of each stage's causes
+  always_ff @(posedge i_clk) begin
+    for (int stage = 0; stage < ISO_STAGES; stage++) begin
+      if (!i_rst_n) begin
+        for (int bit_index = 0; bit_index < HOLD_BITS; bit_index++) begin
+          iso_stage_max[stage][bit_index] <= 0;
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int bit_index = 0; bit_index < HOLD_BITS; bit_index++) begin
+          if (!i_rst_n || !iso_hold[stage][slot][bit_index]) begin
+            iso_run_r[stage][slot][bit_index] <= 0;
+          end else begin
+            iso_run_r[stage][slot][bit_index] <= iso_run_r[stage][slot][bit_index] + 1;
+            if (iso_run_r[stage][slot][bit_index] + 1 > iso_stage_max[stage][bit_index]) begin
+              iso_stage_max[stage][bit_index] <= iso_run_r[stage][slot][bit_index] + 1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_iso_event
+    for (genvar other = 0; other < SLOTS; other++) begin : g_iso_other
+      if (other != slot) begin : g_pair
+        a_iso_hold :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            iso_count_r[slot][other] <= ISO_LIMIT)
+        else
+          $error("a_iso_hold: event type %0d of slot %0d held slot %0d for %0d cycles",
+                 iso_type_r[slot], slot, other, iso_count_r[slot][other]);
+      end
+    end
+
+    for (genvar stage = 0; stage < ISO_STAGES; stage++) begin : g_iso_stage
+      for (genvar bit_index = 0; bit_index < HOLD_BITS; bit_index++) begin : g_bit
+        a_hold_bound :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            iso_run_r[stage][slot][bit_index] <= ISO_LIMIT)
+        else
+          $error("a_hold_bound: stage %0d bit %0d of slot %0d raised for %0d cycles",
+                 stage, bit_index, slot, iso_run_r[stage][slot][bit_index]);
+      end
+    end
   end
 `endif
 

@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress elab coverage formal grant_plant synth model mutants pnr clean
+.PHONY: all lint test regress elab coverage formal grant_plant iso_plant synth model mutants pnr clean
 
 all: lint test elab
 
@@ -90,6 +90,12 @@ formal:
 # ----------------------------------------------------------------------------
 grant_plant:
 	@dv/grant_plant.sh
+
+# ----------------------------------------------------------------------------
+# iso_plant: a hold split across two stages must fire the isolation checker
+# ----------------------------------------------------------------------------
+iso_plant:
+	@dv/iso_plant.sh
 
 # ----------------------------------------------------------------------------
 # synth: large build, a synthesis run a unit, whole design timed (ASAP7)

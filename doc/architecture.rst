@@ -846,10 +846,10 @@ longest such run for one cause of one event, in cycles.
    * - Key normalizer output (``mhj_key_norm``, destination select in
        ``mhj_top``)
      - Beat of s waiting for its destination
-     - dest
+     - none
      - 0
-     - With destination credits (section 6) no beat waits at the output.
-       The RTL as built has no bound (section 13.5)
+     - With destination credits (section 6) the output has no ready, so no
+       beat waits there and the stage drives no hold vector
    * - Dispatch window room (``mhj_ht_window``)
      - Kill of s
      - kill
@@ -864,7 +864,7 @@ longest such run for one cause of one event, in cycles.
        The RTL as built holds up to 256 cycles (section 13.5)
    * - Page allocator list sequencer (``mhj_page_alloc``)
      - Page release of s
-     - release
+     - pages
      - 5
      - Pick, three list splices and the finish. Draws wait for the whole
        operation and next-page lookups for the three splices
@@ -937,24 +937,24 @@ stream's path are listed below.
      - Sum
      - RTL as built
    * - On-chip join
-     - cmd, kill (issue, window), sweep, release, list (own chain log draws,
+     - cmd, kill (issue, window), sweep, pages, list (own chain log draws,
        and draws of a slot whose inserts fill the window), flush, cpl
      - 21
      - Unbounded (dest), about 180 at a wrapping grant bump (sweep)
    * - Partitioned join, sides
-     - cmd, kill (issue), release and list (partitioner draws), cpl
+     - cmd, kill (issue), pages and list (partitioner draws), cpl
      - 19
      - Unbounded (dest)
    * - Partitioned join, read-back
-     - kill (window), sweep, release and list (chain log draws), flush, cpl
+     - kill (window), sweep, pages and list (chain log draws), flush, cpl
      - 16
      - About 125 at a wrapping restart bump (sweep)
    * - Sort, run generation
-     - cmd, kill (issue), release and list (run writer draws), cpl
+     - cmd, kill (issue), pages and list (run writer draws), cpl
      - 19
      - Unbounded (dest)
    * - Sort, merge pass
-     - release and list (next-page lookups, three cycles a release), flush,
+     - pages and list (next-page lookups, three cycles a release), flush,
        cpl
      - 10
      - 10
@@ -1023,83 +1023,123 @@ specification already describes or by the change named.
 -----------------------------
 
 Each shared stage drives one hold vector a slot, ``o_hold[s]`` of type
-``mhj_pkg::hold_t``, in which each bit names a cause of the event of slot s.
+``mhj_pkg::hold_t``, in which each bit names a cause of an event of slot s.
 A bit is raised only while work of another slot waits on the stage because
-of that cause. The bits are listed below.
+of that cause. The key normalizer drives none, because its output has no
+ready. The bits, from the most significant, are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 58
+   :widths: 10 26 64
 
    * - Bit
      - Driven by
      - Raised while
    * - cmd
      - ``mhj_sched``, ``mhj_col_reader``
-     - The command port holds a command of s and a command of another slot
-       waits for the port
+     - The scheduler's command register holds a command of s that the
+       column reader has not taken while a sequencer of another slot
+       requests the port, or the column reader's load register holds a
+       command of s while a command of another slot is offered
    * - kill
      - ``mhj_col_reader``, ``mhj_hash_table``
-     - A dead group of s occupies the issue stage while a group of another
-       slot is ready, or the window lacks room while it counts dead entries
-       of s and a beat of another slot waits at its input
+     - A group of s whose slot is no longer live occupies the issue stage
+       while a group of another slot is ready, or the window has no room,
+       an entry of s left it dead in the last two cycles and a beat of
+       another slot waits at the table input
    * - sweep
      - ``mhj_hash_table``
-     - The window lacks room while it holds entries of s blocked by a sweep
-       of their bank and a beat of another slot waits at its input
-   * - dest
-     - ``mhj_key_norm``
-     - A beat of s at the normalizer output waits for its destination while
-       a beat of another slot is behind it
-   * - release, list
+     - The window has no room while it holds an entry of s on a sweeping
+       bank and a beat of another slot waits at the table input
+   * - pages
      - ``mhj_page_alloc``
-     - The list sequencer runs a release or a list return of s while a draw
-       or next-page lookup of another slot waits
+     - The list sequencer picks or runs a release of s while a draw of
+       another slot or a next-page lookup waits
+   * - list
+     - ``mhj_page_alloc``
+     - The list sequencer picks or runs a list return of s while a draw of
+       another slot or a next-page lookup waits
    * - flush
      - ``mhj_result_writer``
      - A flush of s takes the output stage while a piece of another slot
        waits
-   * - load, cpl
+   * - load
      - ``mhj_mem_port``
-     - A descriptor, plan or chunk table read of s is granted or delivered,
-       or a completion write of a job of s is granted or sends its beat,
-       while a request or beat of another client waits
+     - The read arbiter takes a descriptor, plan or chunk table read of s
+       while a request of another client waits
+   * - cpl
+     - ``mhj_mem_port``
+     - The write arbiter takes a completion write, or the W channel takes
+       its beat, while a request or beat of another client waits. The
+       write is charged to every slot whose latest grant was of the
+       completion's context
 
-Every stage asserts that none of its bits stays raised for more than 32
-cycles in a row. The top level checks the sum. For each event of a slot s and
-each other slot t it counts the cycles, from the start of the event to 16
-cycles after its end, in which a bit of any ``o_hold[s]`` has been raised in
-the last 16 cycles, t is ready and t moves no beat at the end of its path.
-The 16 cycles cover the transit of the longest path from its first shared
-stage to its end. The count starts again at every event of s, and the
-assertion ``a_iso_hold`` fails the run when a count exceeds 32.
+The delivery of descriptor and table reads by the reorder buffer is not
+flagged, because the port does not show which other client's beat waits.
 
-A slot t is ready when its job is in a phase of the table below and a beat of
-t is valid and not taken at any stage boundary of its path, an entry of t
-waits in the dispatch window or the chain engine, or the column reader holds
-rows of t that its pick could take. The end of each path is listed below.
+The checker is an assertion block at the end of ``mhj_top``. Its events
+start and end as listed below, which follows section 13.1 with the signals
+that the top level sees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Event of s
+     - Starts
+     - Ends
+   * - Job end
+     - Kill of the active job, or its end request (``o_end_valid``), when
+       no job end of s is open
+     - First column command of s taken by the column reader
+   * - Shadow load
+     - A job enters the shadow of s
+     - The shadow commits or is cancelled
+   * - Partition restart
+     - Log restart of s (``o_log_restart``) outside a job end
+     - First partition read command of s taken
+   * - Merge pass end
+     - List return of s outside a job end or partition restart
+     - The allocator's done pulse for the list
+
+A slot t waits at a place when a beat of t is valid there, or at the
+column reader's pick when it holds rows of t that the pick could take. The
+places and what passes them are listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - Phase of t
-     - End of path
-   * - Build, probe, partition read-back
-     - A beat of t taken at the hash table input
-   * - Outer scan, chain walk
-     - A result of t taken by the result mux from the hash table
-   * - Partition side
-     - A beat of t taken at the partitioner input
-   * - Run generation
-     - A beat of t taken at the run generator input
-   * - Merge pass
-     - A beat of t taken from the merge tree
+   * - Place
+     - Passes a beat when
+   * - Column reader pick
+     - The pick takes a group
+   * - Hash table input (beat arbiter and its two sources)
+     - The table takes a beat
+   * - Hash table results
+     - The result mux takes a result from the table
+   * - Partitioner input
+     - The partitioner takes a beat from its queue
+   * - Run generator input
+     - The run generator takes a beat from its queue
+   * - Merge tree output
+     - A record beat leaves the merge tree
 
-The isolation tests print, for every event type and other context, the
-largest count and the longest hold of each stage, and a stage hold above its
-bound in section 13.2 fails the test. The hold vectors and the checker are
-not yet built.
+For each event of s and each other slot t the checker counts, from the
+start of the event to 16 cycles after its end, the cycles in which a bit of
+any ``o_hold[s]`` has been raised in the last 16 cycles, t moves no beat at
+the end of its path, and t waits at a place that passes no beat of a slot
+other than s. A place that passes beats of a third slot shares its time and
+holds nothing. The 16 cycles cover the transit of the longest path from its
+first shared stage to its end. The count starts again at every event of s,
+and the assertion ``a_iso_hold`` fails the run when a count exceeds 32. The
+assertion ``a_hold_bound`` fails it when one bit of one stage stays raised
+for more than 32 cycles in a row.
+
+The checker keeps, for every event type and context, the largest count, the
+number of events of each type and of those that started while another slot
+waited, and the longest run of each stage and bit. The isolation tests print
+them and fail when a stage holds longer than its bound in section 13.2.
 
 14 Budgets
 ==========

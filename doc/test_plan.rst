@@ -258,12 +258,13 @@ scratch address is formed by the engine, so the host has no way to cause one.
 The isolation tests are judged by the hold checker of the architecture,
 section 13.6. Every shared stage drives a hold vector a slot whose bits name
 the causes of that slot's events, and the top level counts, for each event
-and each other slot, the cycles in which the other slot has work waiting,
-moves no beat at the end of its path and a hold of the event has been raised
-in the last 16 cycles. The assertion ``a_iso_hold`` fails the run when one
-count exceeds 32, and each stage's ``a_hold_bound`` fails it when one of its
-bits stays raised for more than 32 cycles in a row. Both are on in every
-top-level test, so every test that runs two contexts checks isolation too.
+and each other slot, the cycles in which the other slot waits at a place
+that passes no beat of a third slot, moves no beat at the end of its path,
+and a hold of the event has been raised in the last 16 cycles. The assertion
+``a_iso_hold`` fails the run when one count exceeds 32, and ``a_hold_bound``
+fails it when one bit of one stage stays raised for more than 32 cycles in a
+row. Both are on in every top-level test, so every test that runs two
+contexts checks isolation too.
 
 The results printed by each isolation test are listed in the following
 table.
@@ -276,20 +277,21 @@ table.
      - Meaning
    * - ``hold_max``
      - Largest count of one event on one other context, for each event type
-       and each other context. It must not exceed 32
+       and each other context, with the events of the type and those that
+       started while another slot waited. It must not exceed 32
    * - ``stage_hold``
-     - Longest hold of each stage and cause for each event type. A hold
-       above its bound in the architecture, section 13.2, fails the test
-   * - ``hold_events``
-     - Events of each type raised while another slot was ready. The test
-       fails when a type it raises has none
+     - Longest hold of each stage and cause. A hold above its bound in the
+       architecture, section 13.2, fails the test
+   * - ``hold``
+     - Largest ``hold_max`` of the test, its isolation figure. The test
+       fails when no job end started while another slot waited
 
 3.2 Bus measures
 ----------------
 
 The bus measures below come from the AXI4 port alone and are printed beside
-the checker's results for comparison. Until the hold checker is built they
-are the judged measure, and the tests that miss them are known failures.
+the checker's results for comparison. They are not judged, except that an
+event must meet a steady span (``judged``).
 
 A stall of the shared path stops every context at once, while the pacing gaps
 of different streams do not line up, so the bus measures take the other
@@ -317,7 +319,7 @@ The results printed by each test are listed in the following table.
    * - Result
      - Meaning
    * - ``stall``
-     - Longest idle run near an event. It must not exceed 32 cycles
+     - Longest idle run near an event
    * - ``away``
      - Longest idle run away from events, printed for comparison
    * - ``judged``
@@ -330,29 +332,30 @@ The results printed by each test are listed in the following table.
 -----------------
 
 The plusarg ``+iso_plant_stall`` holds every channel of the memory model for
-64 cycles from the third event after the streams are steady. The test must
-then fail. The run is made by hand and is not part of the suite.
+64 cycles from the third event after the streams are steady. It shows in the
+bus measure ``stall`` and not in the hold checker, because the memory model
+raises no hold bit. The run is made by hand and is not part of the suite.
 
 The planted hold of two stages checks that the checker adds the holds of
-one event along a path. It is a deliberate test bug in two places, applied
-to a copy of ``rtl/`` in the mutant table's format, kept apart from the
-mutant table and never counted as a mutant. In the copy the column reader
-picks nothing for 20 cycles after a kill, and the hash table takes no input
-beat for 20 cycles from 40 cycles after the kill, each with the killed slot's
-``kill`` bit raised while another slot waits. Each stage stays within its
-own 32 cycles. The test ``iso_split_plant`` runs ``iso_abort`` on the copy
-and passes only when the copy stops on ``a_iso_hold`` with a count of 33
-charged to an abort and no ``a_hold_bound`` fails, and the same test on the
-product RTL passes.
+one event along a path. It is a deliberate test bug in two places, kept in
+``dv/iso_plant.tsv`` as file, old line and new line, apart from the mutant
+table and never counted as a mutant. ``make iso_plant`` applies every row
+to a copy of the tree, builds the large build's testbench there (under the
+lock file named by ``TOP_LOCK``, if set) and runs ``iso_abort``. In the copy
+the column reader issues nothing for 20 cycles after a kill, and the hash
+table takes no input beat for 20 cycles from 41 cycles after the kill, each
+with the killed slot's ``kill`` bit raised. Each stage stays within its own
+32 cycles. The target passes only when the copy stops on ``a_iso_hold`` and
+no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
+``make regress`` checks.
 
 3.4 Tests still to write
 ------------------------
 
-The hold vectors and the checker are specified but not built, and the tests
-below are not yet written. ``iso_split_plant`` is the test of section 3.3.
-``iso_sweep`` runs a partitioned join of fan-out 256 with no empty partition,
-and then 255 one-bank joins on one context, beside an on-chip probe stream of
-another context at a fixed 50-cycle latency. It shows the sweep hold of the
+The test below is not yet written. ``iso_sweep`` runs a partitioned join of
+fan-out 256 with no empty partition, and then 255 one-bank joins on one
+context, beside an on-chip probe stream of another context at a fixed
+50-cycle latency. It shows the sweep hold of the
 architecture, section 13.5, which it must charge at 0 once the owner waits
 for its sweep.
 

@@ -1388,10 +1388,12 @@ module mhj_top
       // A kill and the end request of the same job are one event.
       end_start = ((iso_kill[slot] && !iso_kill_r[slot]) || (end_valid[slot] && !iso_end_r[slot]))
           && !(iso_open_r[slot] && iso_type_r[slot] == EV_END);
+      // List returns inside a job end or partition restart belong to it.
       load_start = slot_shadow[slot] && !iso_shadow_r[slot];
-      restart_start = log_restart[slot] && !iso_restart_r[slot];
+      restart_start = log_restart[slot] && !iso_restart_r[slot]
+          && !(iso_open_r[slot] && iso_type_r[slot] == EV_END);
       merge_start = list_free[slot] && !iso_list_r[slot]
-          && !(iso_open_r[slot] && iso_type_r[slot] == EV_RESTART);
+          && !(iso_open_r[slot] && (iso_type_r[slot] == EV_RESTART || iso_type_r[slot] == EV_END));
       iso_start[slot] = end_start || load_start || restart_start || merge_start;
       iso_start_type[slot] = end_start ? EV_END : restart_start ? EV_RESTART :
           merge_start ? EV_MERGE : EV_LOAD;

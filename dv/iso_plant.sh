@@ -6,7 +6,8 @@
 # product. In the copy the column reader picks nothing for 20 cycles after a
 # kill and the hash table takes no beat for 20 cycles from 40 cycles after it,
 # each under the stage bound of 32 but over it together. The large build's
-# iso_abort must then stop on a_iso_hold and on no a_hold_bound.
+# iso_abort must then stop on a_iso_hold and on no a_hold_bound. TOP_LOCK names
+# a lock file for the build, and FAST_BUILD=1 builds with less optimization.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${PLANT_WORK:-$root/build/iso_plant}
@@ -36,7 +37,9 @@ build=$work/tree/build/$variant
 mkdir -p "$build"
 lock=()
 [ -n "${TOP_LOCK:-}" ] && lock=(flock "$TOP_LOCK")
-if ! (cd "$work/tree" && "${lock[@]}" verilator --binary --timing --assert -j 4 -O2 \
+opt=(-O2)
+[ "${FAST_BUILD:-0}" = 1 ] && opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+if ! (cd "$work/tree" && "${lock[@]}" verilator --binary --timing --assert -j 4 "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -f "$files" --top-module tb_mhj_top -Mdir "$build/obj" -o sim) >"$build/build.log" 2>&1; then
   echo "iso plant: the planted copy did not build, see $build/build.log"; exit 1

@@ -269,9 +269,14 @@ findings are listed below.
        stream stops for 66 cycles
      - Medium
      - The bound of 32 cycles applies to the sum of one event's holds
-       along a stream's path. Not yet built: the hold signals and their
-       checker do not exist
-     - None yet
+       along a stream's path. Each shared stage drives a hold vector a
+       slot, and a checker at the top level counts the cycles another slot
+       waits with a hold of the event raised in the last 16 cycles
+       (architecture, section 13.6). ``a_iso_hold`` fails a run past 32
+     - Top ``iso_commit``, ``iso_abort``, ``iso_part``, ``abort_reclaim``,
+       ``abort_spill`` and ``iso_diff`` on both builds, and ``make
+       iso_plant`` (two holds of 20 cycles after a kill, in the column
+       reader and the hash table)
    * - R4-5
      - A CI run of 30 minutes on 8 cores is 240 core-minutes, the whole
        two-hour CI limit on a 2-core machine before the mutant equivalence

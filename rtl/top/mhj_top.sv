@@ -1344,6 +1344,7 @@ module mhj_top
   int               iso_start_type [SLOTS];
   logic [SLOTS-1:0] iso_finish;
   logic [SLOTS-1:0] iso_open_r;
+  epoch_t           iso_epoch_r    [SLOTS];
   int               iso_type_r     [SLOTS];
   int               iso_tail_r     [SLOTS];
   int               iso_since_r    [SLOTS];
@@ -1385,9 +1386,11 @@ module mhj_top
       logic merge_start;
       iso_kill[slot] = slot_state[slot].active && slot_state[slot].kill &&
           slot_state[slot].kill_epoch == slot_state[slot].epoch;
-      // A kill and the end request of the same job are one event.
+      // A kill and the end request of the same job are one event, and the
+      // end of the next job ends it.
       end_start = ((iso_kill[slot] && !iso_kill_r[slot]) || (end_valid[slot] && !iso_end_r[slot]))
-          && !(iso_open_r[slot] && iso_type_r[slot] == EV_END);
+          && !(iso_open_r[slot] && iso_type_r[slot] == EV_END &&
+               iso_epoch_r[slot] == slot_state[slot].epoch);
       // List returns inside a job end or partition restart belong to it.
       load_start = slot_shadow[slot] && !iso_shadow_r[slot];
       restart_start = log_restart[slot] && !iso_restart_r[slot]
@@ -1400,7 +1403,7 @@ module mhj_top
       case (iso_type_r[slot])
         EV_END:
         iso_finish[slot] = col_cmd_valid && col_cmd_ready && int'(col_cmd.tag.slot) == slot;
-        EV_LOAD: iso_finish[slot] = !slot_shadow[slot];
+        EV_LOAD: iso_finish[slot] = !slot_shadow[slot] || u_sched.loaded[slot];
         EV_RESTART:
         iso_finish[slot] = read_cmd_valid && read_cmd_ready && int'(read_cmd.tag.slot) == slot;
         default: iso_finish[slot] = list_free_done[slot];
@@ -1483,9 +1486,10 @@ module mhj_top
 
         // window of the current event
         if (iso_start[slot]) begin
-          iso_open_r[slot] <= 1'b1;
-          iso_type_r[slot] <= iso_start_type[slot];
-          iso_tail_r[slot] <= ISO_WINDOW;
+          iso_open_r[slot]  <= 1'b1;
+          iso_type_r[slot]  <= iso_start_type[slot];
+          iso_tail_r[slot]  <= ISO_WINDOW;
+          iso_epoch_r[slot] <= slot_state[slot].epoch;
         end else if (iso_open_r[slot] && iso_finish[slot]) begin
           iso_open_r[slot] <= 1'b0;
         end else if (!iso_open_r[slot] && iso_tail_r[slot] != 0) begin

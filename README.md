@@ -86,6 +86,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the tests that kill it |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
 | `make grant_plant` | Plants a starvation in the round robin of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
+| `make iso_plant` | Plants a hold split across the column reader and the hash table in a copy and checks that `a_iso_hold` fires in the large build's `iso_abort` test; `TOP_LOCK` names a lock file for its build |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
@@ -156,7 +157,8 @@ The figures below were measured by the testbenches named in the last column.
 | Partition spill records a cycle, 200-cycle latency | none | 0.97 large build, 0.53 small build | `make regress` (top `part_rate`) |
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
-| Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses) | at most 32 cycles | large build: 68 (45) `iso_commit`, 66 (84) `iso_abort`, 103 (309) `iso_part`, 61 (159) `abort_reclaim`, 53 (199) `abort_spill`; small build: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order (missed, see known issues) | `make test` (top `iso_commit`, `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
+| Largest count of the isolation hold checker for one event on another context (architecture, section 13.6) | at most 32 cycles | large build: 7 `iso_commit`, 9 `iso_abort` (fails on a stage bound, see known issues), 32 `iso_part`, 9 `abort_reclaim`, 17 `abort_spill`; `iso_diff` stopped on `a_iso_hold` at 33; small build not yet run | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
+| Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses), printed beside the checker and not judged | none | large build: 64 (106) `iso_commit`, 40 (111) `iso_abort`, 91 (303) `iso_part`, 68 (226) `abort_reclaim`, 66 (137) `abort_spill`; small build, before the checker: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order | `make test` (top `iso_commit`, `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`, `chain_abort`), `make regress` (top `abort_spill`, `iso_abort`, `iso_part`) |
 
@@ -390,42 +392,41 @@ test runner reports without failing the run.
   cycles without a draw). The
   partition reader's ceiling is one read beat a cycle, two records on the large
   build and one on the small.
-- The isolation target is missed after two attempts at measuring it. The
-  bus-only tests (`iso_commit`, `iso_abort`, `iso_part`, and the isolation
-  check of `abort_reclaim` and `abort_spill`) take the longest run of cycles in
-  which no other context moves an AXI beat near an event (test plan, section
-  3). They read 53 to 261 cycles, but runs as long or longer occur away from
-  events, because one to three streams at 200-cycle latency go quiet together
-  while the shared path works through buffered data. A planted 64-cycle hold of
-  the memory model (`+iso_plant_stall`) shows as a 64-cycle run on the large
-  build, so that measure catches a stall of the shared path but cannot tell a
-  shorter one from pacing. The differential test `iso_diff` reruns the same
-  streams without context 0's events, compares beat by beat, and charges each
-  event with the rise of another context's delay from its last beat before
-  the event to its peak before the next. On the small build the six zero-row
-  commits are charged 2 cycles each and the delay carried from all events
-  peaks at 12, but the abort in probe is charged 211, at a point where run A
-  already runs 6,797 cycles ahead of run B. On the large build the commits of
-  inner, left, right and full outer, semi and anti joins are charged 4, 6, 20,
-  84, 78 and 93 cycles and the aborts 389 and 364, most of them peaking
-  hundreds to thousands of cycles after the event, as the two runs' sharing
-  diverges. The measure therefore cannot yet tell a stall from divergence
-  after the first events. `iso_diff_plant` shows that a planted 64-cycle hold
-  of the memory model is caught at one event (148 cycles charged on the large
-  build, 64 on the small, against 6 and 2 without it). Before the outer scan
-  change, zero-row right and full outer joins were charged about 260 to 330
-  cycles each, because their scan covered the whole bank group with no rows.
-- The holds that an event of one slot can put on a shared stage are listed
-  with their bounds in the architecture, section 13, together with the hold
-  vectors each shared stage is to drive and the top-level checker that adds
-  one event's holds along a stream's path. Neither is built yet, and the
-  tests that need them (`iso_split_plant`, `iso_sweep`) are not written. The
-  same reading of the RTL found a fault that those tests will show: a bump
+- The isolation target is judged by the hold checker (architecture, section
+  13.6). Each shared stage drives a hold vector a slot, and `a_iso_hold` at
+  the end of `mhj_top` fails a run when one event of a slot leaves another
+  slot waiting, with nothing of a third slot passing, for more than 32 cycles
+  within 16 cycles of a hold. On the large build `iso_commit`, `iso_part`,
+  `abort_reclaim` and `abort_spill` pass with counts of 7, 32, 9 and 17.
+  `iso_abort` counts 9 but fails because the column reader's kill hold lasted
+  2 cycles against its bound of 1, as the group picked in the kill cycle can
+  wait a cycle at the issue stage while the column buffer stalls an issue.
+  `iso_diff` and `commit_race_mixed` stopped on `a_iso_hold` at 33, a job end
+  and a shadow load of slot 3. In both the checker's event window ran far past
+  the event: a shadow load was held open until its commit, so the one-cycle
+  holds of the slot's active job were added to it, and a job end stayed open
+  across the following zero-row jobs, which issue no column command. The
+  windows now end when the shadow's tables are loaded and at the next job's
+  end request, which has not been run again. The small build has not been run
+  with the checker. The counts include cycles in which another slot waits for
+  its own reasons within 16 cycles of a one-cycle hold, so a count near 32
+  (`iso_part`) does not by itself show a long hold. Descriptor and table
+  reads delivered by the reorder buffer are not flagged, and the key
+  normalizer drives no hold because its output has no ready. `make iso_plant`
+  plants two holds of 20 cycles after a kill, in the column reader and the
+  hash table, into a copy, and its `iso_abort` stopped on `a_iso_hold` at 33
+  for a job end with no `a_hold_bound` (run before the window change). The bus measures (`stall`) are still
+  printed. They read 40 to 91 cycles near events on the large build with
+  runs as long or longer away from events, so they cannot tell a stall from
+  pacing, and the differential measure of `iso_diff` diverges after the first
+  events (abort in build charged 389 cycles).
+- The sweep hold is not yet fixed and `iso_sweep` is not written. A bump
   that wraps a bank's generation starts a 256-cycle sweep while the owner's
   lookups can already reach the dispatch window, where they fill its places
   and stop every slot's input for up to about 180 cycles at 50 cycles of
-  memory latency. The specified change is that the owner sends no lookup
-  before its group is swept (architecture, section 8.1).
+  memory latency. The hash table raises its `sweep` bit for it, so the
+  checker will charge it. The specified change is that the owner sends no
+  lookup before its group is swept (architecture, section 8.1).
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Every abort reclaims

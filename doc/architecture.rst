@@ -1089,12 +1089,13 @@ that the top level sees.
      - Starts
      - Ends
    * - Job end
-     - Kill of the active job, or its end request (``o_end_valid``), when
-       no job end of s is open
-     - First column command of s taken by the column reader
+     - Kill of the active job, or its end request (``o_end_valid``), unless
+       a job end of the same epoch is open
+     - First column command of s taken by the column reader, or the end
+       request of the next job, which starts a new job end
    * - Shadow load
      - A job enters the shadow of s
-     - The shadow commits or is cancelled
+     - The loader reports the shadow's tables loaded, or the shadow leaves
    * - Partition restart
      - Log restart of s (``o_log_restart``) outside a job end
      - First partition read command of s taken

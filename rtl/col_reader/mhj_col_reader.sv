@@ -238,7 +238,7 @@ module mhj_col_reader
   logic [     KEY_COLS-1:0]                          pick_used;
   logic [     KEY_COLS-1:0]                          pick_pop;
   logic                                              issue_valid;
-  logic     [        SLOTS-1:0]                       kill_hold;
+  logic [        SLOTS-1:0]                          kill_hold;
   logic                                              issue;
   logic                                              issue_stall;
   logic [     KEY_COLS-1:0][        1:0][AXI_DW-1:0] pair_data;
@@ -428,7 +428,7 @@ module mhj_col_reader
   // The command in the load register keeps the next slot's command out.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_hold[slot]      = '0;
+      o_hold[slot] = '0;
       o_hold[slot].cmd  = cmd_valid_r && int'(cmd_slot) == slot && i_cmd_valid
                           && int'(i_cmd.tag.slot) != slot;
       o_hold[slot].kill = kill_hold[slot];

@@ -422,7 +422,7 @@ module mhj_ht_window
 
   // Dead entries leave at once but stay in the room count for two cycles.
   logic [SLOTS-1:0] dead_left;
-  logic [SLOTS-1:0] dead_left_r [2];
+  logic [SLOTS-1:0] dead_left_r[2];
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin

@@ -549,8 +549,8 @@ module mhj_mem_port #(
                           || (i_rd_req_valid[mhj_pkg::RD_SCHED]
                               && o_rd_req_ready[mhj_pkg::RD_SCHED]);
   assign rd_other_waits = (i_rd_req_valid & ~o_rd_req_ready) != '0;
-  assign cpl_take       = i_wr_req_valid[mhj_pkg::WR_HOST] && o_wr_req_ready[mhj_pkg::WR_HOST];
-  assign cpl_beat       = i_wr_data_valid[mhj_pkg::WR_HOST] && o_wr_data_ready[mhj_pkg::WR_HOST];
+  assign cpl_take = i_wr_req_valid[mhj_pkg::WR_HOST] && o_wr_req_ready[mhj_pkg::WR_HOST];
+  assign cpl_beat = i_wr_data_valid[mhj_pkg::WR_HOST] && o_wr_data_ready[mhj_pkg::WR_HOST];
   assign wr_other_waits = ((i_wr_req_valid & ~o_wr_req_ready) != '0)
                           || ((i_wr_data_valid & ~o_wr_data_ready) != '0);
 
@@ -564,7 +564,7 @@ module mhj_mem_port #(
       mhj_pkg::slot_t load_slot;
       load_slot = o_rd_req_ready[mhj_pkg::RD_HOST] ? i_rd_req[mhj_pkg::RD_HOST].tag.slot :
           i_rd_req[mhj_pkg::RD_SCHED].tag.slot;
-      o_hold[slot]      = '0;
+      o_hold[slot] = '0;
       o_hold[slot].load = rd_load_take && rd_other_waits && int'(load_slot) == slot;
       o_hold[slot].cpl  = wr_other_waits && (
           (cpl_take && i_wr_req[mhj_pkg::WR_HOST].ctx == slot_ctx_r[slot]) ||

@@ -34,7 +34,7 @@ module mhj_result_writer
     input  logic                       i_wr_resp_err,
     input  logic        [        15:0] i_wr_resp_user,
     output err_evt_t                   o_err,
-    output hold_t                      o_hold          [SLOTS]
+    output hold_t                      o_hold         [SLOTS]
 );
 
   localparam int BEAT_UNITS = AXI_DW / OUT_UNIT_W;

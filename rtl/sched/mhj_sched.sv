@@ -616,7 +616,7 @@ module mhj_sched #(
   // commands in the arbiter.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_hold[slot]     = '0;
+      o_hold[slot] = '0;
       o_hold[slot].cmd = o_col_cmd_valid && !i_col_cmd_ready
                          && int'(o_col_cmd.tag.slot) == slot
                          && (col_req & ~(SLOTS'(1'b1) << slot)) != '0;

@@ -407,19 +407,20 @@ test runner reports without failing the run.
   holds of the slot's active job were added to it, and a job end stayed open
   across the following zero-row jobs, which issue no column command. The
   windows now end when the shadow's tables are loaded and at the next job's
-  end request, which has not been run again. The small build has not been run
-  with the checker. The counts include cycles in which another slot waits for
+  end request. This change has not been run on the top level yet, and the
+  small build has not been run with the checker. The counts include cycles in which another slot waits for
   its own reasons within 16 cycles of a one-cycle hold, so a count near 32
   (`iso_part`) does not by itself show a long hold. Descriptor and table
   reads delivered by the reorder buffer are not flagged, and the key
   normalizer drives no hold because its output has no ready. `make iso_plant`
   plants two holds of 20 cycles after a kill, in the column reader and the
   hash table, into a copy, and its `iso_abort` stopped on `a_iso_hold` at 33
-  for a job end with no `a_hold_bound` (run before the window change). The bus measures (`stall`) are still
-  printed. They read 40 to 91 cycles near events on the large build with
-  runs as long or longer away from events, so they cannot tell a stall from
-  pacing, and the differential measure of `iso_diff` diverges after the first
-  events (abort in build charged 389 cycles).
+  for a job end with no `a_hold_bound` (run before the window change). The
+  bus measures (`stall`) are still printed. They read 40 to 91 cycles near
+  events on the large build with runs as long or longer away from events, so
+  they cannot tell a stall from pacing, and the differential measure of
+  `iso_diff` diverges after the first events (abort in build charged 389
+  cycles).
 - The sweep hold is not yet fixed and `iso_sweep` is not written. A bump
   that wraps a bank's generation starts a 256-cycle sweep while the owner's
   lookups can already reach the dispatch window, where they fill its places

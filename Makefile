@@ -16,17 +16,15 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on both builds
 # ----------------------------------------------------------------------------
-# slang waivers: unused-but-set-variable, because unused wrapper outputs (FIFO
-# counts, one-hot grants) land on named wires that Verilator waives one by one;
-# unused-package-subroutine, because merge_ways and scratch_pages size units that
-# are not built yet.
+# slang waiver: unused-but-set-variable, because unused wrapper outputs (FIFO
+# counts, one-hot grants) land on named wires that Verilator waives one by one.
 lint:
 	@set -e; for build in $(BUILDS); do \
 	  echo "lint verilator $$build"; \
 	  verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MODELS_F) \
 	    -GBUILD=$$([ $$build = BUILD_SMALL ] && echo 1 || echo 0); \
 	  echo "lint slang $$build"; \
-	  slang --quiet -Weverything -Wno-unused-but-set-variable -Wno-unused-package-subroutine --top $(TOP) -f $(RTL_F) -f $(MODELS_F) \
+	  slang --quiet -Weverything -Wno-unused-but-set-variable --top $(TOP) -f $(RTL_F) -f $(MODELS_F) \
 	    -G BUILD=mhj_pkg::$$build; \
 	done
 	@echo "lint clean"

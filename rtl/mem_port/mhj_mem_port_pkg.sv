@@ -115,11 +115,6 @@ package mhj_mem_port_pkg;
     return wide ? WR_FLOOR_WIDE_LARGE : FLOOR_OTHER;
   endfunction
 
-  // chain and merge reads take their beats in arrival order
-  function automatic bit rd_arrival(int client);
-    return client == mhj_pkg::RD_CHAIN || client == mhj_pkg::RD_MERGE;
-  endfunction
-
   // ===========================================================================
   // Read sizes and reorder buffer
   // ===========================================================================

@@ -33,8 +33,7 @@ module mhj_merge_net #(
 
   logic [STREAMS-1:1] stream_valid;
   logic [STREAMS-1:1] stream_ready;
-  // Only the leaf streams' room is used, because cells pass beats on ready.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // cells pass beats on ready, only leaf room is read
   logic [STREAMS-1:2] stream_room;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ DATA_W-1:0] stream_data  [1:STREAMS-1][LANES];

@@ -67,8 +67,7 @@ module tb_mhj_part_reader
   // DUT
   // ===========================================================================
 
-  // Tasks raise the command valid and the hand-over edge drops it.
-  /* verilator lint_off MULTIDRIVEN */
+  /* verilator lint_off MULTIDRIVEN */  // tasks raise it, the hand-over edge drops it
   logic                            cmd_valid;
   /* verilator lint_on MULTIDRIVEN */
   logic                            cmd_ready;

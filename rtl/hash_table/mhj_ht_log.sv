@@ -1,5 +1,5 @@
 // =============================================================================
-// mhj_ht_log.sv : chain log writer with page draws and bursts
+// mhj_ht_log.sv : chain log node places, page draws and log state
 // =============================================================================
 
 module mhj_ht_log
@@ -61,18 +61,14 @@ module mhj_ht_log
 
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int BUF_ROWS = 64;
+  localparam int BUF_ROWS = LOG_BUF_ROWS;
   localparam int BUF_DEPTH = BUF_ROWS * LANES;
   localparam int SEQ_W = $clog2(BUF_DEPTH) + 1;
   localparam int ROW_IDX_W = $clog2(BUF_ROWS);
-  localparam int NODE_BEATS = mhj_pkg::NODE_W / AXI_DW;
-  localparam int BEAT_W = $clog2(NODE_BEATS);
   localparam int RUN_MAX = mhj_pkg::MAX_WR_BYTES / mhj_pkg::NODE_BYTES;
-  localparam int RUN_W = $clog2(RUN_MAX + 1);
   localparam int NODE_LOW_W = $clog2(mhj_pkg::NODES_PER_PAGE);
   localparam int SEG_LOW_W = $clog2(RUN_MAX);
   localparam int NODE_COUNT_W = $bits(node_count_t);
-  localparam int OUT_W = 6;
   localparam int COUNT_W = $clog2(BANKS + 1);
 
   // Spills that can reach the decision stage before a closed gate stops them:
@@ -81,22 +77,9 @@ module mhj_ht_log
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [LANE_W-1:0] lane_idx_t;
-  typedef logic [RUN_W-1:0] run_t;
-  typedef logic [BEAT_W-1:0] beat_t;
-  typedef logic [mhj_pkg::MEM_LEN_W-1:0] len_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [OUT_W-1:0] out_count_t;
   typedef logic [NODE_COUNT_W-NODE_LOW_W-1:0] node_high_t;
-
-  typedef struct packed {
-    mhj_pkg::node_ptr_t                        ptr;
-    node_count_t                               index;
-    mhj_pkg::key_t [mhj_pkg::BUCKET_SLOTS-1:0] key;
-    mhj_pkg::row_t [mhj_pkg::BUCKET_SLOTS-1:0] row;
-    logic [mhj_pkg::BUCKET_SLOTS-1:0]          match;
-    mhj_pkg::node_link_t                       next;
-  } entry_t;
 
   // A job may hold rows / 128 + 1 chain pages. Its rows can spill at most
   // (rows - 1) / 4 nodes, because every spill needs four rows in the node and
@@ -124,8 +107,6 @@ module mhj_ht_log
   mhj_pkg::page_idx_t             page_r       [SLOTS] [2];
   logic               [      1:0] page_valid_r [SLOTS];
   mhj_pkg::page_idx_t             first_page_r [SLOTS];
-  out_count_t                     outstanding_r[SLOTS];
-  logic               [SLOTS-1:0] restart_r;
   logic               [SLOTS-1:0] live;
   logic               [SLOTS-1:0] flush;
 
@@ -221,7 +202,7 @@ module mhj_ht_log
   logic        [    LANES-1:0] stage_valid_r;
   logic        [ROW_IDX_W-1:0] stage_row_r        [LANES];
   slot_idx_t                   stage_slot_r       [LANES];
-  entry_t                      stage_entry_r      [LANES];
+  log_entry_t                  stage_entry_r      [LANES];
   node_count_t                 stage_base_r       [LANES];
   count_t                      stage_ahead_r      [LANES];
   lane_idx_t                   stage_first_r;
@@ -231,7 +212,7 @@ module mhj_ht_log
   logic        [    LANES-1:0] stage_valid_nxt;
   logic        [ROW_IDX_W-1:0] stage_row_nxt      [LANES];
   slot_idx_t                   stage_slot_nxt     [LANES];
-  entry_t                      stage_entry_nxt    [LANES];
+  log_entry_t                  stage_entry_nxt    [LANES];
   node_count_t                 stage_base_nxt     [LANES];
   count_t                      stage_ahead_nxt    [LANES];
 
@@ -304,231 +285,67 @@ module mhj_ht_log
   end
 
   // ===========================================================================
-  // Node buffer, LANES banks by buffer place
+  // Node buffer and bursts
   // ===========================================================================
 
-  logic      [    LANES-1:0] buf_we;
-  logic      [    LANES-1:0] buf_re;
-  entry_t                    buf_wdata   [    LANES];
-  entry_t                    buf_rdata   [    LANES];
-  logic      [ROW_IDX_W-1:0] read_row;
-  logic      [   LANE_W-1:0] read_bank;
-  logic                      read_en;
-
-  slot_idx_t                 meta_slot_r [BUF_DEPTH];
-  logic      [BUF_DEPTH-1:0] meta_cont_r;
-
-  assign read_bank = (LANES > 1) ? lane_idx_t'(head_r) : '0;
-  assign read_row  = ROW_IDX_W'(head_r >> $clog2(LANES));
+  log_entry_t             stage_node  [LANES];
+  logic                   step;
+  slot_idx_t              step_slot;
+  logic       [SLOTS-1:0] drain_holds;
+  logic       [SLOTS-1:0] writes_out;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      buf_we[lane] = stage_valid_r[lane];
-      buf_wdata[lane] = stage_entry_r[lane];
-      buf_wdata[lane].index = stage_index[lane];
-      buf_re[lane] = read_en && (LANES == 1 || read_bank == lane_idx_t'(lane)) && !buf_we[lane];
+      stage_node[lane]       = stage_entry_r[lane];
+      stage_node[lane].index = stage_index[lane];
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_buffer
-    mhj_spram #(
-        .DEPTH(BUF_ROWS),
-        .WIDTH($bits(entry_t))
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (buf_we[lane] || buf_re[lane]),
-        .i_we   (buf_we[lane]),
-        .i_addr (buf_we[lane] ? stage_row_r[lane] : read_row),
-        .i_wdata(buf_wdata[lane]),
-        .o_rdata(buf_rdata[lane])
-    );
-  end
+  mhj_ht_log_burst #(
+      .BUILD(BUILD)
+  ) u_burst (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot_job     (i_slot_job),
+      .i_slot_clear   (i_slot_clear),
+      .i_scratch_base (i_scratch_base),
+      .i_epoch        (epoch_r),
+      .i_live         (live),
+      .i_flush        (flush),
+      .i_restart      (i_restart),
+      .i_node_valid   (stage_valid_r),
+      .i_node_row     (stage_row_r),
+      .i_node_slot    (stage_slot_r),
+      .i_node         (stage_node),
+      .i_node_cont    (stage_cont),
+      .i_head         (head_r),
+      .i_tail         (tail_r),
+      .o_step         (step),
+      .o_step_slot    (step_slot),
+      .o_wr_req_valid (o_wr_req_valid),
+      .i_wr_req_ready (i_wr_req_ready),
+      .o_wr_req       (o_wr_req),
+      .o_wr_data_valid(o_wr_data_valid),
+      .i_wr_data_ready(i_wr_data_ready),
+      .o_wr_data      (o_wr_data),
+      .o_wr_strb      (o_wr_strb),
+      .i_wr_resp_valid(i_wr_resp_valid),
+      .i_wr_resp_err  (i_wr_resp_err),
+      .i_wr_resp_user (i_wr_resp_user),
+      .o_drain_hold   (drain_holds),
+      .o_writes_out   (writes_out)
+  );
 
-  logic [SEQ_W-2:0] stage_place[LANES];
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      stage_place[lane] = (SEQ_W - 1)'(unsigned'(int'(stage_row_r[lane]) * LANES + lane));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (stage_valid_r[lane]) begin
-        meta_slot_r[stage_place[lane]] <= stage_slot_r[lane];
-        meta_cont_r[stage_place[lane]] <= stage_cont[lane];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Drain into bursts
-  // ===========================================================================
-
-  typedef enum logic [2:0] {
-    DRAIN_IDLE,
-    DRAIN_READ,
-    DRAIN_HOLD,
-    DRAIN_REQ,
-    DRAIN_NEXT,
-    DRAIN_DATA
-  } drain_e;
-
-  drain_e                      drain_r;
-  slot_idx_t                   drain_slot_r;
-  logic           [LANE_W-1:0] drain_bank_r;
-  logic                        in_burst_r;
-  entry_t                      node_r;
-  mhj_pkg::addr_t              req_addr_r;
-  logic           [ RUN_W-1:0] run_left_r;
-  logic           [ RUN_W-1:0] run_len_r;
-  logic           [BEAT_W-1:0] beat_r;
-  seq_t                        used;
-  slot_idx_t                   head_slot;
-  logic           [ RUN_W-1:0] run_len;
-  logic                        run_closed;
-  logic                        issue_ok;
-  logic                        node_done;
-
-  assign used      = tail_r - head_r;
-  assign head_slot = meta_slot_r[head_r[SEQ_W-2:0]];
-
-  // The run from the head grows while later entries continue it. It closes
-  // at eight nodes, at an entry that does not continue it, when its slot's
-  // build has ended, or when the buffer is half full.
-  always_comb begin
-    logic open;
-    run_len    = run_t'(1);
-    open       = 1'b1;
-    run_closed = 1'b0;
-    for (int step = 1; step < RUN_MAX; step++) begin
-      seq_t place;
-      place = head_r + seq_t'(step);
-      if (open && place != tail_r && meta_cont_r[place[SEQ_W-2:0]]) run_len = run_len + 1'b1;
-      else if (open && place != tail_r) begin
-        open       = 1'b0;
-        run_closed = 1'b1;
-      end else open = 1'b0;
-    end
-    if (run_len == run_t'(RUN_MAX)) run_closed = 1'b1;
-    if (flush[drain_slot_r] || used >= seq_t'(BUF_DEPTH / 2)) run_closed = 1'b1;
-    issue_ok = run_closed && (!restart_r[drain_slot_r] || outstanding_r[drain_slot_r] == '0);
-  end
-
-  assign read_en = (drain_r == DRAIN_IDLE && used != '0 && live[head_slot]) ||
-      drain_r == DRAIN_NEXT;
-  assign node_done = drain_r == DRAIN_DATA && i_wr_data_ready &&
-      (NODE_BEATS == 1 || beat_r == beat_t'(NODE_BEATS - 1));
-
-  logic discard;
-  logic read_taken;
-
-  assign discard    = drain_r == DRAIN_IDLE && used != '0 && !live[head_slot];
-  assign read_taken = read_en && buf_re[read_bank];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_r    <= DRAIN_IDLE;
-      in_burst_r <= 1'b0;
-      run_left_r <= '0;
-      beat_r     <= '0;
-    end else begin
-      case (drain_r)
-        DRAIN_IDLE: begin
-          if (read_taken) begin
-            drain_r    <= DRAIN_READ;
-            in_burst_r <= 1'b0;
-          end
-        end
-        DRAIN_READ: drain_r <= in_burst_r ? DRAIN_DATA : DRAIN_HOLD;
-        DRAIN_HOLD: begin
-          if (!live[drain_slot_r]) drain_r <= DRAIN_IDLE;
-          else if (issue_ok) drain_r <= DRAIN_REQ;
-        end
-        DRAIN_REQ: begin
-          if (i_wr_req_ready) begin
-            drain_r    <= DRAIN_DATA;
-            in_burst_r <= 1'b1;
-            run_left_r <= run_len_r;
-            beat_r     <= '0;
-          end
-        end
-        DRAIN_NEXT: if (read_taken) drain_r <= DRAIN_READ;
-        DRAIN_DATA: begin
-          if (i_wr_data_ready) beat_r <= beat_r + 1'b1;
-          if (node_done) begin
-            run_left_r <= run_left_r - 1'b1;
-            drain_r    <= (run_left_r == run_t'(1)) ? DRAIN_IDLE : DRAIN_NEXT;
-          end
-        end
-        default:    drain_r <= DRAIN_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (drain_r == DRAIN_IDLE && read_taken) begin
-      drain_slot_r <= head_slot;
-      drain_bank_r <= read_bank;
-    end
-    if (drain_r == DRAIN_NEXT && read_taken) drain_bank_r <= read_bank;
-    if (drain_r == DRAIN_READ) node_r <= buf_rdata[drain_bank_r];
-    if (drain_r == DRAIN_HOLD) run_len_r <= run_len;
-    if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
-  end
-
-  // A run is fixed at the request, so its length is taken from the cycle the
-  // request goes out and held until then.
-  logic [RUN_W-1:0] req_len;
-
-  assign req_len = (drain_r == DRAIN_REQ) ? run_len_r : run_len;
-
-  always_comb begin
-    mhj_pkg::node_t packed_node;
-    packed_node = mhj_pkg::node_pack(
-      '{
-          key: node_r.key,
-          row: node_r.row,
-          match: node_r.match,
-          next: node_r.next,
-          index: node_r.index
-      }
-    );
-
-    o_wr_req_valid = drain_r == DRAIN_REQ;
-    o_wr_req = '0;
-    o_wr_req.addr = req_addr_r;
-    o_wr_req.len = len_t'(int'(req_len) * NODE_BEATS - 1);
-    o_wr_req.tag = '{slot: mhj_pkg::slot_t'(drain_slot_r), epoch: epoch_r[drain_slot_r]};
-    o_wr_req.ctx = i_slot_job[drain_slot_r].ctx;
-    o_wr_req.host = 1'b0;
-    o_wr_req.scratch = 1'b1;
-    o_wr_req.user = 16'(drain_slot_r);
-
-    o_wr_data_valid = drain_r == DRAIN_DATA;
-    o_wr_data = packed_node[int'(beat_r)*AXI_DW+:AXI_DW];
-    o_wr_strb = '1;
-  end
 
   // ===========================================================================
   // Buffer pointers and per-slot counts
   // ===========================================================================
 
-  logic      head_step;
-  seq_t      head_nxt;
-  seq_t      claim_nxt;
-  slot_idx_t step_slot;
-  logic      req_take;
-  logic      resp_take;
-  slot_idx_t resp_slot;
+  seq_t head_nxt;
+  seq_t claim_nxt;
 
-  assign head_step = discard || node_done;
-  assign step_slot = discard ? head_slot : drain_slot_r;
-  assign head_nxt  = head_r + seq_t'(head_step);
+  assign head_nxt  = head_r + seq_t'(step);
   assign claim_nxt = claim_r + seq_t'(all_spills);
-  assign req_take  = o_wr_req_valid && i_wr_req_ready;
-  assign resp_take = i_wr_resp_valid;
-  assign resp_slot = slot_idx_t'(i_wr_resp_user);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -683,31 +500,27 @@ module mhj_ht_log
       started_r      <= '0;
       seen_r         <= '0;
       build_last_r   <= '0;
-      restart_r      <= '1;
       spill_ok_r     <= '0;
       spill_ok_new_r <= '0;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        rows_r[slot]        <= '0;
-        done_r[slot]        <= '0;
-        nodes_r[slot]       <= '0;
-        drained_r[slot]     <= '0;
-        pages_r[slot]       <= '0;
-        page_valid_r[slot]  <= '0;
-        outstanding_r[slot] <= '0;
+        rows_r[slot]       <= '0;
+        done_r[slot]       <= '0;
+        nodes_r[slot]      <= '0;
+        drained_r[slot]    <= '0;
+        pages_r[slot]      <= '0;
+        page_valid_r[slot] <= '0;
       end
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (i_slot_clear[slot]) begin
-          started_r[slot]     <= 1'b0;
-          build_last_r[slot]  <= 1'b0;
-          restart_r[slot]     <= 1'b1;
-          rows_r[slot]        <= '0;
-          done_r[slot]        <= '0;
-          nodes_r[slot]       <= '0;
-          drained_r[slot]     <= '0;
-          pages_r[slot]       <= '0;
-          page_valid_r[slot]  <= '0;
-          outstanding_r[slot] <= '0;
+          started_r[slot]    <= 1'b0;
+          build_last_r[slot] <= 1'b0;
+          rows_r[slot]       <= '0;
+          done_r[slot]       <= '0;
+          nodes_r[slot]      <= '0;
+          drained_r[slot]    <= '0;
+          pages_r[slot]      <= '0;
+          page_valid_r[slot] <= '0;
         end else begin
           if (job_start[slot] || (slot_beat[slot] && !started_r[slot])) begin
             started_r[slot] <= 1'b1;
@@ -719,20 +532,12 @@ module mhj_ht_log
           nodes_r[slot]      <= nodes_nxt[slot];
           pages_r[slot]      <= pages_nxt[slot];
           page_valid_r[slot] <= valid_nxt[slot];
-          if (head_step && step_slot == slot_idx_t'(slot)) begin
-            drained_r[slot] <= drained_r[slot] + 1'b1;
-          end
-          if (req_take && drain_slot_r == slot_idx_t'(slot)) restart_r[slot] <= 1'b0;
-          outstanding_r[slot] <= outstanding_r[slot] +
-              out_count_t'(req_take && drain_slot_r == slot_idx_t'(slot)) -
-              out_count_t'(resp_take && resp_slot == slot_idx_t'(slot) &&
-                           outstanding_r[slot] != '0);
+          if (step && step_slot == slot_idx_t'(slot)) drained_r[slot] <= drained_r[slot] + 1'b1;
 
           // The pages go back to the reservation with this pulse, and the
           // next partition's log starts on a fresh page.
           if (i_restart[slot]) begin
             build_last_r[slot] <= 1'b0;
-            restart_r[slot]    <= 1'b1;
             rows_r[slot]       <= '0;
             done_r[slot]       <= '0;
             nodes_r[slot]      <= '0;
@@ -771,29 +576,19 @@ module mhj_ht_log
   // Log state outputs
   // ===========================================================================
 
-  logic [SLOTS-1:0] drain_holds;
-
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      drain_holds[slot] = drain_r != DRAIN_IDLE && drain_slot_r == slot_idx_t'(slot);
       o_log_acked[slot] = started_r[slot] && flush[slot] && nodes_r[slot] == drained_r[slot] &&
-          !drain_holds[slot] && outstanding_r[slot] == '0;
+          !drain_holds[slot] && !writes_out[slot];
       o_log_first_page[slot] = first_page_r[slot];
       o_log_nodes[slot] = nodes_r[slot];
       o_slot_busy[slot] = nodes_r[slot] != drained_r[slot] || drain_holds[slot] ||
           (draw_active_r && draw_slot_r == slot_idx_t'(slot)) ||
-          (live[slot] && outstanding_r[slot] != '0);
+          (live[slot] && writes_out[slot]);
       o_quiet[slot] = (o_log_acked[slot] || !started_r[slot]) &&
           !(draw_active_r && draw_slot_r == slot_idx_t'(slot));
     end
   end
-
-  // The memory port ends the job on an error response, so only the count
-  // matters here.
-  /* verilator lint_off UNUSEDSIGNAL */  // error flag and spare user bits
-  logic unused_resp;
-  assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[15:SLOT_IDX_W]);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Assertions
@@ -817,16 +612,6 @@ module mhj_ht_log
       o_draw_slot
   ));
 
-  a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
-      o_wr_req
-  ));
-
-  a_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_resp_valid |-> outstanding_r[resp_slot] != '0 || i_slot_clear[resp_slot]);
-
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_spill_check
     // a spill never waits for a page
     a_spill_has_page :
@@ -835,13 +620,7 @@ module mhj_ht_log
         page_valid_r[slot_idx_t'(i_spill[bank].tag.slot)][spill_low[bank][NODE_LOW_W]]);
   end
 
-  // a new job's first log write follows every write of the previous one
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_restart_after_writes :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_take && drain_slot_r == slot_idx_t'(slot) && restart_r[slot] |->
-        outstanding_r[slot] == '0);
-
     a_restart_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_restart[slot] |-> o_quiet[slot] && i_hold[slot]);

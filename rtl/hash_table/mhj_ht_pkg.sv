@@ -157,6 +157,18 @@ package mhj_ht_pkg;
   // node counts and log indexes of a slot's chain log
   typedef logic [31:0] node_count_t;
 
+  // chain log buffer rows a lane, and a buffered node
+  localparam int LOG_BUF_ROWS = 64;
+
+  typedef struct packed {
+    mhj_pkg::node_ptr_t                        ptr;
+    node_count_t                               index;
+    mhj_pkg::key_t [mhj_pkg::BUCKET_SLOTS-1:0] key;
+    mhj_pkg::row_t [mhj_pkg::BUCKET_SLOTS-1:0] row;
+    logic [mhj_pkg::BUCKET_SLOTS-1:0]          match;
+    mhj_pkg::node_link_t                       next;
+  } log_entry_t;
+
   // ===========================================================================
   // Results leaving a bank or the emit path
   // ===========================================================================

@@ -13,41 +13,41 @@ module mhj_ht_log_burst
     localparam int              ROW_IDX_W  = $clog2(LOG_BUF_ROWS),
     localparam int              SEQ_W      = $clog2(LOG_BUF_ROWS * LANES) + 1
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  mhj_pkg::slot_job_t                    i_slot_job  [SLOTS],
-    input  logic                 [     SLOTS-1:0] i_slot_clear,
-    input  mhj_pkg::page_t                        i_scratch_base,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  mhj_pkg::slot_job_t                  i_slot_job     [SLOTS],
+    input  logic               [     SLOTS-1:0] i_slot_clear,
+    input  mhj_pkg::page_t                      i_scratch_base,
     // writer state
-    input  mhj_pkg::epoch_t                       i_epoch     [SLOTS],
-    input  logic                 [     SLOTS-1:0] i_live,
-    input  logic                 [     SLOTS-1:0] i_flush,
-    input  logic                 [     SLOTS-1:0] i_restart,
+    input  mhj_pkg::epoch_t                     i_epoch        [SLOTS],
+    input  logic               [     SLOTS-1:0] i_live,
+    input  logic               [     SLOTS-1:0] i_flush,
+    input  logic               [     SLOTS-1:0] i_restart,
     // node writes, one a buffer bank
-    input  logic                 [     LANES-1:0] i_node_valid,
-    input  logic                 [ ROW_IDX_W-1:0] i_node_row  [LANES],
-    input  logic                 [SLOT_IDX_W-1:0] i_node_slot [LANES],
-    input  log_entry_t                            i_node      [LANES],
-    input  logic                 [     LANES-1:0] i_node_cont,
+    input  logic               [     LANES-1:0] i_node_valid,
+    input  logic               [ ROW_IDX_W-1:0] i_node_row     [LANES],
+    input  logic               [SLOT_IDX_W-1:0] i_node_slot    [LANES],
+    input  log_entry_t                          i_node         [LANES],
+    input  logic               [     LANES-1:0] i_node_cont,
     // buffer pointers
-    input  logic                 [     SEQ_W-1:0] i_head,
-    input  logic                 [     SEQ_W-1:0] i_tail,
-    output logic                                  o_step,
-    output logic                 [SLOT_IDX_W-1:0] o_step_slot,
+    input  logic               [     SEQ_W-1:0] i_head,
+    input  logic               [     SEQ_W-1:0] i_tail,
+    output logic                                o_step,
+    output logic               [SLOT_IDX_W-1:0] o_step_slot,
     // write client
-    output logic                                  o_wr_req_valid,
-    input  logic                                  i_wr_req_ready,
-    output mhj_pkg::mem_req_t                     o_wr_req,
-    output logic                                  o_wr_data_valid,
-    input  logic                                  i_wr_data_ready,
-    output logic                 [    AXI_DW-1:0] o_wr_data,
-    output logic                 [  AXI_DW/8-1:0] o_wr_strb,
-    input  logic                                  i_wr_resp_valid,
-    input  logic                                  i_wr_resp_err,
-    input  logic                 [          15:0] i_wr_resp_user,
+    output logic                                o_wr_req_valid,
+    input  logic                                i_wr_req_ready,
+    output mhj_pkg::mem_req_t                   o_wr_req,
+    output logic                                o_wr_data_valid,
+    input  logic                                i_wr_data_ready,
+    output logic               [    AXI_DW-1:0] o_wr_data,
+    output logic               [  AXI_DW/8-1:0] o_wr_strb,
+    input  logic                                i_wr_resp_valid,
+    input  logic                                i_wr_resp_err,
+    input  logic               [          15:0] i_wr_resp_user,
     // per-slot drain state
-    output logic                 [     SLOTS-1:0] o_drain_hold,
-    output logic                 [     SLOTS-1:0] o_writes_out
+    output logic               [     SLOTS-1:0] o_drain_hold,
+    output logic               [     SLOTS-1:0] o_writes_out
 );
 
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
@@ -67,23 +67,23 @@ module mhj_ht_log_burst
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [OUT_W-1:0] out_count_t;
 
-  logic       [SLOTS-1:0] restart_r;
-  out_count_t             outstanding_r[SLOTS];
+  logic       [    SLOTS-1:0] restart_r;
+  out_count_t                 outstanding_r[    SLOTS];
 
   // ===========================================================================
   // Node buffer, LANES banks by buffer place
   // ===========================================================================
 
-  logic      [    LANES-1:0] buf_we;
-  logic      [    LANES-1:0] buf_re;
-  log_entry_t                buf_wdata   [    LANES];
-  log_entry_t                buf_rdata   [    LANES];
-  logic      [ROW_IDX_W-1:0] read_row;
-  logic      [   LANE_W-1:0] read_bank;
-  logic                      read_en;
+  logic       [    LANES-1:0] buf_we;
+  logic       [    LANES-1:0] buf_re;
+  log_entry_t                 buf_wdata    [    LANES];
+  log_entry_t                 buf_rdata    [    LANES];
+  logic       [ROW_IDX_W-1:0] read_row;
+  logic       [   LANE_W-1:0] read_bank;
+  logic                       read_en;
 
-  slot_idx_t                 meta_slot_r [BUF_DEPTH];
-  logic      [BUF_DEPTH-1:0] meta_cont_r;
+  slot_idx_t                  meta_slot_r  [BUF_DEPTH];
+  logic       [BUF_DEPTH-1:0] meta_cont_r;
 
   assign read_bank = (LANES > 1) ? lane_idx_t'(i_head) : '0;
   assign read_row  = ROW_IDX_W'(i_head >> $clog2(LANES));

@@ -1,5 +1,5 @@
 // =============================================================================
-// mhj_page_alloc.sv : scratch page reservations, lists and owners
+// mhj_page_alloc.sv : scratch page reservations and lists
 // =============================================================================
 
 module mhj_page_alloc #(
@@ -59,9 +59,6 @@ module mhj_page_alloc #(
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int DRAW_IDX_W = (DRAW_PORTS > 1) ? $clog2(DRAW_PORTS) : 1;
   localparam int NEXT_IDX_W = (NEXT_PORTS > 1) ? $clog2(NEXT_PORTS) : 1;
-  localparam int OWN_IDX_W = (OWN_PORTS > 1) ? $clog2(OWN_PORTS) : 1;
-  localparam int OWN_DEPTH = mhj_scratch_pkg::OWN_OUTSTANDING;
-  localparam int OWN_COUNT_W = $clog2(OWN_DEPTH + 1);
   localparam int CTX_IDX_W = $clog2(CTXS);
 
   typedef mhj_pkg::page_idx_t page_idx_t;
@@ -71,7 +68,6 @@ module mhj_page_alloc #(
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
   typedef logic [DRAW_IDX_W-1:0] draw_idx_t;
-  typedef logic [OWN_IDX_W-1:0] own_idx_t;
   typedef logic [CTX_IDX_W-1:0] ctx_idx_t;
 
   localparam page_cnt_t MAX_PAGES = page_cnt_t'(PAGES);
@@ -545,19 +541,11 @@ module mhj_page_alloc #(
   assign o_draw_page = op_page_r;
 
   // ===========================================================================
-  // Owner RAM and lookups
+  // Owner table
   // ===========================================================================
 
-  owner_t                    draw_owner;
-  logic      [OWN_PORTS-1:0] own_queue_valid;
-  logic      [OWN_PORTS-1:0] own_queue_room;
-  page_idx_t                 own_queue_page  [OWN_PORTS];
-  logic      [OWN_PORTS-1:0] own_grant;
-  logic      [OWN_IDX_W-1:0] own_idx;
-  logic                      own_any;
-  logic                      own_take;
-  logic                      owner_write;
-  owner_t                    owner_rdata;
+  owner_t draw_owner;
+  logic   owner_write;
 
   always_comb begin
     draw_owner.tag.slot  = mhj_pkg::slot_t'(op_slot_r);
@@ -566,92 +554,28 @@ module mhj_page_alloc #(
     draw_owner.gen       = gen_r[op_slot_r][op_list_r];
   end
 
-  for (genvar port = 0; port < OWN_PORTS; port++) begin : g_own_queue
-    /* verilator lint_off UNUSEDSIGNAL */  // the requester bounds occupancy
-    logic [OWN_COUNT_W-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    mhj_fifo #(
-        .WIDTH(PAGE_IDX_W),
-        .DEPTH(OWN_DEPTH)
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(1'b0),
-        .i_valid(i_own_valid[port]),
-        .o_ready(own_queue_room[port]),
-        .i_data (i_own_page[port]),
-        .o_valid(own_queue_valid[port]),
-        .i_ready(own_grant[port] && own_take),
-        .o_data (own_queue_page[port]),
-        .o_count(count)
-    );
-  end
-
-  mhj_rr_arb #(
-      .N(OWN_PORTS)
-  ) u_own_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (own_queue_valid),
-      .i_advance  (own_take),
-      .o_grant    (own_grant),
-      .o_grant_idx(own_idx),
-      .o_valid    (own_any)
-  );
-
   // The owner is written when the page is picked, a cycle before the draw is
   // answered, so a lookup can never see the previous owner of a fresh page.
   assign owner_write = (seq_r == SEQ_DRAW_READ);
-  assign own_take    = own_any && !owner_write;
 
-  mhj_spram #(
-      .DEPTH(PAGES),
-      .WIDTH($bits(owner_t))
-  ) u_owner_ram (
-      .i_clk  (i_clk),
-      .i_en   (owner_write || own_take),
-      .i_we   (owner_write),
-      .i_addr (owner_write ? ram_addr(draw_page) : ram_addr(own_queue_page[own_idx])),
-      .i_wdata(draw_owner),
-      .o_rdata(owner_rdata)
+  mhj_page_alloc_owner #(
+      .BUILD(BUILD)
+  ) u_owner (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (owner_write),
+      .i_write_page    (draw_page),
+      .i_write_owner   (draw_owner),
+      .i_hwm           (hwm_r),
+      .i_held          (held_r),
+      .i_gen           (gen_r),
+      .i_own_valid     (i_own_valid),
+      .i_own_page      (i_own_page),
+      .o_own_resp_valid(o_own_resp_valid),
+      .o_own_tag       (o_own_tag),
+      .o_own_held      (o_own_held)
   );
 
-  // Held means the entry's list has not been freed since the draw, so a stale
-  // entry is recognized without clearing it.
-  logic                      own_read_r;
-  logic      [OWN_IDX_W-1:0] own_port_r;
-  page_idx_t                 own_page_r;
-  logic                      own_held;
-  slot_idx_t                 own_slot;
-
-  assign own_slot = owner_rdata.tag.slot[SLOT_IDX_W-1:0];
-  assign own_held = page_cnt_t'(own_page_r) < hwm_r && int'(owner_rdata.tag.slot) < SLOTS
-                  && int'(owner_rdata.list) < LISTS && held_r[own_slot]
-                  && gen_r[own_slot][owner_rdata.list] == owner_rdata.gen;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      own_read_r       <= 1'b0;
-      o_own_resp_valid <= '0;
-    end else begin
-      own_read_r <= own_take;
-      for (int port = 0; port < OWN_PORTS; port++) begin
-        o_own_resp_valid[port] <= own_read_r && own_port_r == own_idx_t'(port);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (own_take) begin
-      own_port_r <= own_idx;
-      own_page_r <= own_queue_page[own_idx];
-    end
-    if (own_read_r) begin
-      o_own_tag[own_port_r]  <= owner_rdata.tag;
-      o_own_held[own_port_r] <= own_held;
-    end
-  end
 
   // ===========================================================================
   // Counters
@@ -731,9 +655,6 @@ module mhj_page_alloc #(
   a_grant_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant != '0 |-> (grant & oldest) == grant);
-
-  a_own_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_own_valid & ~own_queue_room) == '0);
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

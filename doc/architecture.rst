@@ -390,8 +390,8 @@ allocator for the next page of the list, one RAM read a page. At job end the
 job-end controller returns every list to the free list in one splice each,
 together with the unused part of the reservation. A sort returns one list in
 the middle of the job, after the merge pass that consumed it. A separate owner
-RAM names the tag that drew each page, and the firewall reads it for every
-scratch request. Owner entries are written at draw and not cleared at
+RAM (``mhj_page_alloc_owner``) names the tag that drew each page, and the
+firewall reads it for every scratch request. Owner entries are written at draw and not cleared at
 release, which no sweep would allow in constant time.
 
 The uses of the three lists are listed below.
@@ -490,9 +490,10 @@ build beat and keeps one page drawn ahead, within the job's bound of B / 128
 + 1 pages. A spill waits only while no page is in hand. The node pointer is
 assigned in the bank's decision cycle from population counts of that cycle's
 spills, and the node enters the log buffer one register stage later, where
-its log index is added. The log's last
-partial burst is flushed when the build ends, and the log starts again for
-each partition.
+its log index is added. The burst stage (``mhj_ht_log_burst``) holds the log
+buffer, drains it in runs of up to eight nodes a write and counts each slot's
+writes in flight. The log's last partial burst is flushed when the build ends,
+and the log starts again for each partition.
 
 The normalizer marks a row never-match when a key column is null or NaN. A
 never-match build row is not inserted, and right and full outer joins emit it

@@ -3,21 +3,23 @@
 # grant_plant.sh : a planted starvation must fire a_grant_bound
 # =============================================================================
 # The fault is applied to a copy of the tree, never to the product. In the copy
-# the round robin offers context 1 only when no other context is eligible, and
-# the small build's multi_ctx test must then fail on a_grant_bound.
+# the grant stage passes context 1 to the round robin only when no other
+# context is eligible, and the small build's multi_ctx test must then fail on
+# a_grant_bound. The round robin's own bound cannot see this fault, because
+# its eligible input no longer shows context 1.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/grant_plant
-file=rtl/sched/mhj_sched_wrr.sv
-old='      .i_req      (i_eligible),'
-new="      .i_req      (((i_eligible & ~CTXS'(2)) != '0) ? (i_eligible & ~CTXS'(2)) : i_eligible),"
+file=rtl/sched/mhj_sched_grant.sv
+old="  assign wrr_eligible = eligible_r & i_ctx_ready & ~i_ctx_abort & {CTXS{!cooldown_r}};"
+new="  assign wrr_eligible = (((eligible_r & ~CTXS'(2)) != '0) ? (eligible_r & ~CTXS'(2)) : eligible_r) & i_ctx_ready & ~i_ctx_abort & {CTXS{!cooldown_r}};"
 
 rm -rf "$work"; mkdir -p "$work/tree"
 tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work/tree" -xf -
 
 # plant
 if [ "$(grep -c -F -x -- "$old" "$work/tree/$file")" != 1 ]; then
-  echo "grant plant: the arbiter request line of $file is not found once"; exit 1
+  echo "grant plant: the eligibility line of $file is not found once"; exit 1
 fi
 OLD="$old" NEW="$new" python3 - "$work/tree/$file" <<'PY'
 import os, sys

@@ -162,6 +162,91 @@ module mhj_sched_grant #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Grant bound over pending work. It is computed from the host's ready, the
+  // abort and the slot occupancy, not from eligible_r, so a fault anywhere on
+  // the eligibility path shows. A context waits while it has work in every
+  // cycle. A grant to another context counts if a slot was available to the
+  // waiting context in the cycle before it, because the grant is decided on
+  // eligibility one cycle old, and otherwise starts the count again. Each
+  // other context is allowed the largest weight it holds during the wait,
+  // and the holder its turn limit.
+  typedef logic [WEIGHT_W-1:0] weight_t;
+
+  logic    [     CTXS-1:0] work;
+  logic    [     CTXS-1:0] open_r;
+  logic    [     CTXS-1:0] waiting_r;
+  logic    [         15:0] passed_r     [CTXS];
+  weight_t                 allowed_r    [CTXS] [CTXS];
+  weight_t                 weight_now   [CTXS];
+  logic    [         15:0] allowance    [CTXS];
+  logic                    holder_valid;
+  logic    [CTX_IDX_W-1:0] holder;
+  weight_t                 holder_limit;
+
+  assign work         = i_ctx_ready & ~i_ctx_abort;
+  assign holder_valid = u_wrr.holder_valid_r;
+  assign holder       = u_wrr.holder_r;
+  assign holder_limit = u_wrr.limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) open_r <= '0;
+    else open_r <= ctx_ok & work;
+  end
+
+  // weight 0 counts as 1
+  always_comb begin
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      weight_now[ctx] = (i_ctx_weight[ctx] == '0) ? weight_t'(1) : weight_t'(i_ctx_weight[ctx]);
+    end
+  end
+
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_bound
+    logic passed;
+    logic starting;
+
+    assign passed   = o_grant && o_grant_ctx != CTX_IDX_W'(ctx) && open_r[ctx];
+    assign starting = passed && work[ctx] && !waiting_r[ctx];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !work[ctx]) begin
+        waiting_r[ctx] <= 1'b0;
+        passed_r[ctx]  <= '0;
+      end else if (o_grant) begin
+        if (passed) begin
+          waiting_r[ctx] <= 1'b1;
+          if (passed_r[ctx] != '1) passed_r[ctx] <= passed_r[ctx] + 1'b1;
+        end else begin
+          waiting_r[ctx] <= 1'b0;
+          passed_r[ctx]  <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int other = 0; other < CTXS; other++) begin
+        if (starting) begin
+          allowed_r[ctx][other] <= weight_now[other];
+          if (holder_valid && int'(holder) == other && holder_limit > weight_now[other]) begin
+            allowed_r[ctx][other] <= holder_limit;
+          end
+        end else if (weight_now[other] > allowed_r[ctx][other]) begin
+          allowed_r[ctx][other] <= weight_now[other];
+        end
+      end
+    end
+
+    always_comb begin
+      allowance[ctx] = '0;
+      for (int other = 0; other < CTXS; other++) begin
+        if (other != ctx) allowance[ctx] = allowance[ctx] + 16'(allowed_r[ctx][other]);
+      end
+    end
+
+    a_grant_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !waiting_r[ctx] || passed_r[ctx] <= allowance[ctx]);
+  end
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant_slot));
 

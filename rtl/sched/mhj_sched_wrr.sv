@@ -101,12 +101,15 @@ module mhj_sched_wrr #(
     end
   end
 
-  // A context waits from a grant at which it is eligible and not picked until
-  // it is picked or is not eligible at a grant. Only grants move the count,
-  // because the scheduler blanks eligibility in the cycle after every grant.
-  // Each other context is allowed the largest weight it holds during the wait,
-  // and the holder its turn limit, because a weight written during a turn
-  // takes effect at the next turn.
+  // The bound over this arbiter's own eligible input, which the grant bound
+  // proof of the round robin states. A context waits from a grant at which it
+  // is eligible and not picked until it is picked or is not eligible at a
+  // grant. Only grants move the count, because the scheduler blanks
+  // eligibility in the cycle after every grant. Each other context is allowed
+  // the largest weight it holds during the wait, and the holder its turn
+  // limit, because a weight written during a turn takes effect at the next
+  // turn. The scheduler's a_grant_bound checks the same bound over pending
+  // work.
   for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_bound
     logic starting;
 
@@ -149,7 +152,7 @@ module mhj_sched_wrr #(
       end
     end
 
-    a_grant_bound :
+    a_eligible_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !waiting_r[ctx] || (passed_over_r[ctx] <= allowance[ctx]));
   end

@@ -68,7 +68,8 @@ coverage:
 FORMAL_DIR    ?= build/formal
 FORMAL_PROOFS := merge_cell:prove_w2 merge_cell:cover_w2 \
                  bank_owner:prove_small bank_owner:prove_large bank_owner:cover_small \
-                 grant_bound:prove_small grant_bound:prove_small_free grant_bound:cover_small
+                 grant_bound:prove_small grant_bound:prove_small_free grant_bound:cover_small \
+                 grant_bound:prove_stage_small grant_bound:cover_stage_small
 
 FORMAL_JOBS   ?= $(shell nproc)
 

@@ -1127,6 +1127,18 @@ interface, but its bound is: a context that stays eligible, and has a slot
 available whenever another context is granted, is granted before the other
 contexts receive more grants than the sum of their weights.
 
+A grant is decided on eligibility as it stood in the cycle before the grant,
+so a slot that becomes available in the cycle of another context's grant
+counts from the next grant. Verification applies the bound to pending work.
+A context's wait starts at a grant to another context while the context is
+enabled, has no fault, has its doorbell ahead of its ring head, holds a free
+completion entry and had a slot available in the cycle before. The wait ends
+when the context is granted, in any cycle in which one of the first four
+conditions does not hold, and at a grant to another context when no slot was
+available to it in the cycle before. Each other context counts with the
+largest weight it holds during the wait, and the context whose turn is under
+way at the start with its turn limit.
+
 A turn is the run of consecutive grants to the pointer's context. Its length
 limit is the context's WEIGHT read at the turn's first grant (0 acts as 1). A
 WEIGHT write during a turn never cuts the turn short or lengthens it. The new

@@ -249,6 +249,15 @@ scratch registers ignore writes while any context is enabled, and every
 scratch address is formed by the engine, so the host has no way to cause one.
 ``part_slverr`` checks that such register writes are ignored.
 
+Every top-level and scheduler test checks the grant bound of the interface
+specification, section 12.2, with the assertion ``a_grant_bound`` of the
+scheduler's grant stage. It is computed from the host's ready, the abort and
+the slot occupancy, not from the registered eligibility that feeds the round
+robin. ``make grant_plant`` applies a starvation to a copy of the tree, in
+which the grant stage offers context 1 to the round robin only while no other
+context is eligible, and runs ``multi_ctx`` on the small build. The run must
+stop on ``a_grant_bound``.
+
 3 Isolation measure
 ===================
 

@@ -171,6 +171,7 @@ module mhj_sched_grant #(
   // other context is allowed the largest weight it holds during the wait,
   // and the holder its turn limit.
   typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic [CTX_IDX_W-1:0] ctx_idx_t;
 
   logic    [     CTXS-1:0] work;
   logic    [     CTXS-1:0] open_r;
@@ -204,7 +205,7 @@ module mhj_sched_grant #(
     logic passed;
     logic starting;
 
-    assign passed   = o_grant && o_grant_ctx != CTX_IDX_W'(ctx) && open_r[ctx];
+    assign passed   = o_grant && o_grant_ctx != ctx_idx_t'(ctx) && open_r[ctx];
     assign starting = passed && work[ctx] && !waiting_r[ctx];
 
     always_ff @(posedge i_clk) begin

@@ -85,7 +85,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 5) |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the tests that kill it |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
-| `make grant_plant` | Plants a starvation in the round robin of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
+| `make grant_plant` | Plants a starvation in the scheduler's grant stage of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
@@ -212,12 +212,18 @@ swept, and a slot's banks are released only after its hash table has been
 idle for four cycles during its job end. On the small build, a context that
 stays eligible is granted before the other contexts receive more grants than
 the sum of their weights (weights fixed, k-induction), and within 45 grants
-when weights change at any time (PDR). Cover tasks show that each harness
+when weights change at any time (PDR). The same bound holds over pending work
+for the scheduler's grant stage with its round robin, with readiness, aborts
+and slot occupancy free in every cycle (small build, weights fixed,
+k-induction). Cover tasks show that each harness
 reaches grants, releases, a bank granted again to another slot and a wait of
 the full bound. The simulation assertions that state the same properties are
 `a_count_total` and `a_out_lanes_ordered` in the merge cell, `a_exclusive`
-and `a_grant_free_banks` in the bank table, and `a_grant_bound` in the round
-robin.
+and `a_grant_free_banks` in the bank table, `a_eligible_bound` in the round
+robin, and `a_grant_bound` in the grant stage. The last applies the bound to
+pending work (interface specification, section 12.2), computed from the host's
+ready, the abort and the slot occupancy rather than from the round robin's
+eligible input.
 
 ## Synthesis
 
@@ -506,8 +512,6 @@ test runner reports without failing the run.
 - The merge tree holds 245,007 flip-flops on the large build in the joined
   netlist of `make synth`, the merge network of 63 cells of 24 records of 129
   bits about 196,000 of them, more than the rest of the design together.
-- Two RTL files hold more than about 600 lines of logic and are not yet
-  split: `mhj_ht_log.sv` and `mhj_page_alloc.sv`.
 - Two proofs are left out of `make formal` because they do not finish. The
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant

@@ -516,16 +516,14 @@ test runner reports without failing the run.
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant
   bound was undecided after 10 minutes.
-- The simulation assertion `a_grant_bound` of the round robin counts only at
-  grants, because the scheduler blanks eligibility in the cycle after every
-  grant. A context waits while it is eligible at every grant, which needs
-  work pending (ENABLE set and the doorbell ahead of the ring head) and a
-  slot available (interface specification, section 12.1). A context held
-  back by its own slots or by a queued completion starts its count again,
-  because the bound of section 12.2 does not apply to it. `make grant_plant`
-  shows that a planted starvation fires it in the small build's `multi_ctx`
-  test. The round robin cannot see the doorbells themselves, and its ports
-  were left as they are.
+- The grant bound over pending work (`a_grant_bound` in the grant stage) is
+  proved only on the small build with fixed weights. With weights that change,
+  and on the large build, it is checked in simulation alone. The round robin's
+  own `a_eligible_bound` counts over its eligible input, so it cannot see a
+  fault on the eligibility path. In a copy with context 1 held back from the
+  round robin whenever another context is eligible, `a_grant_bound` fails for
+  context 1 in 4 of the 13 scheduler unit tests on the large build and 4 of
+  10 on the small build, which all pass without the fault.
 - A weight written during a context's turn applies from its next turn
   (interface specification, section 12.2), because the turn's length is fixed
   at its first grant. No test checks it yet.

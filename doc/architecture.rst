@@ -391,8 +391,8 @@ job-end controller returns every list to the free list in one splice each,
 together with the unused part of the reservation. A sort returns one list in
 the middle of the job, after the merge pass that consumed it. A separate owner
 RAM (``mhj_page_alloc_owner``) names the tag that drew each page, and the
-firewall reads it for every scratch request. Owner entries are written at draw and not cleared at
-release, which no sweep would allow in constant time.
+firewall reads it for every scratch request. Owner entries are written at draw
+and not cleared at release, which no sweep would allow in constant time.
 
 The uses of the three lists are listed below.
 

@@ -215,9 +215,8 @@ the sum of their weights (weights fixed, k-induction), and within 45 grants
 when weights change at any time (PDR). The same bound holds over pending work
 for the scheduler's grant stage with its round robin, with readiness, aborts
 and slot occupancy free in every cycle (small build, weights fixed,
-k-induction). Cover tasks show that each harness
-reaches grants, releases, a bank granted again to another slot and a wait of
-the full bound. The simulation assertions that state the same properties are
+k-induction). Cover tasks show that each harness reaches grants, releases, a
+bank granted again to another slot and a wait of the full bound. The simulation assertions that state the same properties are
 `a_count_total` and `a_out_lanes_ordered` in the merge cell, `a_exclusive`
 and `a_grant_free_banks` in the bank table, `a_eligible_bound` in the round
 robin, and `a_grant_bound` in the grant stage. The last applies the bound to

@@ -255,8 +255,8 @@ scheduler's grant stage. It is computed from the host's ready, the abort and
 the slot occupancy, not from the registered eligibility that feeds the round
 robin. ``make grant_plant`` applies a starvation to a copy of the tree, in
 which the grant stage offers context 1 to the round robin only while no other
-context is eligible, and runs ``multi_ctx`` on the small build. The run must
-stop on ``a_grant_bound``.
+context is eligible, and runs the scheduler unit test ``random`` on the small
+build. The run must stop on ``a_grant_bound``.
 
 3 Isolation measure
 ===================

@@ -4,9 +4,9 @@
 # =============================================================================
 # The fault is applied to a copy of the tree, never to the product. In the copy
 # the grant stage passes context 1 to the round robin only when no other
-# context is eligible, and the small build's multi_ctx test must then fail on
-# a_grant_bound. The round robin's own bound cannot see this fault, because
-# its eligible input no longer shows context 1.
+# context is eligible, and the small build's scheduler test random must then
+# fail on a_grant_bound. The round robin's own bound cannot see this fault,
+# because its eligible input no longer shows context 1.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/grant_plant
@@ -30,13 +30,13 @@ open(path, 'w').write('\n'.join(lines))
 PY
 
 # run
-(cd "$work/tree" && VARIANTS=top_small TESTS=multi_ctx JOBS=1 FAST_BUILD=1 dv/run_tests.sh) \
+(cd "$work/tree" && VARIANTS=unit-sched_small TESTS=random JOBS=1 FAST_BUILD=1 dv/run_tests.sh) \
   >"$work/run.log" 2>&1
-log=$work/tree/build/test/top_small/multi_ctx.log
+log=$work/tree/build/test/unit-sched_small/random.log
 if grep -q '(build failed' "$work/run.log"; then
   echo "grant plant: the planted copy did not build, see $work/run.log"; exit 1
 fi
-if grep -q '^FAIL top_small/multi_ctx' "$work/run.log" && grep -q 'a_grant_bound' "$log"; then
+if grep -q '^FAIL unit-sched_small/random' "$work/run.log" && grep -q 'a_grant_bound' "$log"; then
   echo "grant plant: a_grant_bound fired on the planted starvation"
   grep -m 1 'a_grant_bound' "$log"
   exit 0

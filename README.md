@@ -85,7 +85,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 5) |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the tests that kill it |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
-| `make grant_plant` | Plants a starvation in the scheduler's grant stage of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
+| `make grant_plant` | Plants a starvation in the scheduler's grant stage of a copy and checks that `a_grant_bound` fires in the small build's scheduler test `random` |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
@@ -522,7 +522,10 @@ test runner reports without failing the run.
   fault on the eligibility path. In a copy with context 1 held back from the
   round robin whenever another context is eligible, `a_grant_bound` fails for
   context 1 in 4 of the 13 scheduler unit tests on the large build and 4 of
-  10 on the small build, which all pass without the fault.
+  10 on the small build, which all pass without the fault. `make grant_plant`
+  runs one of them. The top-level `multi_ctx` test on the small build passes
+  on the same copy, because its 24 jobs never keep context 1 waiting past
+  the bound, so no top-level test shows this fault.
 - A weight written during a context's turn applies from its next turn
   (interface specification, section 12.2), because the turn's length is fixed
   at its first grant. No test checks it yet.
@@ -575,8 +578,9 @@ test runner reports without failing the run.
   M36, so CI runs them again only when their files or rows change. Only M07,
   M08 and M44 name their killing tests; the other rows run against their
   whole suite until `run_mutants.sh --find` has named theirs, which was
-  started but not run to its end. `make grant_plant` has not yet been run to
-  its end. In one run of eight rows, four side by side, the hash table rows
+  started but not run to its end. `make grant_plant` ran to its end and
+  passed, with `a_grant_bound` failing for context 1 at cycle 41,015 of the
+  planted copy's `random` test. In one run of eight rows, four side by side, the hash table rows
   M19, M21 and M22 were reported as survivors of their whole suites, while
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing

@@ -579,9 +579,9 @@ test runner reports without failing the run.
   M08 and M44 name their killing tests; the other rows run against their
   whole suite until `run_mutants.sh --find` has named theirs, which was
   started but not run to its end. `make grant_plant` ran to its end and
-  passed, with `a_grant_bound` failing for context 1 at cycle 41,015 of the
-  planted copy's `random` test. In one run of eight rows, four side by side, the hash table rows
-  M19, M21 and M22 were reported as survivors of their whole suites, while
+  passed, with `a_grant_bound` failing for context 1 in the planted copy's
+  `random` test. In one run of eight rows, four side by side, the hash table
+  rows M19, M21 and M22 were reported as survivors of their whole suites, while
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.

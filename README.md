@@ -85,7 +85,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make coverage` | Merges the coverage data of a `COVERAGE=1 dv/run_tests.sh` run, annotates the sources and fails below 90% of the RTL's line or branch points, on a missed cover point or on missing or stale data (test plan, section 5) |
 | `make mutants` | Applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the tests that kill it |
 | `make formal` | Runs the SymbiYosys proofs of `formal/` side by side and fails if any fails or runs past its time limit |
-| `make grant_plant` | Plants a starvation in the round robin of a copy and checks that `a_grant_bound` fires in the small build's `multi_ctx` test |
+| `make grant_plant` | Plants a starvation in the scheduler's grant stage of a copy and checks that `a_grant_bound` fires in the small build's scheduler test `random` |
 | `make iso_plant` | Plants a hold split across the column reader and the hash table in a copy and checks that `a_iso_hold` fires in the large build's `iso_abort` test; `TOP_LOCK` names a lock file for its build |
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make pnr` | Lays out units of the small build one at a time with the ASAP7 flow and checks each routed result (`UNIT=<module>` for one), outside CI |
@@ -254,12 +254,17 @@ swept, and a slot's banks are released only after its hash table has been
 idle for four cycles during its job end. On the small build, a context that
 stays eligible is granted before the other contexts receive more grants than
 the sum of their weights (weights fixed, k-induction), and within 45 grants
-when weights change at any time (PDR). Cover tasks show that each harness
-reaches grants, releases, a bank granted again to another slot and a wait of
-the full bound. The simulation assertions that state the same properties are
+when weights change at any time (PDR). The same bound holds over pending work
+for the scheduler's grant stage with its round robin, with readiness, aborts
+and slot occupancy free in every cycle (small build, weights fixed,
+k-induction). Cover tasks show that each harness reaches grants, releases, a
+bank granted again to another slot and a wait of the full bound. The simulation assertions that state the same properties are
 `a_count_total` and `a_out_lanes_ordered` in the merge cell, `a_exclusive`
-and `a_grant_free_banks` in the bank table, and `a_grant_bound` in the round
-robin.
+and `a_grant_free_banks` in the bank table, `a_eligible_bound` in the round
+robin, and `a_grant_bound` in the grant stage. The last applies the bound to
+pending work (interface specification, section 12.2), computed from the host's
+ready, the abort and the slot occupancy rather than from the round robin's
+eligible input.
 
 ## Synthesis
 
@@ -724,22 +729,21 @@ test runner reports without failing the run.
 - The merge tree holds 245,007 flip-flops on the large build in the joined
   netlist of `make synth`, the merge network of 63 cells of 24 records of 129
   bits about 196,000 of them, more than the rest of the design together.
-- Two RTL files hold more than about 600 lines of logic and are not yet
-  split: `mhj_ht_log.sv` and `mhj_page_alloc.sv`.
 - Two proofs are left out of `make formal` because they do not finish. The
   four-lane merge cell was undecided after 40 minutes, and a bounded run of it
   checked five steps but not the sixth in 15 minutes. The large build's grant
   bound was undecided after 10 minutes.
-- The simulation assertion `a_grant_bound` of the round robin counts only at
-  grants, because the scheduler blanks eligibility in the cycle after every
-  grant. A context waits while it is eligible at every grant, which needs
-  work pending (ENABLE set and the doorbell ahead of the ring head) and a
-  slot available (interface specification, section 12.1). A context held
-  back by its own slots or by a queued completion starts its count again,
-  because the bound of section 12.2 does not apply to it. `make grant_plant`
-  shows that a planted starvation fires it in the small build's `multi_ctx`
-  test. The round robin cannot see the doorbells themselves, and its ports
-  were left as they are.
+- The grant bound over pending work (`a_grant_bound` in the grant stage) is
+  proved only on the small build with fixed weights. With weights that change,
+  and on the large build, it is checked in simulation alone. The round robin's
+  own `a_eligible_bound` counts over its eligible input, so it cannot see a
+  fault on the eligibility path. In a copy with context 1 held back from the
+  round robin whenever another context is eligible, `a_grant_bound` fails for
+  context 1 in 4 of the 13 scheduler unit tests on the large build and 4 of
+  10 on the small build, which all pass without the fault. `make grant_plant`
+  runs one of them. The top-level `multi_ctx` test on the small build passes
+  on the same copy, because its 24 jobs never keep context 1 waiting past
+  the bound, so no top-level test shows this fault.
 - A weight written during a context's turn applies from its next turn
   (interface specification, section 12.2), because the turn's length is fixed
   at its first grant. The scheduler unit test `wrr_weight_turn` checks it on
@@ -825,9 +829,10 @@ test runner reports without failing the run.
   small). Only M07,
   M08 and M44 name their killing tests; the other rows run against their
   whole suite until `run_mutants.sh --find` has named theirs, which was
-  started but not run to its end. `make grant_plant` has not yet been run to
-  its end. In one run of eight rows, four side by side, the hash table rows
-  M19, M21 and M22 were reported as survivors of their whole suites, while
+  started but not run to its end. `make grant_plant` ran to its end and
+  passed, with `a_grant_bound` failing for context 1 in the planted copy's
+  `random` test. In one run of eight rows, four side by side, the hash table
+  rows M19, M21 and M22 were reported as survivors of their whole suites, while
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.

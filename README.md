@@ -661,17 +661,16 @@ test runner reports without failing the run.
   slot (1.00 on the small build). A copy with the reservations but no cap
   gives 0.31 rows a cycle in that test, and the earlier pool stops it on its
   check that the held slot left a free block. The rate tests `rate` and
-  `rate_mix` give the same figures as with the pool of 16 blocks. The
-  top-level held-writer tests (`hold_spill`, `credit_part_hold`,
-  `credit_sort_hold` on both builds, `hold_sort` on the large one) and
-  `probe_rate_k8`, `credit_kill` and `kill_then_each` have not been run on
-  this change. The first top-level build stopped on a probe statistic of the
-  testbench that read a column reader signal the change removed. The
-  statistic now reads the fetch counters, and both top-level testbenches
-  pass Verilator's lint, but no second top-level build could be made in the
-  time available. The held-writer tests stay listed as known failures until
-  they pass. Before it, `kill_then_each` (every job within 1.3% of its rate
-  alone after a kill of each kind) and `credit_kill` passed on both builds.
+  `rate_mix` give the same figures as with the pool of 16 blocks. At the top
+  level, on the revision with the pools and before the hold checker was
+  merged, `hold_spill`, `hold_sort`, `credit_part_hold`, `credit_sort_hold`,
+  `credit_kill`, `kill_then_each` and `probe_rate_k8` (3.08) pass on the large
+  build. On the small build `credit_sort_hold`, `credit_kill` and
+  `kill_then_each` pass, while the on-chip join still stops for 524 cycles in
+  `hold_spill` and 515 in `hold_sort` (over the tests' 500) and moves no
+  column beat beside the held partitioned join in `credit_part_hold`. Those
+  three stay listed as known failures, and their cause on the small build
+  was not found.
   The three destination queues hold 14 beats each in flops, about 33,000 on
   the large build, and have not been synthesized.
 - The whole large build misses the 400 MHz clock at the slow corner before

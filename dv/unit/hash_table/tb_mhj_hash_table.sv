@@ -1395,6 +1395,121 @@ module tb_mhj_hash_table #(
     submit(cfg);
   endtask
 
+  // ===========================================================================
+  // Isolation of one slot's sweep and walks
+  // ===========================================================================
+
+  localparam int ISO_BOUND = 32;
+  localparam int CHAIN_CAP = mhj_ht_chain_pkg::slot_entries(BUILD);
+
+  bit iso_watch = 1'b0;
+  int iso_run = 0;
+  int iso_longest = 0;
+
+  // longest run of cycles in which the offered beat waits
+  always @(posedge clk) begin
+    if (rst_n && iso_watch && beat_valid && !beat_ready) begin
+      iso_run++;
+      if (iso_run > iso_longest) iso_longest = iso_run;
+    end else begin
+      iso_run = 0;
+    end
+  end
+
+  // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
+  // With the wait for the sweep, slot 0's input must keep moving. Without it,
+  // slot 1's inserts wait in the window for the sweep, and the measure must
+  // then see slot 0's input held past the bound.
+  task automatic test_iso_sweep();
+    int longest[2];
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      job_cfg_t             stream;
+      job_cfg_t             owner;
+      logic [MAX_BANKS-1:0] mask;
+      owner            = default_cfg(1, JT_INNER);
+      owner.log2       = 0;
+      owner.build_rows = 300;
+      owner.probe_rows = 100;
+      mask             = group_mask(owner.base, owner.log2);
+      for (int bump = 0; bump < 254; bump++) begin
+        bump_banks(mask);
+        if ((bank_ready & mask) != mask) $fatal(1, "bank swept before the wrap, bump %0d", bump);
+      end
+
+      stream            = default_cfg(0, JT_INNER);
+      stream.probe_rows = 8000;
+      stream.match_pct  = 25;
+      submit(stream);
+      while (probe_first_cycle[0] == 0 && !abort_all) @(negedge clk);
+      wait_cycles(20);
+
+      // measured from the wrapping bump to 20 cycles after the sweep
+      iso_longest = 0;
+      iso_watch   = 1'b1;
+      if (round == 0) begin
+        submit(owner);
+        while ((bank_ready & mask) == mask && !abort_all) @(negedge clk);
+      end else begin
+        bump_banks(mask);
+        if ((bank_ready & mask) != '0) $fatal(1, "no sweep at the wrap");
+        owner.skip_bank_wait = 1'b1;
+        submit(owner);
+      end
+      wait_banks_ready(mask);
+      wait_cycles(20);
+      iso_watch = 1'b0;
+      if (beat_q[0].size() == 0) $fatal(1, "slot 0's stream ended before the sweep did");
+      longest[round] = iso_longest;
+      wait_workers();
+    end
+
+    $display("iso_sweep: input held at most %0d cycles with the wait for the sweep, %0d without",
+             longest[0], longest[1]);
+    if (longest[0] > ISO_BOUND) $fatal(1, "input held %0d cycles by a sweep", longest[0]);
+    if (longest[1] <= ISO_BOUND) $fatal(1, "the measure did not see the hold without the wait");
+  endtask
+
+  int chain_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.u_chain.slot_held[0]) > chain_peak) begin
+      chain_peak = int'(u_dut.u_chain.slot_held[0]);
+    end
+  end
+
+  // Slot 0's probes walk one long chain, more of them than one slot may hold
+  // in the engine. Slot 1's join of short chains must still run to its end.
+  task automatic test_iso_walks();
+    job_cfg_t walker;
+    job_cfg_t other;
+    stall_pct          = 0;
+    backpressure_pct   = 0;
+    u_mem.rd_lat_min   = 100;
+    u_mem.rd_lat_max   = 200;
+    walker                 = default_cfg(0, JT_INNER);
+    walker.build_rows      = 0;
+    walker.full_key_copies = 800;
+    walker.probe_rows      = (LANES == 1) ? 30 : 70;
+    walker.match_pct       = 100;
+    walker.old_pct         = 0;
+    walker.never_pct       = 0;
+    submit(walker);
+    while (probe_first_cycle[0] == 0 && !abort_all) @(negedge clk);
+    wait_beats_sent(0);
+    wait_cycles(500);
+
+    other = chained_cfg(1, JT_INNER);
+    submit(other);
+    while (worker_busy[1] || job_q[1].size() != 0) @(negedge clk);
+    $display("iso_walks: slot 1's join ended at cycle %0d, slot 0 held up to %0d engine entries",
+             cycle, chain_peak);
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's walks ended before slot 1's join");
+    if (chain_peak != CHAIN_CAP) $fatal(1, "slot 0 held %0d entries, its limit is %0d", chain_peak,
+                                        CHAIN_CAP);
+  endtask
+
   // A probe stream into a large table with no stalls and no backpressure.
   task automatic test_throughput();
     job_cfg_t cfg;
@@ -1951,6 +2066,8 @@ module tb_mhj_hash_table #(
       "ht_same_cycle_hazard": test_same_cycle_hazard();
       "scan_kill_waiting":    test_scan_kill_waiting();
       "scan_empty":           test_scan_empty();
+      "iso_sweep":            test_iso_sweep();
+      "iso_walks":            test_iso_walks();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();

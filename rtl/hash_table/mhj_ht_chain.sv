@@ -138,8 +138,9 @@ module mhj_ht_chain
   assign scan_ask = scan_alloc_req && slot_accepted(accept_r, scan_alloc_tag.slot);
 
   // Semi and anti walks are only needed when the bucket gave no match.
-  assign o_walk_ready = i_rst_n && alloc_avail_r && slot_accepted(accept_r, i_walk.tag.slot) &&
-      !(scan_ask && scan_turn_r);
+  assign o_walk_ready = i_rst_n && alloc_avail_r && slot_accepted(
+      accept_r, i_walk.tag.slot
+  ) && !(scan_ask && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
       !(i_walk.matched && i_walk.join_type inside {mhj_pkg::JT_SEMI, mhj_pkg::JT_ANTI});
@@ -513,9 +514,9 @@ module mhj_ht_chain
   typedef logic [ENTRY_W:0] held_t;
   localparam held_t HELD_CAP = held_t'(CAP);
 
-  held_t            slot_held    [SLOTS];
-  logic [SLOTS-1:0] scan_busy;
-  logic [SLOTS-1:0] slot_quiet;
+  held_t             slot_held  [SLOTS];
+  logic  [SLOTS-1:0] scan_busy;
+  logic  [SLOTS-1:0] slot_quiet;
 
   // Entries held a slot, counting this cycle's allocation and still counting
   // this cycle's frees, so the registered accept never lets a slot past CAP.

@@ -190,15 +190,15 @@ module mhj_ht_out
   // A credit is taken at grant and returned when the result leaves its queue or
   // turns out to carry no pair. The issue enable lags one cycle behind the
   // count, so it asks for two credits where one would do.
-  credit_t               credit_r          [LANES];
-  logic                  credit_ok_r;
-  walk_credit_t          walk_credit_r     [LANES];
-  logic      [LANES-1:0] walk_push;
-  logic      [LANES-1:0] walk_pop;
-  chain_walk_t           walk_pop_walk     [LANES];
-  walk_credit_t          slot_places_r     [LANES] [SLOTS];
-  walk_credit_t          slot_places_nxt   [LANES] [SLOTS];
-  logic      [SLOTS-1:0] slot_credit_ok_r;
+  credit_t                  credit_r         [LANES];
+  logic                     credit_ok_r;
+  walk_credit_t             walk_credit_r    [LANES];
+  logic         [LANES-1:0] walk_push;
+  logic         [LANES-1:0] walk_pop;
+  chain_walk_t              walk_pop_walk    [LANES];
+  walk_credit_t             slot_places_r    [LANES] [SLOTS];
+  walk_credit_t             slot_places_nxt  [LANES] [SLOTS];
+  logic         [SLOTS-1:0] slot_credit_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,7 +285,7 @@ module mhj_ht_out
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_walk_queue
     walk_mask_t  held_r;
-    chain_walk_t walk_r    [WALK_DEPTH];
+    chain_walk_t walk_r   [WALK_DEPTH];
     walk_mask_t  live;
     walk_mask_t  ready;
     walk_mask_t  leave;
@@ -581,8 +581,9 @@ module mhj_ht_out
     assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_push[lane] |-> !walk_queue_full[lane]);
 
     a_walk_accepted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        walk_head_valid[lane] |-> slot_flag(i_walk_accept, walk_head[lane].tag.slot));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_head_valid[lane] |-> slot_flag(
+        i_walk_accept, walk_head[lane].tag.slot
+    ));
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_places
       a_slot_places :

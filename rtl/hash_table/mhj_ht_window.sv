@@ -13,9 +13,9 @@ module mhj_ht_window
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                 [LANES-1:0] i_alloc_valid,
-    input  lookup_t                          i_alloc       [LANES],
+    input  lookup_t                          i_alloc         [LANES],
     output logic                             o_room,
-    input  mhj_pkg::slot_state_t             i_slot_state  [SLOTS],
+    input  mhj_pkg::slot_state_t             i_slot_state    [SLOTS],
     input  logic                 [SLOTS-1:0] i_slot_clear,
     input  logic                 [BANKS-1:0] i_bank_hold,
     input  logic                 [SLOTS-1:0] i_spill_ok,
@@ -23,11 +23,11 @@ module mhj_ht_window
     input  logic                             i_credit_ok,
     input  logic                 [SLOTS-1:0] i_slot_credit_ok,
     output logic                 [LANES-1:0] o_grant_lane,
-    output mhj_pkg::slot_t                   o_grant_slot  [LANES],
+    output mhj_pkg::slot_t                   o_grant_slot    [LANES],
     output logic                 [LANES-1:0] o_port_valid,
-    output lookup_t                          o_port        [LANES],
+    output lookup_t                          o_port          [LANES],
     output logic                 [BANKS-1:0] o_bank_valid,
-    output port_t                            o_bank_port   [BANKS],
+    output port_t                            o_bank_port     [BANKS],
     output logic                 [SLOTS-1:0] o_slot_busy
 );
 

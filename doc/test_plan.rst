@@ -378,10 +378,11 @@ slot from closing the table's input. They are listed below.
    * - ``iso_walks``
      - Slot 0 probes a chain of 800 equal keys with 70 matching probes (30
        on the small build), more than one slot's engine entries and within
-       its walk queue places, and slot 1 then runs a join of its own with
-       short chains. Slot 1's join must complete and be checked while slot 0
-       still has walks in the engine, and slot 0 may never hold more engine
-       entries than its limit
+       its walk queue places, and slot 1 then runs a join whose chains are
+       one node long. Slot 1's join must complete and be checked while slot
+       0 still has walks in the engine, no walk of slot 1 may wait more than
+       1,000 cycles with none of slot 1's walks entering the engine, and
+       slot 0 must reach its entry limit and never pass it
 
 3.6 Sizes
 ---------

@@ -1471,23 +1471,51 @@ module tb_mhj_hash_table #(
     if (longest[1] <= ISO_BOUND) $fatal(1, "the measure did not see the hold without the wait");
   endtask
 
-  int chain_peak = 0;
+  // A walk of slot 1 that waits longer than this for the engine waits for
+  // slot 0's long walks to end, not for slot 1's own one-node walks.
+  localparam int WALK_WAIT_BOUND = 1000;
 
-  always @(posedge clk) begin
-    if (rst_n && int'(u_dut.u_chain.slot_held[0]) > chain_peak) begin
-      chain_peak = int'(u_dut.u_chain.slot_held[0]);
+  int chain_peak = 0;
+  int walk_queued = 0;
+  int walk_wait = 0;
+  int walk_longest = 0;
+  int walk_pushed = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      walk_queued = 0;
+      walk_wait   = 0;
+    end else begin
+      if (int'(u_dut.u_chain.slot_held[0]) > chain_peak) begin
+        chain_peak = int'(u_dut.u_chain.slot_held[0]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (u_dut.u_out.walk_push[lane] && u_dut.u_out.merged_walk[lane].tag.slot == 1) begin
+          walk_queued++;
+          walk_pushed++;
+        end
+      end
+      if (u_dut.walk_valid && u_dut.walk_ready && u_dut.walk.tag.slot == 1) begin
+        walk_queued--;
+        walk_wait = 0;
+      end else if (walk_queued > 0) begin
+        walk_wait++;
+        if (walk_wait > walk_longest) walk_longest = walk_wait;
+      end else begin
+        walk_wait = 0;
+      end
     end
   end
 
   // Slot 0's probes walk one long chain, more of them than one slot may hold
-  // in the engine. Slot 1's join of short chains must still run to its end.
+  // in the engine. Slot 1's walks of one node each must still find entries.
   task automatic test_iso_walks();
     job_cfg_t walker;
     job_cfg_t other;
-    stall_pct          = 0;
-    backpressure_pct   = 0;
-    u_mem.rd_lat_min   = 100;
-    u_mem.rd_lat_max   = 200;
+    stall_pct              = 0;
+    backpressure_pct       = 0;
+    u_mem.rd_lat_min       = 100;
+    u_mem.rd_lat_max       = 200;
     walker                 = default_cfg(0, JT_INNER);
     walker.build_rows      = 0;
     walker.full_key_copies = 800;
@@ -1500,14 +1528,27 @@ module tb_mhj_hash_table #(
     wait_beats_sent(0);
     wait_cycles(500);
 
-    other = chained_cfg(1, JT_INNER);
+    other             = default_cfg(1, JT_INNER);
+    other.log2        = 0;
+    other.bucket_bits = 5;
+    other.max_fill    = 2 * WAYS;
+    other.build_rows  = 300;
+    other.probe_rows  = 300;
+    other.match_pct   = 60;
+    other.old_pct     = 0;
+    walk_longest      = 0;
+    walk_pushed       = 0;
     submit(other);
     while (worker_busy[1] || job_q[1].size() != 0) @(negedge clk);
-    $display("iso_walks: slot 1's join ended at cycle %0d, slot 0 held up to %0d engine entries",
-             cycle, chain_peak);
+    $display(
+        "iso_walks: slot 1's join ended at cycle %0d, its %0d walks waited at most %0d cycles for the engine, slot 0 held up to %0d entries",
+        cycle, walk_pushed, walk_longest, chain_peak);
     if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's walks ended before slot 1's join");
-    if (chain_peak != CHAIN_CAP) $fatal(1, "slot 0 held %0d entries, its limit is %0d", chain_peak,
-                                        CHAIN_CAP);
+    if (walk_pushed == 0) $fatal(1, "slot 1 queued no walk");
+    if (walk_longest > WALK_WAIT_BOUND) $fatal(1, "a walk of slot 1 waited %0d cycles", walk_longest);
+    if (chain_peak != CHAIN_CAP) begin
+      $fatal(1, "slot 0 held %0d entries, its limit is %0d", chain_peak, CHAIN_CAP);
+    end
   endtask
 
   // A probe stream into a large table with no stalls and no backpressure.

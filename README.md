@@ -149,6 +149,8 @@ The figures below were measured by the testbenches named in the last column.
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
+| Longest run of cycles in which another slot's input beat waits while a slot's bank group sweeps after a wrapping bump | at most 32 cycles | 3 large build, 0 small build; 228 and 234 when the owner's beats are sent during the sweep | `make test` (hash table `iso_sweep`) |
+| Longest wait of one slot's one-node walks for the chain engine while another slot's 70 probes (30 small) walk one 200-node chain | none | 93 cycles large build, 346 small build, with the walker at its limit of 52 (24) entries; 49,706 on the large build with the limit removed in a copy | `make test` (hash table `iso_walks`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 | `make test` (run generator `throughput`) |
@@ -419,13 +421,19 @@ test runner reports without failing the run.
   with their bounds in the architecture, section 13, together with the hold
   vectors each shared stage is to drive and the top-level checker that adds
   one event's holds along a stream's path. Neither is built yet, and the
-  tests that need them (`iso_split_plant`, `iso_sweep`) are not written. The
-  same reading of the RTL found a fault that those tests will show: a bump
-  that wraps a bank's generation starts a 256-cycle sweep while the owner's
-  lookups can already reach the dispatch window, where they fill its places
-  and stop every slot's input for up to about 180 cycles at 50 cycles of
-  memory latency. The specified change is that the owner sends no lookup
-  before its group is swept (architecture, section 8.1).
+  top-level tests that need them (`iso_split_plant`, `iso_sweep`) are not
+  written. A bump that wraps a bank's generation used to start a 256-cycle
+  sweep while the owner's lookups could already reach the dispatch window,
+  where they filled its places and stopped every slot's input. A job's
+  sequencer now sends its build command, or a partition's read commands, only
+  once the job-end controller reports its bank group swept (architecture,
+  section 8.1). The hash table's own `iso_sweep` plays the sequencer's part:
+  another slot's input waits at most 3 cycles in a row through a wrapping
+  sweep on the large build and 0 on the small, against 228 and 234 cycles
+  when the owner's beats are sent during the sweep. The top-level form, a
+  partitioned join of fan-out 256 and 255 one-bank joins beside a probe
+  stream, was not written, so the wait is covered at the top only by the
+  sequencer's assertion `a_build_swept` in every join test.
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Every abort reclaims
@@ -580,13 +588,25 @@ test runner reports without failing the run.
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.
-- One context's chain walks can close the hash table's input to every slot.
-  A walk of 64 probes down a chain of 2,000 equal keys fills the chain
-  engine's 64 entries, and its later walks wait in the table's walk queues,
-  which share one credit across lanes, so no other slot's lookup enters
-  (118,179 of 147,600 cycles in `id_floors` on the large build) and the other
-  contexts' column streams stop behind the key normalizer. The walk queues
-  need a credit a slot or a bound on one slot's queued walks.
+- One slot's chain walks are limited to 52 of the chain engine's 64 entries
+  (24 of 32 on the small build) and to 8 of the 12 places of each lane's walk
+  queue, and a queued walk leaves whenever the engine accepts its slot
+  (architecture, section 8.3). Before this change one walk of 64 probes down
+  a chain of 2,000 equal keys filled the engine, and the walks queued behind
+  it held the one walk credit of every lane, so no slot's lookup entered the
+  table (118,179 of 147,600 cycles in `id_floors` on the large build). The
+  hash table's `iso_walks` runs a slot whose 70 probes (30 on the small
+  build) walk one 200-node chain beside a join whose walks read one node: the
+  walker holds exactly its 52 (24) entries, and the other slot's walks wait
+  at most 93 (346) cycles for the engine. With the entry limit
+  removed in a copy of the tree, the same test sees a wait of 49,706
+  cycles on the large build and fails. A slot whose waiting walks need more
+  than its entries and its 8 places in each lane still leaves its later
+  lookups in the dispatch window, where they fill it until its walks end
+  (64 probes of one key on the small build, for example). No change is
+  specified for that case. The walk queues hold 12 places a lane in flops
+  instead of 8 (about 3,200 more flip-flops on the large build), which has
+  not been synthesized.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

@@ -598,13 +598,12 @@ test runner reports without failing the run.
   hash table's `iso_walks` runs a slot whose 70 probes (30 on the small
   build) walk one 200-node chain beside a join whose walks read one node: the
   walker holds exactly its 52 (24) entries, and the other slot's walks wait
-  at most 93 (346) cycles for the engine. With the entry limit
-  removed in a copy of the tree, the same test sees a wait of 49,706
-  cycles on the large build and fails. A slot whose waiting walks need more
-  than its entries and its 8 places in each lane still leaves its later
-  lookups in the dispatch window, where they fill it until its walks end
-  (64 probes of one key on the small build, for example). No change is
-  specified for that case. The walk queues hold 12 places a lane in flops
+  at most 93 (346) cycles for the engine. With the entry limit removed in a
+  copy of the tree, the same test sees a wait of 49,706 cycles on the large
+  build and fails. A slot whose waiting walks need more than its entries and
+  its 8 places in each lane still leaves its later lookups in the dispatch
+  window, where they fill it until its walks end (64 probes of one key on the
+  small build, for example). No change is specified for that case. The walk queues hold 12 places a lane in flops
   instead of 8 (about 3,200 more flip-flops on the large build), which has
   not been synthesized.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of

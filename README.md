@@ -488,25 +488,22 @@ test runner reports without failing the run.
   below 3.5. At 54 it gives 3.58 to 3.60 (`rate_port_random`,
   `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
   gave 3.52 to 3.61. The top-level sort rate tests were not run again. The
-  top-level test `id_floors` fails on both builds. On the large build the
-  chain walk of its first round (2,000 equal keys, 64 probes) holds all 64
-  chain engine entries for about 140,000 cycles. Walks that arrive later wait
-  in the hash table's walk queues, and the walk credits they hold keep the
-  table's issue enable low for every slot (118,179 of 147,600 measured
-  cycles). The key normalizer's one output then holds every column stream,
-  so the joins, the partitioned join and the sort's run generation on the
-  other contexts stop, and no cycle has both the chain engine and the merge
-  tree active. No client waited more than 8 cycles below its floor or held
+  top-level test `id_floors` failed on both builds before one slot's walks
+  were limited (see the walk limits below), and it has not been run since.
+  On the large build the chain walk of its first round (2,000 equal keys, 64
+  probes) held all 64 chain engine entries for about 140,000 cycles. Walks
+  that arrived later waited in the hash table's walk queues, and the walk
+  credits they held kept the table's issue enable low for every slot
+  (118,179 of 147,600 measured cycles), so the joins, the partitioned join
+  and the sort's run generation on the other contexts stopped behind the key
+  normalizer. No client waited more than 8 cycles below its floor or held
   more than its cap. The interface specification promises the floor only to
   a client that raises a request, so the test's demand for 40 grants of each
-  victim during the walk goes beyond it, while the stall itself is a
-  starvation across contexts in the hash table, outside the memory port. On
-  the small build the walk's 1,024 rows take two of the four banks and the
-  other join's 2,000 rows need a group of four, so that join waits for banks
-  until the walk ends and the test cannot measure as written. There the
-  walk's 64 probes also exceed the 32 chain engine entries, and its own
-  queued walks hold the table's input for 89,612 of the first 100,000
-  cycles.
+  victim during the walk goes beyond it. On the small build the walk's 1,024
+  rows take two of the four banks and the other join's 2,000 rows need a
+  group of four, so that join waits for banks until the walk ends and the
+  test cannot measure as written. The walk's 64 probes there also exceed
+  one slot's 24 engine entries and 8 walk queue places.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and
@@ -603,9 +600,14 @@ test runner reports without failing the run.
   build and fails. A slot whose waiting walks need more than its entries and
   its 8 places in each lane still leaves its later lookups in the dispatch
   window, where they fill it until its walks end (64 probes of one key on the
-  small build, for example). No change is specified for that case. The walk queues hold 12 places a lane in flops
-  instead of 8 (about 3,200 more flip-flops on the large build), which has
-  not been synthesized.
+  small build, for example). No change is specified for that case. The walk
+  queues hold 12 places a lane in flops instead of 8 (about 3,200 more
+  flip-flops on the large build), which has not been synthesized. The entry
+  limit costs the hash table's own chained probe stream about 1%
+  (`build_rate`, seeds 58, 91 and 92: 2.91, 2.92 and 2.95 probes a cycle at
+  52 entries against 2.94, 2.95 and 2.98 without a limit). The top-level
+  `probe_rate_k8` (3.25 probes a cycle before the change, against 3.0) and
+  the other top-level join and chain tests have not been run on this change.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

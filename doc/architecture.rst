@@ -533,14 +533,14 @@ table to the others are listed below.
      - 64
      - 32
    * - Engine entries one slot may hold (walks and log scan reads)
-     - 52
+     - 60
      - 24
 
 The window issues a lookup only while its slot holds fewer than eight places
 in every lane, so a slot's grants stop and the others' go on. A walk queue is
 not kept in order. The engine takes any queued walk whose slot holds fewer
 entries than its limit, because the walks of one probe stream are independent
-and their results form a multiset. A slot whose long walks hold all 52 of its
+and their results form a multiset. A slot whose long walks hold all 60 of its
 entries therefore keeps at most eight places in each queue, and the walks
 and lookups of other slots still enter. A slot with more waiting walks than
 that leaves the rest of its lookups in the dispatch window, where they can

@@ -304,7 +304,7 @@ findings are listed below.
        147,600 cycles), the key normalizer's output stalls, and the other
        contexts' column reads and merge passes stop
      - High
-     - One slot holds at most 52 of the 64 engine entries (24 of 32 on the
+     - One slot holds at most 60 of the 64 engine entries (24 of 32 on the
        small build) and at most 8 of the 12 places of each lane's walk
        queue, and a queued walk leaves whenever the engine accepts its slot
        (architecture, section 8.3). A slot with more waiting walks than that

@@ -1677,7 +1677,7 @@ at a partition restart. The job sends no build or partition read command
 before its group is swept, so a sweep holds no other context's lookups.
 
 Chain walks are not events, but they share the hash table's chain engine and
-walk queues. One context's walks hold at most 52 of the 64 engine entries (24
+walk queues. One context's walks hold at most 60 of the 64 engine entries (24
 of 32 on the small build) and at most 8 of the 12 places of each lane's walk
 queue (architecture, section 8.3). A walk down a long chain therefore does not
 stop the lookups and walks of other contexts while its own stay within these

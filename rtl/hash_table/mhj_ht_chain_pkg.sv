@@ -30,7 +30,7 @@ package mhj_ht_chain_pkg;
   // Entries one slot may hold, walks and scan reads together. The rest stay
   // free for other slots, so one slot's long walks cannot close the engine.
   function automatic int slot_entries(mhj_pkg::build_e build);
-    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 52;
+    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 60;
   endfunction
 
   // Entries one log scan may hold at a time. A node read holds its entry

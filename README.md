@@ -150,7 +150,7 @@ The figures below were measured by the testbenches named in the last column.
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.58 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
 | Longest run of cycles in which another slot's input beat waits while a slot's bank group sweeps after a wrapping bump | at most 32 cycles | 3 large build, 0 small build; 228 and 234 when the owner's beats are sent during the sweep | `make test` (hash table `iso_sweep`) |
-| Longest wait of one slot's one-node walks for the chain engine while another slot's 70 probes (30 small) walk one 200-node chain | none | 93 cycles large build, 346 small build, with the walker at its limit of 52 (24) entries; 49,706 on the large build with the limit removed in a copy | `make test` (hash table `iso_walks`) |
+| Longest wait of one slot's one-node walks for the chain engine while another slot's 70 probes (30 small) walk one 200-node chain | none | 472 cycles large build, 346 small build, with the walker at its limit of 60 (24) entries; 49,706 on the large build with the limit removed in a copy | `make test` (hash table `iso_walks`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 | `make test` (run generator `throughput`) |
@@ -585,7 +585,7 @@ test runner reports without failing the run.
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.
-- One slot's chain walks are limited to 52 of the chain engine's 64 entries
+- One slot's chain walks are limited to 60 of the chain engine's 64 entries
   (24 of 32 on the small build) and to 8 of the 12 places of each lane's walk
   queue, and a queued walk leaves whenever the engine accepts its slot
   (architecture, section 8.3). Before this change one walk of 64 probes down
@@ -594,20 +594,24 @@ test runner reports without failing the run.
   table (118,179 of 147,600 cycles in `id_floors` on the large build). The
   hash table's `iso_walks` runs a slot whose 70 probes (30 on the small
   build) walk one 200-node chain beside a join whose walks read one node: the
-  walker holds exactly its 52 (24) entries, and the other slot's walks wait
-  at most 93 (346) cycles for the engine. With the entry limit removed in a
+  walker holds exactly its 60 (24) entries, and the other slot's walks wait
+  at most 472 (346) cycles for the engine. With the entry limit removed in a
   copy of the tree, the same test sees a wait of 49,706 cycles on the large
   build and fails. A slot whose waiting walks need more than its entries and
   its 8 places in each lane still leaves its later lookups in the dispatch
   window, where they fill it until its walks end (64 probes of one key on the
   small build, for example). No change is specified for that case. The walk
   queues hold 12 places a lane in flops instead of 8 (about 3,200 more
-  flip-flops on the large build), which has not been synthesized. The entry
-  limit costs the hash table's own chained probe stream about 1%
-  (`build_rate`, seeds 58, 91 and 92: 2.91, 2.92 and 2.95 probes a cycle at
-  52 entries against 2.94, 2.95 and 2.98 without a limit). The top-level
-  `probe_rate_k8` (3.25 probes a cycle before the change, against 3.0) and
-  the other top-level join and chain tests have not been run on this change.
+  flip-flops on the large build), which has not been synthesized. A limit of
+  52 entries, the chain read cap of the memory port, was tried first. It cut
+  `probe_rate_k8` from 3.25 to 3.06 probes a cycle, because an entry is held
+  from the walk's start to its last result, longer than its read ID, and the
+  hash table's own chained probe stream (`build_rate`, seeds 58, 91 and 92)
+  gave 2.91, 2.92 and 2.95 probes a cycle against 2.94, 2.95 and 2.98
+  without a limit. At 60 entries `build_rate` gives 2.94, 2.93 and 2.96.
+  `probe_rate_k8` has not been run at 60 entries.
+  The top-level join and chain tests were run on the limit of 52 only, and
+  none on the small build.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

@@ -488,9 +488,14 @@ test runner reports without failing the run.
   below 3.5. At 54 it gives 3.58 to 3.60 (`rate_port_random`,
   `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
   gave 3.52 to 3.61. The top-level sort rate tests were not run again. The
-  top-level test `id_floors` failed on both builds before one slot's walks
-  were limited (see the walk limits below), and it has not been run since.
-  On the large build the chain walk of its first round (2,000 equal keys, 64
+  top-level test `id_floors` fails on both builds. With one slot's walks
+  limited (see the walk limits below, run at the first limit of 52 entries)
+  the large build reaches its measure after 40,200 cycles, with 92 column,
+  73 partition and 57 result grants while every heavy client was active, and
+  the table's issue credit low on 10,904 cycles. It then fails on the merge
+  read client, which waited 65 cycles below its floor of 1 against the
+  limit of 8, a wait in the memory port that was not investigated. Before
+  the walk limits the chain walk of its first round (2,000 equal keys, 64
   probes) held all 64 chain engine entries for about 140,000 cycles. Walks
   that arrived later waited in the hash table's walk queues, and the walk
   credits they held kept the table's issue enable low for every slot
@@ -610,8 +615,9 @@ test runner reports without failing the run.
   gave 2.91, 2.92 and 2.95 probes a cycle against 2.94, 2.95 and 2.98
   without a limit. At 60 entries `build_rate` gives 2.94, 2.93 and 2.96.
   `probe_rate_k8` has not been run at 60 entries.
-  The top-level join and chain tests were run on the limit of 52 only, and
-  none on the small build.
+  The top-level `join_types`, `equal_keys`, `chain_dr2` and `chain_abort`
+  passed on the large build at the limit of 52 and were not run at 60, and
+  no top-level test was run on the small build.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

@@ -143,7 +143,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.25 with 8-byte keys (met, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency | 3.0 | 3.08 with 8-byte keys (met, 3.25 before one slot's walks were limited, 3.27 before destination credits); 2.69 with 12-byte, 2.35 with 16-byte, 2.64 as a full outer join counted to its last output write, outer scan included (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.27 random (missed, read 0.80, write 0.82), 3.87 all-equal (met, read 0.93, write 0.97), 3.87 presorted (met, read 0.93, write 0.97); 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.73 random, 3.73 equal, 3.66 presorted (3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -357,7 +357,8 @@ Each line names a feature not built, a missed or unmeasured target, or a weaknes
 with its reason. Tests that fail are listed in `dv/known_failures.txt`, which the
 test runner reports without failing the run.
 
-- The probe target is met with 8-byte keys (3.25 probes a cycle) and missed
+- The probe target is met with 8-byte keys (3.08 probes a cycle, down from
+  3.25 since one slot's walks were limited, see below) and missed
   with 12- and 16-byte keys (2.69 and 2.35) and as a full outer join (2.64)
   (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after a second
   attempt (chain read credits raised from 40 to 52, the log scan run beside
@@ -613,8 +614,10 @@ test runner reports without failing the run.
   from the walk's start to its last result, longer than its read ID, and the
   hash table's own chained probe stream (`build_rate`, seeds 58, 91 and 92)
   gave 2.91, 2.92 and 2.95 probes a cycle against 2.94, 2.95 and 2.98
-  without a limit. At 60 entries `build_rate` gives 2.94, 2.93 and 2.96.
-  `probe_rate_k8` has not been run at 60 entries.
+  without a limit. At 60 entries `build_rate` gives 2.94, 2.93 and 2.96, but
+  `probe_rate_k8` still gives only 3.08, so most of the loss from 3.25 comes
+  from another part of the change (the walk queues without order, the eight
+  places a slot or the wait for the sweep), which was not found.
   The top-level `join_types`, `equal_keys`, `chain_dr2` and `chain_abort`
   passed on the large build at the limit of 52 and were not run at 60, and
   no top-level test was run on the small build.

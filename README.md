@@ -183,7 +183,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, with the AXI read channel's beats a cycle over the probe phase | 3.0 | 3.08 with 8-byte keys (met, read 0.79; 3.25 before the read ID floors); 2.60 with 12-byte (read 0.84), 2.29 with 16-byte (read 0.87), 2.53 as a full outer join counted to its last output write, outer scan included, read 0.71, measured before the log scan read in bursts (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, with the AXI read channel's beats a cycle over the probe phase | 3.0 | 3.08 with 8-byte keys (met, read 0.79; 3.25 before the read ID floors); 2.60 with 12-byte (read 0.84), 2.29 with 16-byte (read 0.87), 2.49 as a full outer join counted to its last output write, outer scan included, with the log scan read in bursts (2.53, read 0.71, before the bursts) (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.83 random (met, read 0.94, write 0.96), 3.89 all-equal (met, read 0.93, write 0.97), 3.89 presorted (met, read 0.93, write 0.97); 3.27 random, 3.87 equal and presorted under the earlier merge read cap of 60, before the ID floors and the fetch change; 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.69 random, 3.76 equal, 3.77 presorted (3.73, 3.73 and 3.66 before the fetch change, 3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -549,20 +549,19 @@ test runner reports without failing the run.
   one a node in flight for about 230 cycles. Before the bursts the log scan
   of 763 nodes in `probe_rate_full` took 4,574 cycles and the bucket scan
   1,026, both started when the probe stream had left the hash table.
-  The bursts leave this bound as it was, and `probe_rate_full` and the
-  top-level outer join tests have not been run with them (see the next
-  item). Reading the log takes at least 1,526 cycles of the read channel,
+  The bursts leave this bound as it was. With them `probe_rate_full` gives
+  2.49 on the large build and 0.94 on the small (2.53 and 0.95 before).
+  Reading the log takes at least 1,526 cycles of the read channel,
   so a faster scan alone would bring the full outer join to about 2.8
   probes a cycle at the 8-byte probe rate.
 - The log scan in bursts was tested by the chain engine's and the hash
   table's unit suites on both builds. The chain engine's read model checks
   burst size, alignment, page crossing, the log bounds and at most five scan
   reads outstanding (two on the small build), and its test `scan_kill`
-  kills full outer joins while their scans have bursts outstanding. No
-  top-level test has been run with it, because no top-level build could be
-  made in the time available. The burst logic is
-  idle unless a right or full outer join scans, so inner join figures are
-  unchanged by it. The change has not had a design review.
+  kills full outer joins while their scans have bursts outstanding. At the
+  top level, before the walk limits and the hold checker were merged,
+  `join_types`, `chain_dr4`, `chain_slverr`, `chain_match_bytes` and
+  `part_outer_dr4` pass on both builds with the bursts. The change has not had a design review.
 - The small build reaches 0.99 probes a cycle against one with 8-, 12- and
   16-byte keys, and 0.95 as a full outer join. The measured window starts at
   the first probe column read and ends at the last output write. On the

@@ -621,8 +621,13 @@ test runner reports without failing the run.
   holds of the slot's active job were added to it, and a job end stayed open
   across the following zero-row jobs, which issue no column command. The
   windows now end when the shadow's tables are loaded and at the next job's
-  end request. This change has not been run on the top level yet, and the
-  small build has not been run with the checker. The counts include cycles in which another slot waits for
+  end request. With that change, in one run of the CI list of both builds
+  before the walk limits were merged, `iso_diff` still stopped on
+  `a_iso_hold` at 33 on the large build, and `multi_ctx` stopped on it at 33
+  for a shadow load of slot 2 charged on slot 3, so `multi_ctx` is listed as
+  a known failure on the large build. Whether these are holds or cycles the
+  other slot waited for its own reasons was not found. The other CI tests of
+  both builds passed the checker in that run. The counts include cycles in which another slot waits for
   its own reasons within 16 cycles of a one-cycle hold, so a count near 32
   (`iso_part`) does not by itself show a long hold. Descriptor and table
   reads delivered by the reorder buffer are not flagged, and the key

@@ -199,7 +199,7 @@ The figures below were measured by the testbenches named in the last column.
 | Partition spill records a cycle, 200-cycle latency | none | 0.97 large build, 0.53 small build | `make regress` (top `part_rate`) |
 | Partition read-back rows a cycle, 200-cycle latency | none | 2.00 large build, 0.99 small build | `make test` (partition reader `rate`) |
 | Partition loop cycles with every partition empty, three-cycle lookup latency | none | 516 for 256 partitions (large build), 132 for 64 (small build) | `make test` (partition sequencer `loop_cost`) |
-| Largest count of the isolation hold checker for one event on another context (architecture, section 13.6) | at most 32 cycles | large build: 7 `iso_commit`, 9 `iso_abort` (fails on a stage bound, see known issues), 32 `iso_part`, 9 `abort_reclaim`, 17 `abort_spill`; `iso_diff` stopped on `a_iso_hold` at 33; small build not yet run | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
+| Largest count of the isolation hold checker for one event on another context (architecture, section 13.6) | at most 32 cycles | large build: 7 `iso_commit`, 9 `iso_abort` (fails on a stage bound, see known issues), 32 `iso_part`, 9 `abort_reclaim`, 17 `abort_spill`; `iso_diff` and `multi_ctx` stopped on `a_iso_hold` at 33; small build: 0 `iso_commit`, 0 `abort_reclaim`, the others not yet run | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Longest run of cycles in which no other context moves an AXI beat, near a commit or abort (the longest such run away from events in parentheses), printed beside the checker and not judged | none | large build: 64 (106) `iso_commit`, 40 (111) `iso_abort`, 91 (303) `iso_part`, 68 (226) `abort_reclaim`, 66 (137) `abort_spill`; small build, before the checker: 229 (167), 53 (84), 261 (303), 178 (398), 211 (220) in the same order | `make test` (top `iso_commit`, `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Largest rise of another context's beat delay charged to one event, against a rerun without context 0's six zero-row commits and two aborts | at most 32 cycles | large build 389 (abort in build), commits 4 to 93; small build 211 (abort in probe), commits 2 each (missed, see known issues) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write | within 512 cycles | large build: build 80, probe 28, chain walk 31, run generation 27, merge pass 28, partition spill 27 and 28, six join aborts beside streams 27 to 83; small build: build 111, probe 31, chain walk 31, run generation 27, merge pass 27, partition spill 27 and 28, beside streams 27 to 191 | `make test` (top `abort_reclaim`), `make regress` (top `chain_abort`, `abort_spill`, `iso_abort`, `iso_part`) |

@@ -579,9 +579,7 @@ The scan holds at most five groups (two on the small build), and a group
 counts against it until the last of its nodes has been processed. It
 therefore holds at most 40 engine entries and five read IDs (16 and two on
 the small build), well within the chain engine's read cap. The entries, not
-the read IDs, bound the scan to about 40 nodes in flight. A burst counts all
-its nodes against the slot's limit of engine entries (section 8.3), so a
-burst is started only while the slot has room for all of them.
+the read IDs, bound the scan to about 40 nodes in flight.
 
 The bucket scan enters the dispatch window LANES buckets at a time and takes
 every other cycle of the window's write port while input beats wait, so a

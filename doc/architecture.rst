@@ -525,43 +525,6 @@ a later node sets the node's match bytes with one strobed write. Semi joins
 stop at the first match, and anti joins decide after the whole chain. The
 scan of section 8.4 reads the log through the same engine.
 
-A walk waits for the engine in the walk queue of the lane that issued its
-lookup, and the engine takes one walk a cycle. A lookup takes a place in that
-queue when it issues and gives it back when its bank result carries no walk,
-or when its walk enters the engine. The window issues a lookup only while its
-lane has two free places. The sizes that keep one slot from closing the
-table to the others are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Limit
-     - Large
-     - Small
-   * - Places of each lane's walk queue
-     - 12
-     - 12
-   * - Places one slot may hold in a lane's walk queue
-     - 8
-     - 8
-   * - Chain engine entries
-     - 64
-     - 32
-   * - Engine entries one slot may hold (walks and log scan reads)
-     - 60
-     - 24
-
-The window issues a lookup only while its slot holds fewer than eight places
-in every lane, so a slot's grants stop and the others' go on. A walk queue is
-not kept in order. The engine takes any queued walk whose slot holds fewer
-entries than its limit, because the walks of one probe stream are independent
-and their results form a multiset. A slot whose long walks hold all 60 of its
-entries therefore keeps at most eight places in each queue, and the walks
-and lookups of other slots still enter. A slot with more waiting walks than
-that leaves the rest of its lookups in the dispatch window, where they can
-still fill its twelve places (section 13.4).
-
 8.4 Outer scan
 --------------
 
@@ -923,7 +886,8 @@ longest such run for one cause of one event, in cycles.
      - Sweep of a bank of s
      - sweep
      - 0
-     - The owner sends no lookup before its banks are swept (section 8.1)
+     - The owner sends no lookup before its banks are swept (section 8.1).
+       The RTL as built holds up to 256 cycles (section 13.5)
    * - Page allocator list sequencer (``mhj_page_alloc``)
      - Page release of s
      - pages
@@ -1006,7 +970,7 @@ stream's path are listed below.
      - cmd, kill (issue, window), sweep, pages, list (own chain log draws,
        and draws of a slot whose inserts fill the window), flush, cpl
      - 21
-     - Unbounded (dest)
+     - Unbounded (dest), about 180 at a wrapping grant bump (sweep)
    * - Partitioned join, sides
      - cmd, kill (issue), pages and list (partitioner draws), cpl
      - 19
@@ -1014,7 +978,7 @@ stream's path are listed below.
    * - Partitioned join, read-back
      - kill (window), sweep, pages and list (chain log draws), flush, cpl
      - 16
-     - 16
+     - About 125 at a wrapping restart bump (sweep)
    * - Sort, run generation
      - cmd, kill (issue), pages and list (run writer draws), cpl
      - 19
@@ -1027,8 +991,8 @@ stream's path are listed below.
    * - Chain walk
      - kill (window), cpl
      - 6
-     - Unbounded (dest), through the window once the walks in flight have
-       ended
+     - Unbounded (dest), about 180 (sweep), both through the window once
+       the walks in flight have ended
 
 13.4 Waits before a job starts
 ------------------------------
@@ -1047,14 +1011,6 @@ The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
 floor to 8 cycles.
 
-The chain engine entries and the walk queue places are shared in the same
-way. The limits of section 8.3 keep entries and places for the other slots,
-so the long walks of one slot do not stop their lookups. A slot whose
-waiting walks need more than its engine entries and eight places in each lane
-(64 probes of one key on the small build, where a slot holds at most 24
-entries) leaves its later lookups in the dispatch window. They can fill it until the slot's
-walks end, and no change is specified for that case yet.
-
 13.5 Faults of the RTL as built
 -------------------------------
 
@@ -1068,6 +1024,21 @@ specification already describes or by the change named.
    * - Fault
      - Case
      - Change
+   * - Sweep hold
+     - A bank sweeps for 256 cycles from a bump at its last generation
+       (``mhj_ht_bank``, ``sweeping_r``), and the held bank blocks the
+       owner's lookups in the window (``bank_block``). They collect until
+       they fill its 12 places, and room then stops the input of every
+       slot. A partitioned join of fan-out 256 with no empty partition bumps
+       its group 256 times, so one restart always wraps. At 50 cycles of
+       memory latency its index and record page reads bring the first
+       read-back beat about 130 cycles after the bump, and another slot's
+       probe stream moves no lookup for about 125 cycles. The 255th bump of
+       one bank can also be a grant. At 50 cycles of latency the build's
+       first column beat reaches the window about 78 cycles after it, and
+       the hold is about 180 cycles. At a fixed 200-cycle latency the grant
+       case holds about 30 cycles and the restart case none
+     - The sequencer waits for its group to be swept (section 8.1)
    * - Destination hold
      - The normalizer's ready is its head beat's destination ready, so a
        held partitioner or run generator stops the column streams of every

@@ -304,9 +304,8 @@ findings are listed below.
      - High
      - A job's sequencer waits for its bank group to finish sweeping before
        it sends the build or the partition read commands (architecture,
-       sections 8.1 and 13)
-     - Hash table ``iso_sweep``. The top-level ``iso_sweep`` is not yet
-       written
+       sections 8.1 and 13). Not yet built
+     - ``iso_sweep`` (not yet written)
    * - R4-7
      - One context's walk of 64 probes down a chain of 2,000 equal keys
        fills the chain engine's 64 entries, and its later walks wait in the
@@ -315,9 +314,6 @@ findings are listed below.
        147,600 cycles), the key normalizer's output stalls, and the other
        contexts' column reads and merge passes stop
      - High
-     - One slot holds at most 60 of the 64 engine entries (24 of 32 on the
-       small build) and at most 8 of the 12 places of each lane's walk
-       queue, and a queued walk leaves whenever the engine accepts its slot
-       (architecture, section 8.3). A slot with more waiting walks than that
-       still fills the dispatch window
-     - Hash table ``iso_walks``, ``id_floors`` (``make regress``)
+     - None yet. The walk queues need a credit a slot, or a bound on the
+       queued walks of one slot, so that another slot's lookups still enter
+     - ``id_floors`` (``make regress``, failing and listed)

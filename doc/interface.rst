@@ -1690,17 +1690,6 @@ A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep
 moving their column reads and output writes beside it.
 
-A join's bank group is swept when a generation bump wraps it, at a grant or
-at a partition restart. The job sends no build or partition read command
-before its group is swept, so a sweep holds no other context's lookups.
-
-Chain walks are not events, but they share the hash table's chain engine and
-walk queues. One context's walks hold at most 60 of the 64 engine entries (24
-of 32 on the small build) and at most 8 of the 12 places of each lane's walk
-queue (architecture, section 8.3). A walk down a long chain therefore does not
-stop the lookups and walks of other contexts while its own stay within these
-limits.
-
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.
 

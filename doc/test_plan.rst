@@ -362,42 +362,14 @@ no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
 3.4 Tests still to write
 ------------------------
 
-The test below is not yet written at the top level. ``iso_sweep`` runs a
-partitioned join of fan-out 256 with no empty partition, and then 255
-one-bank joins on one context, beside an on-chip probe stream of another
-context at a fixed 50-cycle latency. It must charge the sweep at 0. The hash
-table's unit test ``iso_sweep`` shows the owner's wait for its sweep.
+The test below is not yet written. ``iso_sweep`` runs a partitioned join of
+fan-out 256 with no empty partition, and then 255 one-bank joins on one
+context, beside an on-chip probe stream of another context at a fixed
+50-cycle latency. It shows the sweep hold of the
+architecture, section 13.5, which it must charge at 0 once the owner waits
+for its sweep.
 
-3.5 Hash table isolation at the unit
-------------------------------------
-
-Two tests of the hash table's own testbench check the limits that keep one
-slot from closing the table's input. They are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Purpose
-   * - ``iso_sweep``
-     - Slot 1 bumps its bank group 254 times while idle, then starts a join
-       whose bump wraps the group, while slot 0 streams probes. In the first
-       round slot 1 waits for its banks to report swept before its first
-       beat, as its sequencer does, and slot 0's input may not wait more than
-       32 cycles in a row while slot 1's banks sweep. In the second round
-       slot 1 sends its beats during the sweep, and slot 0's input must then
-       wait longer than 32 cycles, which shows that the measure sees the hold
-   * - ``iso_walks``
-     - Slot 0 probes a chain of 800 equal keys with 70 matching probes (30
-       on the small build), more than one slot's engine entries and within
-       its walk queue places, and slot 1 then runs a join whose chains are
-       one node long. Slot 1's join must complete and be checked while slot
-       0 still has walks in the engine, no walk of slot 1 may wait more than
-       1,000 cycles with none of slot 1's walks entering the engine, and
-       slot 0 must reach its entry limit and never pass it
-
-3.6 Sizes
+3.5 Sizes
 ---------
 
 The isolation tests use the sizes in the following table. Rows are build and

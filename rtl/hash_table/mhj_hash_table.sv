@@ -189,46 +189,41 @@ module mhj_hash_table
   // Dispatch window
   // ===========================================================================
 
-  logic           [LANES-1:0] grant_lane;
-  logic           [LANES-1:0] port_valid;
-  lookup_t                    port           [LANES];
-  logic           [BANKS-1:0] bank_valid;
-  port_t                      bank_port      [BANKS];
-  logic           [BANKS-1:0] bank_hold;
-  logic                       credit_ok;
-  logic           [SLOTS-1:0] slot_credit_ok;
-  mhj_pkg::slot_t             grant_slot     [LANES];
-  logic           [SLOTS-1:0] walk_accept;
-  logic           [SLOTS-1:0] window_busy;
-  logic           [SLOTS-1:0] dead_held;
-  logic           [SLOTS-1:0] sweep_held;
-  logic           [SLOTS-1:0] spill_ok;
-  logic           [SLOTS-1:0] spill_ok_new;
+  logic    [LANES-1:0] grant_lane;
+  logic    [LANES-1:0] port_valid;
+  lookup_t             port         [LANES];
+  logic    [BANKS-1:0] bank_valid;
+  port_t               bank_port    [BANKS];
+  logic    [BANKS-1:0] bank_hold;
+  logic                credit_ok;
+  logic    [SLOTS-1:0] window_busy;
+  logic    [SLOTS-1:0] dead_held;
+  logic    [SLOTS-1:0] sweep_held;
+  logic    [SLOTS-1:0] spill_ok;
+  logic    [SLOTS-1:0] spill_ok_new;
 
   mhj_ht_window #(
       .BUILD(BUILD)
   ) u_window (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
-      .o_room          (room),
-      .i_slot_state    (i_slot_state),
-      .i_slot_clear    (i_slot_clear),
-      .i_bank_hold     (bank_hold),
-      .i_spill_ok      (spill_ok),
-      .i_spill_ok_new  (spill_ok_new),
-      .i_credit_ok     (credit_ok),
-      .i_slot_credit_ok(slot_credit_ok),
-      .o_grant_lane    (grant_lane),
-      .o_grant_slot    (grant_slot),
-      .o_port_valid    (port_valid),
-      .o_port          (port),
-      .o_bank_valid    (bank_valid),
-      .o_bank_port     (bank_port),
-      .o_slot_busy     (window_busy),
-      .o_dead_held     (dead_held),
-      .o_sweep_held    (sweep_held)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (alloc_valid),
+      .i_alloc       (alloc),
+      .o_room        (room),
+      .i_slot_state  (i_slot_state),
+      .i_slot_clear  (i_slot_clear),
+      .i_bank_hold   (bank_hold),
+      .i_spill_ok    (spill_ok),
+      .i_spill_ok_new(spill_ok_new),
+      .i_credit_ok   (credit_ok),
+      .o_grant_lane  (grant_lane),
+      .o_port_valid  (port_valid),
+      .o_port        (port),
+      .o_bank_valid  (bank_valid),
+      .o_bank_port   (bank_port),
+      .o_slot_busy   (window_busy),
+      .o_dead_held   (dead_held),
+      .o_sweep_held  (sweep_held)
   );
 
   // ===========================================================================
@@ -319,9 +314,7 @@ module mhj_hash_table
       .i_port_valid     (port_valid),
       .i_port           (port),
       .i_grant_lane     (grant_lane),
-      .i_grant_slot     (grant_slot),
       .o_credit_ok      (credit_ok),
-      .o_slot_credit_ok (slot_credit_ok),
       .i_slot_state     (i_slot_state),
       .i_slot_clear     (i_slot_clear),
       .o_res_valid      (res_valid),
@@ -331,7 +324,6 @@ module mhj_hash_table
       .o_walk_valid     (walk_valid),
       .i_walk_ready     (walk_ready),
       .o_walk           (walk),
-      .i_walk_accept    (walk_accept),
       .i_chain_valid    (chain_res_valid),
       .o_chain_ready    (chain_res_ready),
       .i_chain          (chain_res),
@@ -441,7 +433,6 @@ module mhj_hash_table
       .i_walk_valid     (walk_valid),
       .o_walk_ready     (walk_ready),
       .i_walk           (walk),
-      .o_walk_accept    (walk_accept),
       .o_res_valid      (chain_res_valid),
       .i_res_ready      (chain_res_ready),
       .o_res            (chain_res),

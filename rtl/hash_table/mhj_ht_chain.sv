@@ -9,8 +9,7 @@ module mhj_ht_chain
     parameter  mhj_pkg::build_e BUILD   = mhj_pkg::BUILD_LARGE,
     localparam int              SLOTS   = mhj_pkg::num_slots(BUILD),
     localparam int              AXI_DW  = mhj_pkg::axi_data_w(BUILD),
-    localparam int              ENTRIES = chain_entries(BUILD),
-    localparam int              CAP     = slot_entries(BUILD)
+    localparam int              ENTRIES = chain_entries(BUILD)
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -18,7 +17,6 @@ module mhj_ht_chain
     input  logic                                             i_walk_valid,
     output logic                                             o_walk_ready,
     input  mhj_ht_pkg::chain_walk_t                          i_walk,
-    output logic                    [             SLOTS-1:0] o_walk_accept,
     // results
     output logic                                             o_res_valid,
     input  logic                                             i_res_ready,
@@ -150,32 +148,16 @@ module mhj_ht_chain
   logic               [SCAN_GROUP_W-1:0] scan_held;
   logic                                  scan_room_r;
 
-  logic                             scan_ask;
-  logic               [  SLOTS-1:0] accept_r;
-  logic               [  SLOTS-1:0] scan_accept_r;
-
   assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
-  function automatic logic slot_accepted(logic [SLOTS-1:0] accept, mhj_pkg::slot_t slot);
-    logic result;
-    result = 1'b0;
-    for (int index = 0; index < SLOTS; index++) begin
-      if (slot == mhj_pkg::slot_t'(index)) result = accept[index];
-    end
-    return result;
-  endfunction
-
-  // A scan burst needs room for its whole group under the slot's limit.
-  assign scan_ask = scan_alloc_req && slot_accepted(scan_accept_r, scan_alloc_tag.slot);
 
   // Semi and anti walks are only needed when the bucket gave no match.
   // Walks wait for the scan's turn only while a group is free to take.
-  assign o_walk_ready = i_rst_n && alloc_avail_r && slot_accepted(
-      accept_r, i_walk.tag.slot
-  ) && !(scan_ask && group_avail_r && scan_room_r && scan_turn_r);
+  assign o_walk_ready = i_rst_n && alloc_avail_r &&
+      !(scan_alloc_req && group_avail_r && scan_room_r && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
       !(i_walk.matched && i_walk.join_type inside {mhj_pkg::JT_SEMI, mhj_pkg::JT_ANTI});
-  assign scan_alloc_grant = scan_ask && group_avail_r && scan_room_r && !walk_take;
+  assign scan_alloc_grant = scan_alloc_req && group_avail_r && scan_room_r && !walk_take;
 
   // A burst takes the first entries of its group, one a node.
   always_comb begin
@@ -596,45 +578,8 @@ module mhj_ht_chain
 
   logic [SLOTS-1:0] walk_busy_r;
   logic [SLOTS-1:0] entry_busy_r;
-  typedef logic [ENTRY_W:0] held_t;
-  localparam held_t HELD_CAP = held_t'(CAP);
-
-  held_t             slot_held  [SLOTS];
-  logic  [SLOTS-1:0] scan_busy;
-  logic  [SLOTS-1:0] slot_quiet;
-
-  // Entries held a slot, counting this cycle's allocation and still counting
-  // this cycle's frees, so the registered accept never lets a slot past CAP.
-  // Every entry is free after reset, so every slot is accepted from the first
-  // cycle.
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_held[slot] = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (state_r[entry] != E_FREE && slot_r[entry] == slot_idx_t'(slot)) begin
-          slot_held[slot] = slot_held[slot] + 1'b1;
-        end
-      end
-      if ((walk_keep && i_walk.tag.slot == mhj_pkg::slot_t'(slot)) ||
-          (scan_alloc_grant && scan_alloc_tag.slot == mhj_pkg::slot_t'(slot))) begin
-        slot_held[slot] = slot_held[slot] + (walk_keep ? held_t'(1) : held_t'(scan_alloc_nodes));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accept_r      <= '1;
-      scan_accept_r <= '1;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        accept_r[slot]      <= slot_held[slot] < HELD_CAP;
-        scan_accept_r[slot] <= slot_held[slot] + held_t'(SCAN_BURST_NODES) <= HELD_CAP;
-      end
-    end
-  end
-
-  assign o_walk_accept = accept_r;
+  logic [SLOTS-1:0] scan_busy;
+  logic [SLOTS-1:0] slot_quiet;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -765,12 +710,6 @@ module mhj_ht_chain
 
   a_walk_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready);
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        slot_held[slot] <= HELD_CAP);
-  end
 
   a_busy_walks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,12 +27,6 @@ package mhj_ht_chain_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 32 : 64;
   endfunction
 
-  // Entries one slot may hold, walks and scan reads together. The rest stay
-  // free for other slots, so one slot's long walks cannot close the engine.
-  function automatic int slot_entries(mhj_pkg::build_e build);
-    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 60;
-  endfunction
-
   // Entries one log scan may hold at a time, whole burst groups. A node read
   // holds its entry about 234 cycles, so 40 entries scan about one node every
   // 6 cycles and leave the other slots a quarter of the engine.

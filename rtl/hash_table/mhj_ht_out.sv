@@ -20,9 +20,7 @@ module mhj_ht_out
     input  logic                 [LANES-1:0] i_port_valid,
     input  lookup_t                          i_port           [LANES],
     input  logic                 [LANES-1:0] i_grant_lane,
-    input  mhj_pkg::slot_t                   i_grant_slot     [LANES],
     output logic                             o_credit_ok,
-    output logic                 [SLOTS-1:0] o_slot_credit_ok,
     input  mhj_pkg::slot_state_t             i_slot_state     [SLOTS],
     input  logic                 [SLOTS-1:0] i_slot_clear,
     output logic                             o_res_valid,
@@ -32,7 +30,6 @@ module mhj_ht_out
     output logic                             o_walk_valid,
     input  logic                             i_walk_ready,
     output chain_walk_t                      o_walk,
-    input  logic                 [SLOTS-1:0] i_walk_accept,
     input  logic                             i_chain_valid,
     output logic                             o_chain_ready,
     input  result_t                          i_chain,
@@ -48,17 +45,6 @@ module mhj_ht_out
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LANES-1:0] lane_mask_t;
   typedef logic [$clog2(WALK_DEPTH+1)-1:0] walk_credit_t;
-  typedef logic [$clog2(WALK_DEPTH)-1:0] walk_idx_t;
-  typedef logic [WALK_DEPTH-1:0] walk_mask_t;
-
-  function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
-    logic result;
-    result = 1'b0;
-    for (int index = 0; index < SLOTS; index++) begin
-      if (slot == mhj_pkg::slot_t'(index)) result = flags[index];
-    end
-    return result;
-  endfunction
 
   // ===========================================================================
   // Emit path
@@ -190,15 +176,11 @@ module mhj_ht_out
   // A credit is taken at grant and returned when the result leaves its queue or
   // turns out to carry no pair. The issue enable lags one cycle behind the
   // count, so it asks for two credits where one would do.
-  credit_t                  credit_r         [LANES];
-  logic                     credit_ok_r;
-  walk_credit_t             walk_credit_r    [LANES];
-  logic         [LANES-1:0] walk_push;
-  logic         [LANES-1:0] walk_pop;
-  chain_walk_t              walk_pop_walk    [LANES];
-  walk_credit_t             slot_places_r    [LANES] [SLOTS];
-  walk_credit_t             slot_places_nxt  [LANES] [SLOTS];
-  logic         [SLOTS-1:0] slot_credit_ok_r;
+  credit_t credit_r [LANES];
+  logic    credit_ok_r;
+  walk_credit_t walk_credit_r [LANES];
+  logic    [LANES-1:0] walk_push;
+  logic    [LANES-1:0] walk_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,134 +207,49 @@ module mhj_ht_out
 
   assign o_credit_ok = credit_ok_r;
 
-  // Places a slot holds in each lane's walk queue, granted or queued. The
-  // flag is formed from the next counts, and a lane takes one grant a cycle,
-  // so a slot never holds more than WALK_SLOT_PLACES in a lane.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_places_nxt[lane][slot] = slot_places_r[lane][slot];
-        if (i_grant_lane[lane] && i_grant_slot[lane] == mhj_pkg::slot_t'(slot)) begin
-          slot_places_nxt[lane][slot] = slot_places_nxt[lane][slot] + 1'b1;
-        end
-        if (merged[lane].valid && !walk_push[lane] &&
-            merged[lane].result.tag.slot == mhj_pkg::slot_t'(slot)) begin
-          slot_places_nxt[lane][slot] = slot_places_nxt[lane][slot] - 1'b1;
-        end
-        if (walk_pop[lane] && walk_pop_walk[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
-          slot_places_nxt[lane][slot] = slot_places_nxt[lane][slot] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_credit_ok_r <= '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int slot = 0; slot < SLOTS; slot++) slot_places_r[lane][slot] <= '0;
-      end
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_credit_ok_r[slot] <= 1'b1;
-        for (int lane = 0; lane < LANES; lane++) begin
-          slot_places_r[lane][slot] <= slot_places_nxt[lane][slot];
-          if (slot_places_nxt[lane][slot] >= walk_credit_t'(WALK_SLOT_PLACES)) begin
-            slot_credit_ok_r[slot] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign o_slot_credit_ok = slot_credit_ok_r;
-
   // ===========================================================================
   // Walk queues, drained one walk a cycle into the chain engine
   // ===========================================================================
 
-  // A queue keeps no order. A walk leaves whenever the engine accepts its
-  // slot, so a slot held at its engine limit never blocks a walk behind it.
   logic        [     LANES-1:0] walk_head_valid;
+  logic        [     LANES-1:0] walk_head_live;
   chain_walk_t                  walk_head       [LANES];
   logic        [     LANES-1:0] walk_grant;
   logic        [LANE_IDX_W-1:0] walk_idx;
-  logic        [     LANES-1:0] walk_queue_full;
   logic                         walk_any;
-  logic                         walk_take;
-
-  assign walk_take = o_walk_valid && i_walk_ready;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_walk_queue
-    walk_mask_t  held_r;
-    chain_walk_t walk_r   [WALK_DEPTH];
-    walk_mask_t  live;
-    walk_mask_t  ready;
-    walk_mask_t  leave;
-    walk_mask_t  pick;
-    walk_idx_t   pick_idx;
-    logic        pick_any;
-    walk_idx_t   free_idx;
-    walk_idx_t   dead_idx;
+    logic [$clog2(WALK_DEPTH+1)-1:0] count;
+    logic                            walk_queue_ready;
 
     assign walk_push[lane] = merged_walk_valid[lane] && slot_set#(SLOTS)::tag_live(
         i_slot_state, i_slot_clear, merged_walk[lane].tag
     );
 
-    always_comb begin
-      for (int entry = 0; entry < WALK_DEPTH; entry++) begin
-        live[entry] = held_r[entry] &&
-            slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, walk_r[entry].tag);
-        ready[entry] = live[entry] && slot_flag(i_walk_accept, walk_r[entry].tag.slot);
-      end
-      free_idx = '0;
-      dead_idx = '0;
-      for (int entry = WALK_DEPTH - 1; entry >= 0; entry--) begin
-        if (!held_r[entry]) free_idx = walk_idx_t'(entry);
-        if (held_r[entry] && !live[entry]) dead_idx = walk_idx_t'(entry);
-      end
-    end
-
-    mhj_rr_arb #(
-        .N(WALK_DEPTH)
-    ) u_walk_pick (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (ready),
-        .i_advance  (walk_take && walk_grant[lane]),
-        .o_grant    (pick),
-        .o_grant_idx(pick_idx),
-        .o_valid    (pick_any)
+    mhj_fifo #(
+        .WIDTH($bits(chain_walk_t)),
+        .DEPTH(WALK_DEPTH)
+    ) u_walk_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .i_valid(walk_push[lane]),
+        .o_ready(walk_queue_ready),
+        .i_data (merged_walk[lane]),
+        .o_valid(walk_head_valid[lane]),
+        .i_ready(walk_pop[lane]),
+        .o_data (walk_head[lane]),
+        .o_count(count)
     );
 
-    // Dead walks leave one a cycle, each with its place, ahead of live ones.
-    always_comb begin
-      leave = '0;
-      walk_pop_walk[lane] = walk_r[pick_idx];
-      if (held_r != live) begin
-        leave[dead_idx] = 1'b1;
-        walk_pop_walk[lane] = walk_r[dead_idx];
-      end else if (walk_take && walk_grant[lane]) begin
-        leave = pick;
-      end
-      walk_pop[lane] = leave != '0;
-    end
+    assign walk_head_live[lane] = walk_head_valid[lane] && slot_set#(SLOTS)::tag_live(
+        i_slot_state, i_slot_clear, walk_head[lane].tag
+    );
 
-    assign walk_head_valid[lane] = pick_any && held_r == live;
-    assign walk_head[lane]       = walk_r[pick_idx];
-    assign walk_queue_full[lane] = &held_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        held_r <= '0;
-      end else begin
-        held_r <= (held_r & ~leave) | (walk_push[lane] ? (walk_mask_t'(1) << free_idx) : '0);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (walk_push[lane]) walk_r[free_idx] <= merged_walk[lane];
-    end
+    /* verilator lint_off UNUSEDSIGNAL */  // the walk credits bound the queue
+    logic unused_walk_count;
+    assign unused_walk_count = ^count ^ walk_queue_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   mhj_rr_arb #(
@@ -360,8 +257,8 @@ module mhj_ht_out
   ) u_walk_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (walk_head_valid),
-      .i_advance  (walk_take),
+      .i_req      (walk_head_live),
+      .i_advance  (o_walk_valid && i_walk_ready),
       .o_grant    (walk_grant),
       .o_grant_idx(walk_idx),
       .o_valid    (walk_any)
@@ -369,6 +266,14 @@ module mhj_ht_out
 
   assign o_walk_valid = walk_any;
   assign o_walk       = walk_head[walk_idx];
+
+  // Dead walks leave at once.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      walk_pop[lane] = (walk_head_valid[lane] && !walk_head_live[lane]) ||
+          (walk_grant[lane] && i_walk_ready);
+    end
+  end
 
   // ===========================================================================
   // Chain engine results
@@ -521,7 +426,7 @@ module mhj_ht_out
           if (walk_push[lane] && merged_walk[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
             count = count + 1'b1;
           end
-          if (walk_pop[lane] && walk_pop_walk[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
+          if (walk_pop[lane] && walk_head[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
             count = count - 1'b1;
           end
         end
@@ -578,18 +483,8 @@ module mhj_ht_out
         credit_r[lane] <= credit_t'(QUEUE_DEPTH));
 
     a_walk_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_push[lane] |-> !walk_queue_full[lane]);
-
-    a_walk_accepted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_head_valid[lane] |-> slot_flag(
-        i_walk_accept, walk_head[lane].tag.slot
-    ));
-
-    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_places
-      a_slot_places :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          slot_places_r[lane][slot] <= walk_credit_t'(WALK_SLOT_PLACES));
-    end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_push[lane] |-> g_walk_queue[lane].walk_queue_ready);
 
     a_grant_has_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,8 +10,7 @@ package mhj_ht_pkg;
 
   localparam int WINDOW_ENTRIES = 12;
   localparam int QUEUE_DEPTH = 8;
-  localparam int WALK_DEPTH = 12;
-  localparam int WALK_SLOT_PLACES = 8;
+  localparam int WALK_DEPTH = 8;
   localparam int GEN_W = 8;
   localparam int SLOT_W = 256;
   localparam int BUCKETS = 256;

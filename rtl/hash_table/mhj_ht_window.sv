@@ -13,21 +13,19 @@ module mhj_ht_window
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                 [LANES-1:0] i_alloc_valid,
-    input  lookup_t                          i_alloc         [LANES],
+    input  lookup_t                          i_alloc       [LANES],
     output logic                             o_room,
-    input  mhj_pkg::slot_state_t             i_slot_state    [SLOTS],
+    input  mhj_pkg::slot_state_t             i_slot_state  [SLOTS],
     input  logic                 [SLOTS-1:0] i_slot_clear,
     input  logic                 [BANKS-1:0] i_bank_hold,
     input  logic                 [SLOTS-1:0] i_spill_ok,
     input  logic                 [SLOTS-1:0] i_spill_ok_new,
     input  logic                             i_credit_ok,
-    input  logic                 [SLOTS-1:0] i_slot_credit_ok,
     output logic                 [LANES-1:0] o_grant_lane,
-    output mhj_pkg::slot_t                   o_grant_slot    [LANES],
     output logic                 [LANES-1:0] o_port_valid,
-    output lookup_t                          o_port          [LANES],
+    output lookup_t                          o_port        [LANES],
     output logic                 [BANKS-1:0] o_bank_valid,
-    output port_t                            o_bank_port     [BANKS],
+    output port_t                            o_bank_port   [BANKS],
     output logic                 [SLOTS-1:0] o_slot_busy,
     output logic                 [SLOTS-1:0] o_dead_held,
     output logic                 [SLOTS-1:0] o_sweep_held
@@ -49,7 +47,7 @@ module mhj_ht_window
     return mask;
   endfunction
 
-  function automatic logic slot_flag(logic [SLOTS-1:0] ok, mhj_pkg::slot_t slot);
+  function automatic logic spill_ok(logic [SLOTS-1:0] ok, mhj_pkg::slot_t slot);
     logic result;
     result = 1'b0;
     for (int index = 0; index < SLOTS; index++) begin
@@ -115,8 +113,7 @@ module mhj_ht_window
 
   always_comb begin
     for (int entry = 0; entry < N; entry++) begin
-      eligible[entry] = valid_r[entry] && live_r[entry] && !blocked_r[entry] && i_credit_ok &&
-          slot_flag(i_slot_credit_ok, entry_r[entry].tag.slot);
+      eligible[entry] = valid_r[entry] && live_r[entry] && !blocked_r[entry] && i_credit_ok;
     end
 
     for (int entry = 0; entry < N; entry++) begin
@@ -298,12 +295,12 @@ module mhj_ht_window
     for (int entry = 0; entry < N; entry++) begin
       blocked_nxt[entry] = |dep_r[entry] || wait_r[entry] == 2'd2 ||
           |(bank_oh_r[entry] & bank_block) ||
-          (entry_r[entry].op == OP_INSERT && !slot_flag(i_spill_ok, entry_r[entry].tag.slot));
+          (entry_r[entry].op == OP_INSERT && !spill_ok(i_spill_ok, entry_r[entry].tag.slot));
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_alloc_valid[lane]) begin
         blocked_nxt[place[lane]] = |new_dep_all[lane] || |(new_bank_oh[lane] & bank_block) ||
-            (i_alloc[lane].op == OP_INSERT && !slot_flag(i_spill_ok_new, i_alloc[lane].tag.slot));
+            (i_alloc[lane].op == OP_INSERT && !spill_ok(i_spill_ok_new, i_alloc[lane].tag.slot));
       end
     end
 
@@ -392,10 +389,6 @@ module mhj_ht_window
   always_ff @(posedge i_clk) begin
     port_r      <= port_nxt;
     bank_port_r <= bank_port_nxt;
-  end
-
-  always_comb begin
-    for (int port = 0; port < LANES; port++) o_grant_slot[port] = port_nxt[port].tag.slot;
   end
 
   assign o_port_valid = port_valid_r;

@@ -189,8 +189,6 @@ The figures below were measured by the testbenches named in the last column.
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.69 random, 3.76 equal, 3.77 presorted (3.73, 3.73 and 3.66 before the fetch change, 3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, reads held 235 cycles under the memory port's merge read cap, seeds 43 to 45 | none | 3.56 random, 3.60 equal, 3.60 presorted under the cap of 54 (3.58, 3.60 and 3.60 before the fetch change, 3.45, 3.47 and 3.47 under a cap of 52, 3.67, 3.81 and 3.80 under the earlier limit of 60) | `make test` (merge tree `rate_port_random`), `make regress` (merge tree `rate_port_equal`, `rate_port_presorted`) |
 | Lookups a cycle in the hash table alone, 12-entry window | none | 3.62 | `make test` (hash table `throughput`) |
-| Longest run of cycles in which another slot's input beat waits while a slot's bank group sweeps after a wrapping bump | at most 32 cycles | 3 large build, 0 small build; 228 and 234 when the owner's beats are sent during the sweep | `make test` (hash table `iso_sweep`) |
-| Longest wait of one slot's one-node walks for the chain engine while another slot's 70 probes (30 small) walk one 200-node chain | none | 472 cycles large build, 346 small build, with the walker at its limit of 60 (24) entries; 49,706 on the large build with the limit removed in a copy | `make test` (hash table `iso_walks`) |
 | Column reader rows a cycle at 200-cycle latency, one to four key columns | none | 4.00 aligned, 3.89 to 4.00 unaligned (3.89 with four 4-byte columns) | `make test` (column reader `rate`, `rate_mix`) |
 | Column reader rows a cycle of one 8-byte column beside a slot whose destination gives no credit, 200-cycle latency | 3.0 large, 0.95 small (test plan, section 6) | 3.42 large, 1.00 small | `make test` (column reader `rate_held`) |
 | Memory port read beats a cycle at 200-cycle latency, 256 B, 1 KiB and arrival-order reads | none | 1.000 | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
@@ -640,18 +638,13 @@ test runner reports without failing the run.
   they cannot tell a stall from pacing, and the differential measure of
   `iso_diff` diverges after the first events (abort in build charged 389
   cycles).
-- A bump that wraps a bank's generation used to start a 256-cycle
-  sweep while the owner's lookups could already reach the dispatch window,
-  where they filled its places and stopped every slot's input. A job's
-  sequencer now sends its build command, or a partition's read commands, only
-  once the job-end controller reports its bank group swept (architecture,
-  section 8.1). The hash table's own `iso_sweep` plays the sequencer's part:
-  another slot's input waits at most 3 cycles in a row through a wrapping
-  sweep on the large build and 0 on the small, against 228 and 234 cycles
-  when the owner's beats are sent during the sweep. The top-level form, a
-  partitioned join of fan-out 256 and 255 one-bank joins beside a probe
-  stream, was not written, so the wait is covered at the top only by the
-  sequencer's assertion `a_build_swept` in every join test.
+- The sweep hold is not yet fixed and `iso_sweep` is not written. A bump
+  that wraps a bank's generation starts a 256-cycle sweep while the owner's
+  lookups can already reach the dispatch window, where they fill its places
+  and stop every slot's input for up to about 180 cycles at 50 cycles of
+  memory latency. The hash table raises its `sweep` bit for it, so the
+  checker will charge it. The specified change is that the owner sends no
+  lookup before its group is swept (architecture, section 8.1).
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Every abort reclaims
@@ -713,27 +706,25 @@ test runner reports without failing the run.
   `rate_port_equal`, `rate_port_presorted`), and 16 other seeds of random keys
   gave 3.52 to 3.61. The top-level sort rate tests give 3.83 to 3.89 under
   the cap of 54 (see the sort target above). The
-  top-level test `id_floors` fails on both builds. With one slot's walks
-  limited (see the walk limits below, run at the first limit of 52 entries)
-  the large build reaches its measure after 40,200 cycles, with 92 column,
-  73 partition and 57 result grants while every heavy client was active, and
-  the table's issue credit low on 10,904 cycles. It then fails on the merge
-  read client, which waited 65 cycles below its floor of 1 against the
-  limit of 8, a wait in the memory port that was not investigated. Before
-  the walk limits the chain walk of its first round (2,000 equal keys, 64
-  probes) held all 64 chain engine entries for about 140,000 cycles. Walks
-  that arrived later waited in the hash table's walk queues, and the walk
-  credits they held kept the table's issue enable low for every slot
-  (118,179 of 147,600 measured cycles), so the joins, the partitioned join
-  and the sort's run generation on the other contexts stopped behind the key
-  normalizer. No client waited more than 8 cycles below its floor or held
+  top-level test `id_floors` fails on both builds. On the large build the
+  chain walk of its first round (2,000 equal keys, 64 probes) holds all 64
+  chain engine entries for about 140,000 cycles. Walks that arrive later wait
+  in the hash table's walk queues, and the walk credits they hold keep the
+  table's issue enable low for every slot (118,179 of 147,600 measured
+  cycles). The key normalizer's one output then holds every column stream,
+  so the joins, the partitioned join and the sort's run generation on the
+  other contexts stop, and no cycle has both the chain engine and the merge
+  tree active. No client waited more than 8 cycles below its floor or held
   more than its cap. The interface specification promises the floor only to
   a client that raises a request, so the test's demand for 40 grants of each
-  victim during the walk goes beyond it. On the small build the walk's 1,024
-  rows take two of the four banks and the other join's 2,000 rows need a
-  group of four, so that join waits for banks until the walk ends and the
-  test cannot measure as written. The walk's 64 probes there also exceed
-  one slot's 24 engine entries and 8 walk queue places.
+  victim during the walk goes beyond it, while the stall itself is a
+  starvation across contexts in the hash table, outside the memory port. On
+  the small build the walk's 1,024 rows take two of the four banks and the
+  other join's 2,000 rows need a group of four, so that join waits for banks
+  until the walk ends and the test cannot measure as written. There the
+  walk's 64 probes also exceed the 32 chain engine entries, and its own
+  queued walks hold the table's input for 89,612 of the first 100,000
+  cycles.
 - The chain engine's 64-way issue pick and free-entry search were not
   looked at in the whole-design timing report, which listed the ten worst
   endpoints only. The report now gives every unit's worst setup slack and
@@ -848,36 +839,13 @@ test runner reports without failing the run.
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.
-- One slot's chain walks are limited to 60 of the chain engine's 64 entries
-  (24 of 32 on the small build) and to 8 of the 12 places of each lane's walk
-  queue, and a queued walk leaves whenever the engine accepts its slot
-  (architecture, section 8.3). Before this change one walk of 64 probes down
-  a chain of 2,000 equal keys filled the engine, and the walks queued behind
-  it held the one walk credit of every lane, so no slot's lookup entered the
-  table (118,179 of 147,600 cycles in `id_floors` on the large build). The
-  hash table's `iso_walks` runs a slot whose 70 probes (30 on the small
-  build) walk one 200-node chain beside a join whose walks read one node: the
-  walker holds exactly its 60 (24) entries, and the other slot's walks wait
-  at most 472 (346) cycles for the engine. With the entry limit removed in a
-  copy of the tree, the same test sees a wait of 49,706 cycles on the large
-  build and fails. A slot whose waiting walks need more than its entries and
-  its 8 places in each lane still leaves its later lookups in the dispatch
-  window, where they fill it until its walks end (64 probes of one key on the
-  small build, for example). No change is specified for that case. The walk
-  queues hold 12 places a lane in flops instead of 8 (about 3,200 more
-  flip-flops on the large build), which has not been synthesized. A limit of
-  52 entries, the chain read cap of the memory port, was tried first. It cut
-  `probe_rate_k8` from 3.25 to 3.06 probes a cycle, because an entry is held
-  from the walk's start to its last result, longer than its read ID, and the
-  hash table's own chained probe stream (`build_rate`, seeds 58, 91 and 92)
-  gave 2.91, 2.92 and 2.95 probes a cycle against 2.94, 2.95 and 2.98
-  without a limit. At 60 entries `build_rate` gives 2.94, 2.93 and 2.96, but
-  `probe_rate_k8` still gives only 3.08, so most of the loss from 3.25 comes
-  from another part of the change (the walk queues without order, the eight
-  places a slot or the wait for the sweep), which was not found.
-  The top-level `join_types`, `equal_keys`, `chain_dr2` and `chain_abort`
-  passed on the large build at the limit of 52 and were not run at 60, and
-  no top-level test was run on the small build.
+- One context's chain walks can close the hash table's input to every slot.
+  A walk of 64 probes down a chain of 2,000 equal keys fills the chain
+  engine's 64 entries, and its later walks wait in the table's walk queues,
+  which share one credit across lanes, so no other slot's lookup enters
+  (118,179 of 147,600 cycles in `id_floors` on the large build) and the other
+  contexts' column streams stop behind the key normalizer. The walk queues
+  need a credit a slot or a bound on one slot's queued walks.
 - A recorded mutant proof is keyed to the mutated file alone. The proofs of
   M10 (the whole key normalizer) and M39 (through its harness) also read
   other files, and a change to those alone does not run them again.

@@ -557,7 +557,7 @@ test runner reports without failing the run.
   burst size, alignment, page crossing, the log bounds and at most five scan
   reads outstanding (two on the small build), and its test `scan_kill`
   kills full outer joins while their scans have bursts outstanding. At the
-  top level, before the walk limits and the hold checker were merged,
+  top level, before the hold checker was merged,
   `join_types`, `chain_dr4`, `chain_slverr`, `chain_match_bytes` and
   `part_outer_dr4` pass on both builds with the bursts. The change has not had a design review.
 - The small build reaches 0.99 probes a cycle against one with 8-, 12- and
@@ -619,8 +619,8 @@ test runner reports without failing the run.
   holds of the slot's active job were added to it, and a job end stayed open
   across the following zero-row jobs, which issue no column command. The
   windows now end when the shadow's tables are loaded and at the next job's
-  end request. With that change, in one run of the CI list of both builds
-  before the walk limits were merged, `iso_diff` still stopped on
+  end request. With that change, in one run of the CI list of both builds,
+  `iso_diff` still stopped on
   `a_iso_hold` at 33 on the large build, and `multi_ctx` stopped on it at 33
   for a shadow load of slot 2 charged on slot 3, so `multi_ctx` is listed as
   a known failure on the large build. Whether these are holds or cycles the
@@ -839,6 +839,18 @@ test runner reports without failing the run.
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.
+- A change that makes a job wait for its bank group's sweep before its build
+  or partition read commands, and limits one slot's chain walks to 60 of the
+  64 engine entries (24 of 32 on the small build) and 8 of the 12 places of
+  each lane's walk queue, passed the hash table, chain engine, scheduler and
+  job-end controller unit suites on both builds, with the hash table tests
+  `iso_sweep` (another slot waits at most 3 cycles through a wrapping sweep,
+  228 without the wait) and `iso_walks`. In the CI list of the top level it
+  broke `ring_fault` on the large build. After the completion-outside-window
+  fault and the context's restart, an unexpected completion (cookie 0,
+  status OK, 0 rows, index 0) arrived about 267,000 cycles later. The cause
+  was not found, so the change is not in this revision, and the sweep and
+  walk faults below remain.
 - One context's chain walks can close the hash table's input to every slot.
   A walk of 64 probes down a chain of 2,000 equal keys fills the chain
   engine's 64 entries, and its later walks wait in the table's walk queues,

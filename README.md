@@ -520,8 +520,9 @@ test runner reports without failing the run.
 
 - The probe target is met with 8-byte keys (3.08 probes a cycle) and missed
   with 12- and 16-byte keys (2.60 and 2.29) and as a full outer join
-  (2.53) (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`). The
-  8-byte figure was 3.25 before the read ID floors. The probe phase is
+  (2.49) (`probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`), after two
+  attempts. The best figures were 2.69, 2.35 and 2.64, and 3.25 with 8-byte
+  keys, before the read ID floors. The probe phase is
   bound by read IDs. Chain node reads hold their ID 220 to 230 cycles and
   column reads 225 to 315, and the two clients can hold 60 of the 64 read
   IDs, because the floors of the host interface, scheduler, merge tree and

@@ -166,6 +166,17 @@ judged from the loaded runs above. Each figure may be off by a third.
 | mutants, 29 rows run against their whole suites | about 4,900 | 10 min | 41 min |
 | Whole run | | about 34 min | about 2 h |
 
+One `.ci/run` of the present CI list was made on a clean clone with an empty
+home folder and 8 jobs, on the revision with the sweep wait and walk limits
+that were then taken out again (see known issues), on a machine that also ran
+other simulations (load average about 10). Its phases took: lint 34 s, test
+17 min 38 s (416 passed, `ring_fault` on the large build failed, 3 listed),
+coverage 7 s (failed on the missing data of `ring_fault`), elab 1 min 17 s
+and formal 13 s. The large top-level build with coverage took 785 s and the
+small one 563 s. The mutant phase proved M14, M30, M31 and M32 again,
+because their files had changed since their recorded proofs, and had not
+ended after 20 minutes when this was written. A run with 2 jobs was not made.
+
 With 8 jobs the test phase is held by its longest chain, the large top-level
 build with coverage followed by `equal_keys` (about 310 s of CPU without
 coverage), and by its total work. `equal_keys` has a wall-clock limit of

@@ -173,9 +173,10 @@ other simulations (load average about 10). Its phases took: lint 34 s, test
 17 min 38 s (416 passed, `ring_fault` on the large build failed, 3 listed),
 coverage 7 s (failed on the missing data of `ring_fault`), elab 1 min 17 s
 and formal 13 s. The large top-level build with coverage took 785 s and the
-small one 563 s. The mutant phase proved M14, M30, M31 and M32 again,
-because their files had changed since their recorded proofs, and had not
-ended after 20 minutes when this was written. A run with 2 jobs was not made.
+small one 563 s. The mutant phase took 25 min 47 s, most of it proving M14, M30, M31
+and M32 again because their files had changed since their recorded proofs,
+and failed on M31 (see known issues). The whole run took 45 min 36 s. A run
+with 2 jobs was not made.
 
 With 8 jobs the test phase is held by its longest chain, the large top-level
 build with coverage followed by `equal_keys` (about 310 s of CPU without

@@ -52,39 +52,30 @@ results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")
 grep -E "^(worst slack|tns|violations|instances|flip-flops|macros|area)" "$work/${top}_timing.rpt" \
   || { echo "timing report missing"; exit 1; }
 
-# Flip-flops by instance. The section must be there, every line must parse,
-# and its counts must add up to the report's flip-flop total.
+# A report section runs from its title to "end of <title>". Every line of it
+# must match the pattern, and field N of the lines is summed into $sum.
 report="$work/${top}_timing.rpt"
-section=$(sed -n '/^flip-flops by instance:$/,/^end of flip-flops by instance$/p' "$report")
-grep -q '^end of flip-flops by instance$' <<<"$section" || { echo "flip-flops by instance missing"; exit 1; }
-counted=0
-while IFS= read -r line; do
-  case "$line" in "flip-flops by instance:" | "end of flip-flops by instance") continue ;; esac
-  if [[ $line =~ ^\ \ (.*[^\ ])\ +([0-9]+)$ ]]; then
-    counted=$((counted + BASH_REMATCH[2]))
-  else
-    echo "flip-flops by instance, unparsed line: $line"; exit 1
-  fi
-done <<<"$section"
-flops=$(sed -n 's/^flip-flops *\([0-9]*\)$/\1/p' "$report")
-[ -n "$flops" ] && [ "$flops" -gt 0 ] && [ "$counted" = "$flops" ] \
-  || { echo "flip-flops by instance count $counted, the report ${flops:-none}"; exit 1; }
-echo "$section"
+section_sum() {
+  local title=$1 pattern=$2 field=$3 line section
+  section=$(sed -n "/^$title/,/^end of $title\$/p" "$report")
+  grep -q "^end of $title\$" <<<"$section" || { echo "$title missing"; return 1; }
+  sum=0
+  while IFS= read -r line; do
+    case "$line" in "$title"* | "end of $title") continue ;; esac
+    [[ $line =~ $pattern ]] || { echo "$title, unparsed line: $line"; return 1; }
+    sum=$((sum + BASH_REMATCH[field]))
+  done <<<"$section"
+  echo "$section"
+}
 
-# Setup by instance. Every line of the section must parse, and its failing
-# endpoints must add up to the violation count.
-section=$(sed -n '/^setup by instance/,/^end of setup by instance$/p' "$report")
-grep -q '^end of setup by instance$' <<<"$section" || { echo "setup by instance missing"; exit 1; }
-failing=0
-while IFS= read -r line; do
-  case "$line" in "setup by instance"* | "end of setup by instance") continue ;; esac
-  if [[ $line =~ ^\ \ (.*[^\ ])\ +(-?[0-9]+\.[0-9]|none)\ +([0-9]+)\ +([0-9]+)$ ]]; then
-    failing=$((failing + BASH_REMATCH[3]))
-  else
-    echo "setup by instance, unparsed line: $line"; exit 1
-  fi
-done <<<"$section"
+# Flip-flops by instance add up to the report's flip-flop total
+section_sum "flip-flops by instance" '^  (.*[^ ]) +([0-9]+)$' 2 || exit 1
+flops=$(sed -n 's/^flip-flops *\([0-9]*\)$/\1/p' "$report")
+[ -n "$flops" ] && [ "$flops" -gt 0 ] && [ "$sum" = "$flops" ] \
+  || { echo "flip-flops by instance count $sum, the report ${flops:-none}"; exit 1; }
+
+# Failing endpoints by instance add up to the violation count
+section_sum "setup by instance" '^  (.*[^ ]) +(-?[0-9]+\.[0-9]|none) +([0-9]+) +([0-9]+)$' 3 || exit 1
 violations=$(sed -n 's/^violations *//p' "$report")
-[ "$failing" = "$violations" ] \
-  || { echo "setup by instance counts $failing failing endpoints, the report $violations"; exit 1; }
-echo "$section"
+[ "$sum" = "$violations" ] \
+  || { echo "setup by instance counts $sum failing endpoints, the report $violations"; exit 1; }

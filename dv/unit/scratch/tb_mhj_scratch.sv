@@ -28,6 +28,10 @@ module tb_mhj_scratch
   localparam int DRAW_BOUND = 64;
   localparam int QUIET = 4;
 
+  // hold bounds of the list sequencer (architecture, section 13.2)
+  localparam int RELEASE_SPAN = 5;
+  localparam int LIST_SPAN = 3;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -67,6 +71,7 @@ module tb_mhj_scratch
   page_cnt_t                    pool_free;
   page_cnt_t                    ctx_resv          [      CTXS];
   page_cnt_t                    ctx_drawn         [      CTXS];
+  hold_t                        hold              [     SLOTS];
 
   always #1 clk = ~clk;
 
@@ -107,7 +112,8 @@ module tb_mhj_scratch
       .o_own_held       (own_held),
       .o_pool_free      (pool_free),
       .o_ctx_resv       (ctx_resv),
-      .o_ctx_drawn      (ctx_drawn)
+      .o_ctx_drawn      (ctx_drawn),
+      .o_hold           (hold)
   );
 
   // ===========================================================================
@@ -245,6 +251,7 @@ module tb_mhj_scratch
     for (int port = 0; port < NEXT_PORTS; port++) next_open[port].delete();
     for (int port = 0; port < OWN_PORTS; port++) own_open[port].delete();
     fit_since = -1;
+    hold_clear();
   endfunction
 
   // Every page of a list goes back to the pool.
@@ -543,6 +550,115 @@ module tb_mhj_scratch
   endtask
 
   // ===========================================================================
+  // Hold vector
+  // ===========================================================================
+
+  // A release of a slot takes the pick, three splices and the finish, and a
+  // list return the pick, one splice and the finish, each ending in the cycle
+  // of its done pulse. In those cycles the slot's bit is raised exactly while
+  // a draw of another slot or a next-page lookup waits, and it is never raised
+  // outside them.
+  typedef struct {
+    bit pages;
+    bit list;
+    bit waits;
+  } hold_sample_t;
+
+  hold_sample_t hold_history  [SLOTS][$];
+  int           pages_raised  [SLOTS];
+  int           list_raised   [SLOTS];
+  int           last_pages_run[SLOTS];
+  int           last_list_run [SLOTS];
+  int           longest_pages = 0;
+  int           longest_list = 0;
+  longint       hold_cycles = 0;
+
+  function automatic void hold_clear();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      hold_history[slot].delete();
+      pages_raised[slot]   = 0;
+      list_raised[slot]    = 0;
+      last_pages_run[slot] = -1;
+      last_list_run[slot]  = -1;
+    end
+  endfunction
+
+  function automatic bit others_wait(int slot);
+    for (int port = 0; port < DRAW_PORTS; port++) begin
+      if (draw_valid[port] && !draw_ready[port] && int'(draw_slot[port]) != slot) return 1'b1;
+    end
+    for (int port = 0; port < NEXT_PORTS; port++) begin
+      if (next_valid[port] && !next_ready[port]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the last span samples must show the bit exactly where others wait
+  task automatic check_hold_run(int slot, bit is_release);
+    int span;
+    int raised;
+    span   = is_release ? RELEASE_SPAN : LIST_SPAN;
+    raised = 0;
+    if (hold_history[slot].size() < span)
+      $fatal(1, "slot %0d finished a list operation within %0d cycles of reset", slot, span);
+    for (int back = 0; back < span; back++) begin
+      hold_sample_t sample;
+      bit           bit_now;
+      sample  = hold_history[slot][hold_history[slot].size()-1-back];
+      bit_now = is_release ? sample.pages : sample.list;
+      if (bit_now != sample.waits)
+        $fatal(
+            1,
+            "slot %0d %s hold %0d, %0d cycles before its done pulse, while others wait %0d",
+            slot,
+            is_release ? "pages" : "list",
+            bit_now,
+            back,
+            sample.waits
+        );
+      raised += int'(bit_now);
+    end
+    if (is_release) begin
+      if (pages_raised[slot] != raised)
+        $fatal(1, "slot %0d pages hold raised %0d cycles, %0d of them before its release ran",
+               slot, pages_raised[slot], pages_raised[slot] - raised);
+      last_pages_run[slot] = raised;
+      pages_raised[slot] = 0;
+      if (raised > longest_pages) longest_pages = raised;
+    end else begin
+      if (list_raised[slot] != raised)
+        $fatal(1, "slot %0d list hold raised %0d cycles, %0d of them before its list return ran",
+               slot, list_raised[slot], list_raised[slot] - raised);
+      last_list_run[slot] = raised;
+      list_raised[slot] = 0;
+      if (raised > longest_list) longest_list = raised;
+    end
+  endtask
+
+  task automatic check_holds();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      hold_t        others;
+      hold_sample_t sample;
+      others       = hold[slot];
+      others.pages = 1'b0;
+      others.list  = 1'b0;
+      if (others != '0) $fatal(1, "slot %0d hold bits %b that the allocator never drives", slot, hold[slot]);
+      if (hold[slot].pages && !releasing[slot])
+        $fatal(1, "slot %0d pages hold raised without a release", slot);
+      if (hold[slot].list && !freeing[slot])
+        $fatal(1, "slot %0d list hold raised without a list return", slot);
+      sample = '{pages: hold[slot].pages, list: hold[slot].list, waits: others_wait(slot)};
+      hold_history[slot].push_back(sample);
+      if (hold_history[slot].size() > RELEASE_SPAN) void'(hold_history[slot].pop_front());
+      pages_raised[slot] += int'(sample.pages);
+      list_raised[slot] += int'(sample.list);
+      hold_cycles += longint'(sample.pages) + longint'(sample.list);
+      if (release_done[slot]) check_hold_run(slot, 1'b1);
+      if (list_free_done[slot]) check_hold_run(slot, 1'b0);
+    end
+  endtask
+
+  // ===========================================================================
   // Per-cycle driver and monitor
   // ===========================================================================
 
@@ -559,6 +675,8 @@ module tb_mhj_scratch
 
     if (!rst_n) last_change = cycle;
     if (rst_n) begin
+      check_holds();
+
       // responses of this cycle: returns first, then grants and draws
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (release_done[slot]) begin
@@ -869,6 +987,89 @@ module tb_mhj_scratch
     release_all();
   endtask
 
+  task automatic release_one(int slot);
+    @(posedge clk);
+    release_req[slot] <= 1'b1;
+    releasing[slot] = 1'b1;
+    slot_busy[slot]++;
+    done_due[slot] = cycle + DONE_BOUND;
+    last_change = cycle;
+  endtask
+
+  task automatic list_free_one(int slot, int list);
+    @(posedge clk);
+    list_free[slot]    <= 1'b1;
+    list_free_id[slot] <= list_t'(list);
+    freeing[slot] = 1'b1;
+    slot_busy[slot]++;
+    done_due[slot] = cycle + DONE_BOUND;
+    last_change = cycle;
+  endtask
+
+  // a draw raised in the next cycle, so it meets the operation's pick
+  task automatic draw_behind(int port, int slot, int list);
+    @(posedge clk);
+    draw_valid[port] <= 1'b1;
+    draw_slot[port]  <= slot_t'(slot);
+    draw_list[port]  <= list_t'(list);
+    draw_pending[slot]++;
+    list_busy[slot][list]++;
+    draw_since[port] = cycle;
+    last_change = cycle;
+  endtask
+
+  // Each list operation of one slot, with a draw of another slot waiting
+  // through all of it, with only the slot's own draw waiting, and alone
+  task automatic test_holds();
+    @(posedge clk);
+    request(0, 30, 0);
+    request(1, 30, 1);
+    wait_granted(0);
+    wait_granted(1);
+    for (int list = 0; list < LISTS; list++) begin
+      for (int page = 0; page < 3; page++) begin
+        draw_one(0, 0, list);
+        draw_one(1, 1, list);
+      end
+    end
+
+    // list return of slot 0 with slot 1 drawing
+    list_free_one(0, 1);
+    draw_behind(2, 1, 0);
+    wait_idle();
+    if (last_list_run[0] != LIST_SPAN)
+      $fatal(1, "list hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
+             last_list_run[0], LIST_SPAN);
+
+    // list return of slot 0 with only its own draw waiting
+    list_free_one(0, 2);
+    draw_behind(2, 0, 0);
+    wait_idle();
+    if (last_list_run[0] != 0)
+      $fatal(1, "list hold of slot 0 raised %0d cycles for its own draw", last_list_run[0]);
+
+    // list return of slot 1 alone
+    list_free_one(1, 2);
+    wait_idle();
+    if (last_list_run[1] != 0)
+      $fatal(1, "list hold of slot 1 raised %0d cycles with nothing waiting", last_list_run[1]);
+
+    // release of slot 0 with slot 1 drawing
+    release_one(0);
+    draw_behind(1, 1, 2);
+    wait_idle();
+    if (last_pages_run[0] != RELEASE_SPAN)
+      $fatal(1, "pages hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
+             last_pages_run[0], RELEASE_SPAN);
+
+    // release of slot 1 alone
+    release_one(1);
+    wait_idle();
+    if (last_pages_run[1] != 0)
+      $fatal(1, "pages hold of slot 1 raised %0d cycles with nothing waiting", last_pages_run[1]);
+    release_all();
+  endtask
+
   // ===========================================================================
   // Sequencer
   // ===========================================================================
@@ -936,6 +1137,13 @@ module tb_mhj_scratch
         if (draws < 1000 || releases < 50 || list_frees < 20 || next_checked < 500 || own_checked < 1000)
           $fatal(1, "too little traffic");
       end
+      "holds": begin
+        test_holds();
+        test_random(20000);
+        if (longest_pages != RELEASE_SPAN || longest_list != LIST_SPAN)
+          $fatal(1, "longest holds %0d and %0d cycles, bounds %0d and %0d", longest_pages,
+                 longest_list, RELEASE_SPAN, LIST_SPAN);
+      end
       "reset": begin
         for (int round = 0; round < 5; round++) begin
           traffic     = 1'b1;
@@ -977,6 +1185,8 @@ module tb_mhj_scratch
     $display(
         "grants %0d, draws %0d, list returns %0d, releases %0d, next checked %0d, owners checked %0d (%0d held), most drawn %0d",
         grants, draws, list_frees, releases, next_checked, own_checked, own_held_seen, most_drawn);
+    $display("hold cycles %0d, longest pages hold %0d, longest list hold %0d", hold_cycles,
+             longest_pages, longest_list);
     $display("TEST PASSED");
     $finish;
   end

@@ -23,10 +23,14 @@ rm -rf "$work"; mkdir -p "$work/gold" "$work/gate"
 tar -C "$root" -cf - rtl | tar -C "$work/gold" -xf -
 tar -C "$work/gold" -cf - rtl | tar -C "$work/gate" -xf -
 
-# the same line the mutant runner picks
+# the same line the mutant runner picks, never one of two equally near
 if [ "$(sed -n "${line}p" "$work/gate/$file")" != "$old" ]; then
-  line=$(grep -n -F -x -- "$old" "$work/gate/$file" | cut -d: -f1 |
-    awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 1)
+  hits=$(grep -n -F -x -- "$old" "$work/gate/$file" | cut -d: -f1 |
+    awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 2)
+  if [ "$(grep -c . <<<"$hits")" -eq 2 ] && [ "$(cut -d' ' -f1 <<<"$hits" | uniq | wc -l)" -eq 1 ]; then
+    echo "$id NOT PROVED (text at two lines equally near line $line)"; exit 1
+  fi
+  line=$(head -n 1 <<<"$hits")
   line=${line#* }
 fi
 if [ -z "$line" ]; then echo "$id NOT PROVED (line gone)"; exit 1; fi

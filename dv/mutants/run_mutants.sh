@@ -3,21 +3,20 @@
 # run_mutants.sh : apply each planted fault to a copy and run its tests
 # =============================================================================
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
-# Each row runs against the tests named in its last column, building only
-# their variants, or against its whole suite when the column is empty, built
-# with FAST_BUILD=1. Without any C++ optimization a fault that hangs a test
-# reaches the wall-clock limit, which is no kill, before the cycle watchdog.
-# Those tests must pass on the unmodified tree, and a missing result is made
-# first.
-# A row whose named tests no longer kill it runs against its whole suite. A
-# row named "-" survives its suite and must be waived in waivers.tsv or proved
-# equivalent: a proof recorded in proved.tsv for the same file and row hashes
-# stands, otherwise equiv.sh proves it again. --suite runs every row against
-# its whole suite, and --find runs each row's suite a variant at a time,
-# cheapest build first, and reports the killing test of the shortest run
-# among those that pass on the unmodified tree. The faults are deliberate test
-# bugs applied to copies; the product is untouched. A build error or a
-# wall-clock time-out is not a kill.
+# Each row names one test, variant/test, that kills it. Only that variant is
+# built, with FAST_BUILD=1, and only that test is run; the test must pass on
+# the unmodified tree, and a missing result is made first. Without any C++
+# optimization a fault that hangs a test reaches the wall-clock limit, which
+# is no kill, before the cycle watchdog. A row whose test no longer kills it,
+# or that names none, fails the run. A row named "-" survives and must be
+# waived in waivers.tsv (two rows at most) or proved equivalent: a proof
+# recorded in proved.tsv for the same file and row hashes stands, otherwise
+# equiv.sh proves it again. --suite runs every row against its whole suite,
+# and --find runs each row's suite a variant at a time, cheapest build first,
+# and reports the killing test of the shortest run among those that pass on
+# the unmodified tree. The faults are deliberate test bugs applied to copies;
+# the product is untouched. A build error or a wall-clock time-out is not a
+# kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -53,12 +52,17 @@ make_copy() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 copy=$work/$1
   rm -rf "$copy"; mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  # a line that moved is followed by its text, taking the nearest copy
+  # A line that moved is followed by its text to the nearest copy. Two copies
+  # at the same distance make the row ambiguous until its line is set again.
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     local hits
     hits=$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1 |
-      awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 1)
+      awk -v at="$line" '{d = $1 - at; if (d < 0) d = -d; print d, $1}' | sort -n | head -n 2)
     if [ -z "$hits" ]; then return 1; fi
+    if [ "$(wc -l <<<"$hits")" -eq 2 ] && [ "$(cut -d' ' -f1 <<<"$hits" | uniq | wc -l)" -eq 1 ]; then
+      return 2
+    fi
+    hits=$(head -n 1 <<<"$hits")
     line=${hits#* }
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
@@ -103,12 +107,19 @@ survivor() {
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 suite=$6 named=$7
-  local copy=$work/$1 variants verdict
+  local copy=$work/$1 variants verdict status
   variants=$(suite_variants "$suite" | tr '\n' ' ')
-  if [ "$mode" = named ] && [ "$named" = - ]; then
-    echo "$id $(survivor "$id" "$file" "$old" "$new")"; return
+  if [ "$mode" = named ]; then
+    case "$named" in
+      -) echo "$id $(survivor "$id" "$file" "$old" "$new")"; return ;;
+      "") echo "$id UNNAMED"; return ;;
+      *" "* | *","*) echo "$id MANY $named"; return ;;
+    esac
   fi
-  if ! make_copy "$id" "$file" "$line" "$old" "$new"; then echo "$id GONE"; return; fi
+  make_copy "$id" "$file" "$line" "$old" "$new"
+  status=$?
+  if [ $status -eq 2 ]; then echo "$id AMBIGUOUS $file:$line"; rm -rf "$copy"; return; fi
+  if [ $status -ne 0 ]; then echo "$id GONE"; rm -rf "$copy"; return; fi
 
   if [ "$mode" = find ]; then
     local variant out best
@@ -126,22 +137,23 @@ run_row() {
   fi
 
   local gap
-  if [ "$mode" = named ] && [ -n "$named" ]; then
-    local entry
-    for entry in $named; do
-      gap=$(reference_gap "${entry%%/*}" "${entry#*/}")
-      if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
-      verdict=$(run_in_copy "$copy" "${entry%%/*}" "${entry#*/}")
-      if [ "$verdict" != SURVIVED ]; then echo "$id $verdict"; rm -rf "$copy"; return; fi
-    done
+  if [ "$mode" = named ]; then
+    gap=$(reference_gap "${named%%/*}" "${named#*/}")
+    if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
+    verdict=$(run_in_copy "$copy" "${named%%/*}" "${named#*/}")
+    rm -rf "$copy"
+    case $verdict in
+      KILLED | NOBUILD) echo "$id $verdict" ;;
+      *) echo "$id NOTKILLED $named" ;;
+    esac
+    return
   fi
   gap=$(reference_gap "$variants" "")
   if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
   verdict=$(run_in_copy "$copy" "$variants" "")
   rm -rf "$copy"
   case $verdict in
-    KILLED) [ "$mode" = named ] && [ -n "$named" ] && echo "$id KILLED_SUITE" || echo "$id KILLED" ;;
-    NOBUILD) echo "$id NOBUILD" ;;
+    KILLED | NOBUILD) echo "$id $verdict" ;;
     *) echo "$id $(survivor "$id" "$file" "$old" "$new")" ;;
   esac
 }
@@ -190,11 +202,11 @@ while IFS=$'\t' read -r id unit file line class op old new suite named; do
   [ -n "$id" ] || continue
   if [ -n "${MUTANTS:-}" ] && ! grep -qw -- "$id" <<<"$MUTANTS"; then continue; fi
   selected+="$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$suite"$'\t'"$named"$'\n'
-  [ "$mode" = named ] && [ "$named" != - ] || continue
-  if [ -n "$named" ]; then
-    for entry in $named; do
-      [ -f "build/test/$entry.result" ] || missing+="$entry"$'\n'
-    done
+  [ "$mode" != find ] && [ "$named" != - ] || continue
+  if [ "$mode" = named ]; then
+    case "$named" in
+      */*) [ -f "build/test/$named.result" ] || missing+="$named"$'\n' ;;
+    esac
   else
     for variant in $(suite_variants "$suite"); do
       for name in $(ci_tests "$variant"); do
@@ -226,16 +238,33 @@ killed=0; bad=0
 while read -r id verdict detail; do
   case $verdict in
     KILLED) killed=$((killed + 1)); echo "$id killed" ;;
-    KILLED_SUITE) killed=$((killed + 1)); echo "$id killed by its suite, not by its named tests" ;;
     FOUND) echo "$id killed by $detail" ;;
     NONE) echo "$id killed by none of its suite's tests" ;;
     WAIVED) echo "$id survived (waived)" ;;
     RECORDED) echo "$id survived, equivalence recorded in proved.tsv for this file and row" ;;
     EQUIVALENT) echo "$id survived, proved equivalent again (proved.tsv is out of date)" ;;
     REFERENCE) bad=$((bad + 1)); echo "$id FAILED: its test $detail does not pass on the unmodified tree" ;;
+    NOTKILLED) bad=$((bad + 1)); echo "$id FAILED: its test $detail no longer kills it" ;;
+    UNNAMED) bad=$((bad + 1)); echo "$id FAILED: names no killing test (run --find)" ;;
+    MANY) bad=$((bad + 1)); echo "$id FAILED: names more than one test ($detail)" ;;
+    AMBIGUOUS) bad=$((bad + 1)); echo "$id FAILED: its text is at two lines equally near $detail" ;;
     SURVIVED) bad=$((bad + 1)); echo "$id SURVIVED (no proof, see build/mutants/equiv/$id)" ;;
     *) bad=$((bad + 1)); echo "$id $verdict" ;;
   esac
 done < <(sort <<<"$results")
-echo "mutants: $killed killed, $bad not killed"
+
+# at most two waivers, each with its reason and on a surviving row
+waivers=$(grep '^M' dv/mutants/waivers.tsv 2>/dev/null)
+if [ "$(grep -c . <<<"$waivers")" -gt 2 ]; then
+  bad=$((bad + 1)); echo "mutants: $(grep -c . <<<"$waivers") rows waived, more than two"
+fi
+while IFS=$'\t' read -r id reason; do
+  [ -n "$id" ] || continue
+  if [ -z "$reason" ]; then bad=$((bad + 1)); echo "$id waived without a reason"; fi
+  if [ "$(awk -F'\t' -v id="$id" '$1 == id {print $10}' "$table")" != - ]; then
+    bad=$((bad + 1)); echo "$id waived but its tests column is not -"
+  fi
+done <<<"$waivers"
+
+echo "mutants: $killed killed, $bad not killed or failed"
 [ "$bad" -eq 0 ]

@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress elab coverage formal grant_plant iso_plant synth model mutants pnr gate clean
+.PHONY: all lint test regress elab coverage $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) formal grant_plant iso_plant synth model mutants pnr gate clean
 
 all: lint test elab
 
@@ -18,16 +18,16 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # slang waiver: unused-but-set-variable, because unused wrapper outputs (FIFO
 # counts, one-hot grants) land on named wires that Verilator waives one by one.
-lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint verilator $$build"; \
-	  verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MODELS_F) \
-	    -GBUILD=$$([ $$build = BUILD_SMALL ] && echo 1 || echo 0); \
-	  echo "lint slang $$build"; \
-	  slang --quiet -Weverything -Wno-unused-but-set-variable --top $(TOP) -f $(RTL_F) -f $(MODELS_F) \
-	    -G BUILD=mhj_pkg::$$build; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 	@echo "lint clean"
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint verilator $*"
+	@verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MODELS_F) \
+	  -GBUILD=$(if $(filter BUILD_SMALL,$*),1,0)
+	@echo "lint slang $*"
+	@slang --quiet -Weverything -Wno-unused-but-set-variable --top $(TOP) -f $(RTL_F) -f $(MODELS_F) \
+	  -G BUILD=mhj_pkg::$*
 
 # ----------------------------------------------------------------------------
 # test and regress: unit and top-level testbenches on fixed seeds
@@ -43,15 +43,16 @@ regress:
 # ----------------------------------------------------------------------------
 # elab: Yosys reads the whole design, no latch, loop, undriven or multiple drivers
 # ----------------------------------------------------------------------------
-elab:
-	@set -e; mkdir -p build/elab; for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  yosys -q -l build/elab/$$build.log -p "read_slang -f $(RTL_F) -f $(MODELS_F) --top $(TOP) \
-	    -G BUILD=mhj_pkg::$$build; hierarchy -check -top $(TOP); proc; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    flatten; opt_clean; check -assert"; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab clean"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab $*"
+	@mkdir -p build/elab
+	@yosys -q -l build/elab/$*.log -p "read_slang -f $(RTL_F) -f $(MODELS_F) --top $(TOP) \
+	  -G BUILD=mhj_pkg::$*; hierarchy -check -top $(TOP); proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; opt_clean; check -assert"
 
 # ----------------------------------------------------------------------------
 # coverage: RTL lines, branches and cover points of a COVERAGE=1 test run

@@ -2,12 +2,14 @@
 # =============================================================================
 # report.py : RTL line, branch and cover-point figures from merged data
 # =============================================================================
-"""Usage: report.py MERGED_DAT EXCLUSIONS COVER_SOURCES...
+"""Usage: report.py MERGED_DAT EXCLUSIONS TEST_PLAN COVER_SOURCES...
 
 Reads the data file written by verilator_coverage --write. A line or branch
 point counts as hit when any instance in any test reached it. Exits 1 when the
 RTL as a whole is below the target, a cover point is missed and not waived, an
-exclusion is stale or reached, or any input line cannot be parsed. A shortfall
+exclusion is stale or reached, the cover points of the test plan's table
+(section 5.3) and of the cover sources differ, or any input line cannot be
+parsed. A shortfall
 (coverage/line, coverage/branch or coverage/<cover point>) listed in
 dv/known_failures.txt is reported as known and does not fail the run.
 """
@@ -137,6 +139,24 @@ def declared_covers(sources):
     return names
 
 
+def planned_covers(path):
+    """Cover point names in the test plan's section 5.3."""
+    names = []
+    inside = False
+    heading = re.compile(r"^(\d+(\.\d+)*) \S")
+    with open(path, encoding="utf-8") as plan:
+        for text in plan:
+            match = heading.match(text)
+            if match:
+                inside = match.group(1) == "5.3"
+                continue
+            if inside:
+                names += re.findall(r"``(c_\w+)``", text)
+    if not names:
+        fail(f"{path}: no cover points in section 5.3")
+    return names
+
+
 # -----------------------------------------------------------------------------
 # report
 # -----------------------------------------------------------------------------
@@ -145,11 +165,17 @@ def percent(hit, total):
 
 
 def main():
-    if len(sys.argv) < 3:
+    if len(sys.argv) < 5:
         print(__doc__)
         return 2
     code, cover = read_points(sys.argv[1])
     excluded, waived = read_exclusions(sys.argv[2], code)
+    planned = planned_covers(sys.argv[3])
+    declared = declared_covers(sys.argv[4:])
+    for name in sorted(set(planned) - set(declared)):
+        fail(f"cover point {name} of the test plan is not in the cover sources")
+    for name in sorted(set(declared) - set(planned)):
+        fail(f"cover point {name} is not in the test plan, section 5.3")
 
     units = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     missed = defaultdict(list)
@@ -189,7 +215,7 @@ def main():
                 print(f"  {file_name}:{line}  {kind} {comment}")
 
     print(f"\n{'Cover point':<32}{'Hits':>12}")
-    for name in declared_covers(sys.argv[3:]):
+    for name in dict.fromkeys(declared):
         if name not in cover:
             fail(f"cover point {name} is not in the data")
             continue

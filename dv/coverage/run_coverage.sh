@@ -73,7 +73,7 @@ verilator_coverage --write "$out/merged.dat" "${dats[@]}" || { echo "coverage FA
 verilator_coverage --annotate "$out/annotate" --annotate-points "$out/merged.dat" \
   >"$out/annotate.log" 2>&1 || { echo "coverage FAILED"; exit 1; }
 python3 dv/coverage/report.py "$out/merged.dat" dv/coverage/exclusions.txt \
-  dv/coverage/*.sv | tee "$out/report.txt"
+  doc/test_plan.rst dv/coverage/*.sv | tee "$out/report.txt"
 status=${PIPESTATUS[0]}
 [ "$problems" -eq 0 ] || { echo "coverage FAILED: $problems tests without current data"; exit 1; }
 exit "$status"

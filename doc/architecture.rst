@@ -1134,43 +1134,71 @@ that the top level sees.
      - List return of s outside a job end or partition restart
      - The allocator's done pulse for the list
 
-A slot t waits at a place when a beat of t is valid there, or at the
-column reader's pick when it holds rows of t that the pick could take. The
-places and what passes them are listed below.
+For each event of s and each other slot t the checker counts, from the
+start of the event to 16 cycles after its end, the cycles in which a stage
+raises a bit of ``o_hold[s]`` while work of t waits at the place that the bit
+holds. The places are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage and bit
+     - Work of t that waits
+   * - ``mhj_sched`` cmd
+     - The sequencer of t requests the column command port
+   * - ``mhj_col_reader`` cmd
+     - A column command of t is offered to the column reader
+   * - ``mhj_col_reader`` kill
+     - The pick could take rows of t
+   * - ``mhj_hash_table`` kill, sweep
+     - A beat of t at the table input, in the beat arbiter or at either of
+       its sources
+   * - ``mhj_page_alloc`` pages, list
+     - A page draw of t, or a next-page lookup of the log scan or merge pass
+       of t, is not taken
+   * - ``mhj_result_writer`` flush
+     - A piece of t waits in the output stage
+   * - ``mhj_mem_port`` load
+     - A column, chain, merge or partition read request of t is not taken
+   * - ``mhj_mem_port`` cpl
+     - A write request of t is not taken, or the burst next in the W order
+       is of t and its data is ready
+
+A cycle counts once, whatever number of stages hold t in it. A hold reaches
+the end of the path of t one transit later as a gap no longer than itself,
+so the count bounds the stall of section 13.3 with no window for the
+transit. A wait of t for its own credits, reads or destination raises no bit
+of s and is not counted. The count starts again at every event of s, and the
+assertion ``a_iso_hold`` fails the run when a count exceeds 32. The
+assertion ``a_hold_bound`` fails it when one bit of one stage stays raised
+for more than 32 cycles in a row.
+
+An event meets another stream when it starts while another slot waits at
+one of the places below, which are where a stream's beats queue.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
    * - Place
-     - Passes a beat when
+     - A slot waits there when
    * - Column reader pick
-     - The pick takes a group
-   * - Hash table input (beat arbiter and its two sources)
-     - The table takes a beat
+     - The pick could take rows of the slot
+   * - Hash table input
+     - A beat of the slot is at the beat arbiter or either of its sources
    * - Hash table results
-     - The result mux takes a result from the table
+     - A result of the slot is offered to the result mux
    * - Partitioner input
-     - The partitioner takes a beat from its queue
+     - A beat of the slot heads the partitioner's queue
    * - Run generator input
-     - The run generator takes a beat from its queue
+     - A beat of the slot heads the run generator's queue
    * - Merge tree output
-     - A record beat leaves the merge tree
-
-For each event of s and each other slot t the checker counts, from the
-start of the event to 16 cycles after its end, the cycles in which a bit of
-any ``o_hold[s]`` has been raised in the last 16 cycles, t moves no beat at
-the end of its path, and t waits at a place that passes no beat of a slot
-other than s. A place that passes beats of a third slot shares its time and
-holds nothing. The 16 cycles cover the transit of the longest path from its
-first shared stage to its end. The count starts again at every event of s,
-and the assertion ``a_iso_hold`` fails the run when a count exceeds 32. The
-assertion ``a_hold_bound`` fails it when one bit of one stage stays raised
-for more than 32 cycles in a row.
+     - A record beat of the slot is offered at the merge tree output
 
 The checker keeps, for every event type and context, the largest count, the
-number of events of each type and of those that started while another slot
-waited, and the longest run of each stage and bit. The isolation tests print
+number of events of each type and of those that met another stream, and the
+longest run of each stage and bit. The isolation tests print
 them and fail when a stage holds longer than its bound in section 13.2.
 
 14 Budgets

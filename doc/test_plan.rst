@@ -42,6 +42,14 @@ named in each unit's ``tests.txt``.
    * - ``multi_ctx``, ``back_to_back``, ``commit_race``
      - Contexts of different weights streaming together, back-to-back jobs with
        plan commits, a commit racing a doorbell on one context
+   * - ``weight_turn``
+     - WEIGHT written during a turn of context 0 (interface specification,
+       section 12.2). Every slot but one holds a long job and a shadow job,
+       context 0 takes the last shadow with the turn's first grant and has a
+       second job queued, its WEIGHT is rewritten and context 1 rings. Both
+       become eligible when the shadow commits. A write from 2 to 1 must
+       leave the second grant to context 0 (the turn is not cut short), and
+       one from 1 to 2 must give it to context 1 (not lengthened)
    * - ``window_change``, ``window_violation``
      - Staged window writes during a job, and an address outside the window
        that is never issued
@@ -147,7 +155,8 @@ named in each unit's ``tests.txt``.
      - The isolation target as the difference of two runs in one simulation.
        Contexts 1 to 3 run an on-chip join, a sort and a partitioned join
        (the small build runs the join alone) with the memory model at a fixed
-       200-cycle latency and every ready high. Run A commits six jobs of no rows
+       200-cycle latency, every ready high and read bursts and write
+       responses returned in the order they fall due. Run A commits six jobs of no rows
        on context 0, one of each join type, and aborts one of its joins in build and one in probe, each
        at a fixed cycle of the run. Run B submits the same joins at the same
        cycles, lets them finish and leaves the commits out. The engine is
@@ -268,13 +277,15 @@ build. The run must stop on ``a_grant_bound``.
 The isolation tests are judged by the hold checker of the architecture,
 section 13.6. Every shared stage drives a hold vector a slot whose bits name
 the causes of that slot's events, and the top level counts, for each event
-and each other slot, the cycles in which the other slot waits at a place
-that passes no beat of a third slot, moves no beat at the end of its path,
-and a hold of the event has been raised in the last 16 cycles. The assertion
-``a_iso_hold`` fails the run when one count exceeds 32, and ``a_hold_bound``
-fails it when one bit of one stage stays raised for more than 32 cycles in a
-row. Both are on in every top-level test, so every test that runs two
-contexts checks isolation too.
+and each other slot, the cycles in which a stage raises a bit of the event
+while work of the other slot waits at the place that bit holds. A slot that
+waits for its own credits, reads or destination is not counted. The
+assertion ``a_iso_hold`` fails the run when one count exceeds 32, and
+``a_hold_bound`` fails it when one bit of one stage stays raised for more
+than 32 cycles in a row. Both are on in every top-level test, so every test
+that runs two contexts checks isolation too. The plusarg
+``+iso_held_trace`` prints every cycle in which a stage holds another
+slot's work, with the stage and bits.
 
 The results printed by each isolation test are listed in the following
 table.
@@ -288,13 +299,17 @@ table.
    * - ``hold_max``
      - Largest count of one event on one other context, for each event type
        and each other context, with the events of the type and those that
-       started while another slot waited. It must not exceed 32
+       met another stream. It must not exceed 32
    * - ``stage_hold``
      - Longest hold of each stage and cause. A hold above its bound in the
        architecture, section 13.2, fails the test
    * - ``hold``
      - Largest ``hold_max`` of the test, its isolation figure. The test
-       fails when no job end started while another slot waited
+       fails when no job end met another stream
+   * - ``issue_stall_run``, ``dead_issue_run``
+     - Longest run of issue stalls at the column reader, and longest stay
+       of a group of a killed slot in the issue stage, printed beside the
+       column reader's kill hold and not judged
 
 3.2 Bus measures
 ----------------

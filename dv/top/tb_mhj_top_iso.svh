@@ -597,6 +597,58 @@
     endcase
   endfunction
 
+  // Every cycle in which a stage holds work of one slot by a cause of another
+  // (+iso_held_trace): the event slot and its open event, the held slot, the
+  // count so far and the hold bits that meet the held slot's work at each
+  // stage
+  bit iso_held_trace = 1'b0;
+
+  initial iso_held_trace = $test$plusargs("iso_held_trace");
+
+  always @(negedge clk) begin
+    if (iso_held_trace && rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int other = 0; other < SLOTS; other++) begin
+          if (u_dut.iso_held[slot][other]) begin
+            string line;
+            line = $sformatf("[%0d] iso held: slot %0d (type %0d open %0d tail %0d) holds slot %0d, count %0d:",
+                             cycle, slot, u_dut.iso_type_r[slot], u_dut.iso_open_r[slot],
+                             u_dut.iso_tail_r[slot], other, u_dut.iso_count_r[slot][other]);
+            for (int stage = 0; stage < 6; stage++)
+              if ((u_dut.iso_hold[stage][slot] & u_dut.iso_at[stage][other]) != '0)
+                line = {line, $sformatf(" stage %0d bits %b", stage,
+                                        u_dut.iso_hold[stage][slot] & u_dut.iso_at[stage][other])};
+            $display("%s", line);
+          end
+        end
+      end
+    end
+  end
+
+  // Longest run of issue stalls at the column reader, and longest stay of a
+  // group of a dead slot in its issue stage, printed beside the kill hold
+  int iso_issue_stall_run = 0;
+  int iso_issue_stall_max = 0;
+  int iso_dead_issue_run = 0;
+  int iso_dead_issue_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iso_issue_stall_run = 0;
+      iso_dead_issue_run  = 0;
+    end else begin
+      if (u_dut.u_col_reader.u_assembler.issue_valid_r && u_dut.u_col_reader.issue_stall)
+        iso_issue_stall_run++;
+      else iso_issue_stall_run = 0;
+      if (u_dut.u_col_reader.u_assembler.issue_valid_r &&
+          !u_dut.u_col_reader.live_r[u_dut.u_col_reader.u_assembler.issue_slot])
+        iso_dead_issue_run++;
+      else iso_dead_issue_run = 0;
+      if (iso_issue_stall_run > iso_issue_stall_max) iso_issue_stall_max = iso_issue_stall_run;
+      if (iso_dead_issue_run > iso_dead_issue_max) iso_dead_issue_max = iso_dead_issue_run;
+    end
+  end
+
   // The checker's own assertion stops the run on a count over the limit, so
   // this judges the stage bounds and that some event met another stream.
   task automatic iso_hold_judge(string what);
@@ -628,6 +680,8 @@
         end
       end
     end
+    $display("isolation issue_stall_run=%0d dead_issue_run=%0d", iso_issue_stall_max,
+             iso_dead_issue_max);
     $display("isolation hold=%0d limit=%0d stages_over=%0d (%s)", worst, ISO_STALL_LIMIT, over,
              what);
     if (u_dut.iso_judged[ISO_EV_END] == 0)

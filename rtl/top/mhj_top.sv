@@ -1308,10 +1308,9 @@ module mhj_top
   // ===========================================================================
 
   // For each event of slot s and each other slot t, iso_count_r counts the
-  // cycles in which a hold of s was raised in the last 16 cycles, t moves no
-  // beat at the end of its path, and t waits at a place that passes no beat
-  // of a slot other than s. The count covers the event and the 16 cycles after
-  // its end, and starts again at the next event of s.
+  // cycles in which a stage raises a hold bit of s while work of t waits at
+  // that stage. The count covers the event and the 16 cycles after its end,
+  // and starts again at the next event of s.
   localparam int ISO_WINDOW = 16;
   localparam int ISO_LIMIT  = 32;
   localparam int ISO_STAGES = 6;
@@ -1333,7 +1332,7 @@ module mhj_top
   localparam int ST_MEM    = 5;
 
   hold_t            iso_hold       [ISO_STAGES][SLOTS];
-  logic [SLOTS-1:0] iso_raised;
+  hold_t            iso_at         [ISO_STAGES][SLOTS];
   logic [SLOTS-1:0] iso_kill;
   logic [SLOTS-1:0] iso_kill_r;
   logic [SLOTS-1:0] iso_end_r;
@@ -1347,12 +1346,9 @@ module mhj_top
   epoch_t           iso_epoch_r    [SLOTS];
   int               iso_type_r     [SLOTS];
   int               iso_tail_r     [SLOTS];
-  int               iso_since_r    [SLOTS];
-  logic [SLOTS-1:0] iso_moved;
   logic [ISO_PLACES-1:0] iso_waits [SLOTS];
-  logic [ISO_PLACES-1:0] iso_pass  [SLOTS];
   logic [SLOTS-1:0] iso_ready;
-  logic [SLOTS-1:0] iso_stuck    [SLOTS];
+  logic [SLOTS-1:0] iso_held     [SLOTS];
   int               iso_count_r    [SLOTS][SLOTS];
 
   // results read by the isolation tests
@@ -1370,10 +1366,6 @@ module mhj_top
       iso_hold[ST_PAGES][slot]  = hold_pages[slot];
       iso_hold[ST_RESULT][slot] = hold_result[slot];
       iso_hold[ST_MEM][slot]    = hold_mem[slot];
-      iso_raised[slot] = 1'b0;
-      for (int stage = 0; stage < ISO_STAGES; stage++) begin
-        if (iso_hold[stage][slot] != '0) iso_raised[slot] = 1'b1;
-      end
     end
   end
 
@@ -1411,10 +1403,72 @@ module mhj_top
     end
   end
 
-  // Places where a slot waits: the column reader's pick, the hash table
-  // input, the hash table's results, the partitioner and run generator
-  // inputs and the merge tree's output. A place passes a beat of a slot when
-  // it takes one.
+  // Work of a slot waiting at each stage, under the hold bits that stage
+  // drives. iso_at[stage][t] sets a bit where work of t waits on the place
+  // that bit holds.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic table_in;
+      logic draws;
+      logic reads;
+      logic writes;
+      table_in = (ht_in_valid && int'(ht_in_hdr.tag.slot) == slot) ||
+          (dest_valid[DEST_TABLE] && int'(dest_hdr[DEST_TABLE].tag.slot) == slot) ||
+          (read_valid && int'(read_hdr.tag.slot) == slot);
+
+      // page draws, and next-page lookups of the log scan and the merge tree
+      draws = (next_valid[0] && !next_ready[0] &&
+               int'(u_hash_table.u_chain.u_scan.tag_r.slot) == slot) ||
+          (next_valid[1] && !next_ready[1] && int'(u_merge_tree.cmd_r.tag.slot) == slot);
+      for (int port = 0; port < DRAW_PORTS; port++) begin
+        if (draw_valid[port] && !draw_ready[port] && int'(draw_slot[port]) == slot) draws = 1'b1;
+      end
+
+      // stream requests at the memory port, and write data whose burst is next
+      reads = 1'b0;
+      for (int client = RD_COL; client < NUM_RD_CLIENTS; client++) begin
+        if (rd_req_valid[client] && !rd_req_ready[client] &&
+            int'(rd_req[client].tag.slot) == slot) reads = 1'b1;
+      end
+      writes = u_mem_port.u_wr.queue_valid && !u_mem_port.u_wr.queue_out.owner.host &&
+          int'(u_mem_port.u_wr.queue_out.owner.tag.slot) == slot &&
+          wr_data_valid[u_mem_port.u_wr.queue_out.owner.client];
+      for (int client = WR_RESULT; client < NUM_WR_CLIENTS; client++) begin
+        if (wr_req_valid[client] && !wr_req_ready[client] &&
+            int'(wr_req[client].tag.slot) == slot) writes = 1'b1;
+      end
+
+      for (int stage = 0; stage < ISO_STAGES; stage++) iso_at[stage][slot] = '0;
+      iso_at[ST_SCHED][slot].cmd   = u_sched.col_req[slot];
+      iso_at[ST_COL][slot].cmd     = col_cmd_valid && int'(col_cmd.tag.slot) == slot;
+      iso_at[ST_COL][slot].kill    = u_col_reader.u_assembler.slot_ready[slot];
+      iso_at[ST_TABLE][slot].kill  = table_in;
+      iso_at[ST_TABLE][slot].sweep = table_in;
+      iso_at[ST_PAGES][slot].pages = draws;
+      iso_at[ST_PAGES][slot].list  = draws;
+      iso_at[ST_RESULT][slot].flush = u_result_writer.u_pack.piece_valid_r &&
+          int'(u_result_writer.u_pack.piece_slot_r) == slot;
+      iso_at[ST_MEM][slot].load    = reads;
+      iso_at[ST_MEM][slot].cpl     = writes;
+    end
+
+    // iso_held[s][t]: a stage holds work of t by a cause of s
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = 0; other < SLOTS; other++) begin
+        iso_held[slot][other] = 1'b0;
+        for (int stage = 0; stage < ISO_STAGES; stage++) begin
+          if (other != slot && (iso_hold[stage][slot] & iso_at[stage][other]) != '0) begin
+            iso_held[slot][other] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Places where a slot's stream waits, for the count of events that met
+  // another stream: the column reader's pick, the hash table input, the hash
+  // table's results, the partitioner and run generator inputs and the merge
+  // tree's output.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       iso_waits[slot][0] = u_col_reader.u_assembler.slot_ready[slot];
@@ -1425,29 +1479,7 @@ module mhj_top
       iso_waits[slot][3] = dest_valid[DEST_PART] && int'(dest_hdr[DEST_PART].tag.slot) == slot;
       iso_waits[slot][4] = dest_valid[DEST_SORT] && int'(dest_hdr[DEST_SORT].tag.slot) == slot;
       iso_waits[slot][5] = mt_valid && int'(mt_hdr.tag.slot) == slot;
-      iso_pass[slot][0] = u_col_reader.pick && int'(u_col_reader.pick_slot) == slot;
-      iso_pass[slot][1] = ht_in_valid && ht_in_ready && int'(ht_in_hdr.tag.slot) == slot;
-      iso_pass[slot][2] = ht_res_valid && ht_res_ready && int'(ht_res_hdr.tag.slot) == slot;
-      iso_pass[slot][3] = dest_valid[DEST_PART] && dest_ready[DEST_PART] &&
-          int'(dest_hdr[DEST_PART].tag.slot) == slot;
-      iso_pass[slot][4] = dest_valid[DEST_SORT] && dest_ready[DEST_SORT] &&
-          int'(dest_hdr[DEST_SORT].tag.slot) == slot;
-      iso_pass[slot][5] = mt_valid && mt_ready && int'(mt_hdr.tag.slot) == slot;
-      iso_moved[slot] = iso_pass[slot][ISO_PLACES-1:1] != '0;
       iso_ready[slot] = iso_waits[slot] != '0;
-    end
-
-    // iso_stuck[s][t]: t waits at a place that passes nothing but beats of s
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      logic [ISO_PLACES-1:0] passed;
-      passed = '0;
-      for (int other = 0; other < SLOTS; other++) begin
-        if (other != slot) passed = passed | iso_pass[other];
-      end
-      for (int other = 0; other < SLOTS; other++) begin
-        iso_stuck[slot][other] = other != slot && !iso_moved[other] &&
-            (iso_waits[other] & ~passed) != '0;
-      end
     end
   end
 
@@ -1462,7 +1494,6 @@ module mhj_top
       for (int slot = 0; slot < SLOTS; slot++) begin
         iso_type_r[slot]  <= EV_END;
         iso_tail_r[slot]  <= 0;
-        iso_since_r[slot] <= ISO_WINDOW;
         for (int other = 0; other < SLOTS; other++) iso_count_r[slot][other] <= 0;
       end
       for (int kind = 0; kind < ISO_TYPES; kind++) begin
@@ -1478,11 +1509,7 @@ module mhj_top
       iso_list_r    <= list_free;
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic counting;
-        logic recent;
         logic [1:0] type_now;
-        recent = iso_raised[slot] || iso_since_r[slot] < ISO_WINDOW;
-        iso_since_r[slot] <= iso_raised[slot] ? 0 :
-            (iso_since_r[slot] < ISO_WINDOW ? iso_since_r[slot] + 1 : ISO_WINDOW);
 
         // window of the current event
         if (iso_start[slot]) begin
@@ -1501,7 +1528,7 @@ module mhj_top
         for (int other = 0; other < SLOTS; other++) begin
           int count;
           count = iso_start[slot] ? 0 : iso_count_r[slot][other];
-          if (counting && recent && iso_stuck[slot][other]) begin
+          if (counting && iso_held[slot][other]) begin
             count = count + 1;
             if (count > iso_hold_max[type_now][int'(slot_job[other].ctx)]) begin
               iso_hold_max[type_now][int'(slot_job[other].ctx)] <= count;

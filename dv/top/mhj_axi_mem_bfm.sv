@@ -73,6 +73,7 @@ module mhj_axi_mem_bfm #(
   int rvalid_pct = 100;
   int bvalid_pct = 100;
   int interleave_pct = 20;
+  bit in_order = 1'b0;
   bit trace = 1'b0;
 
   typedef struct {
@@ -247,6 +248,13 @@ module mhj_axi_mem_bfm #(
 
   function automatic void release_holds();
     wr_holds.delete();
+  endfunction
+
+  // The due ID that fell due first, lowest ID on a tie
+  function automatic int oldest(int ids[$], longint due[IDS]);
+    int pick = ids[0];
+    foreach (ids[i]) if (due[ids[i]] < due[pick]) pick = ids[i];
+    return pick;
   endfunction
 
   function automatic bit write_held(int id);
@@ -613,6 +621,7 @@ module mhj_axi_mem_bfm #(
           if (rd_busy[i] && rd_due[i] <= cycle) eligible.push_back(i);
         end
         if (rd_current >= 0 && rd_busy[rd_current] && !roll(interleave_pct)) id = rd_current;
+        else if (eligible.size() != 0 && in_order) id = oldest(eligible, rd_due);
         else if (eligible.size() != 0) id = eligible[$urandom_range(eligible.size() - 1)];
         if (id >= 0 && roll(rvalid_pct)) begin
           rd_current = id;
@@ -634,7 +643,8 @@ module mhj_axi_mem_bfm #(
             eligible.push_back(i);
         end
         if (eligible.size() != 0 && roll(bvalid_pct)) begin
-          b_current = eligible[$urandom_range(eligible.size() - 1)];
+          b_current = in_order ? oldest(eligible, wr_due) :
+              eligible[$urandom_range(eligible.size() - 1)];
           o_bvalid <= 1'b1;
           o_bid    <= 6'(b_current);
           o_bresp  <= wr_err[b_current] ? RESP_SLVERR : RESP_OKAY;

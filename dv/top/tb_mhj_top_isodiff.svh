@@ -109,6 +109,60 @@
     end
   end
 
+  // Cycle trace of every run (+isodiff_trace=PREFIX, with
+  // +isodiff_trace_from=N and +isodiff_trace_to=M in cycles of the run): AXI4
+  // handshakes and the state of the shared stages, one line a cycle, in
+  // PREFIX_B.txt and PREFIX_A.txt for a side-by-side comparison.
+  string  isodiff_trace_prefix = "";
+  longint isodiff_trace_from = 0;
+  longint isodiff_trace_to = 0;
+  int     isodiff_trace_fd = 0;
+  int     isodiff_trace_run = -1;
+
+  function automatic string isodiff_trace_line();
+    string line;
+    line = $sformatf("%0d pk=%0d/%0d sr=%h is=%0d%0d cr=%0d,%0d,%0d ht=%0d%0d/%0d rm=%0d dv=%b",
+                     isodiff_now(), u_dut.u_col_reader.pick, u_dut.u_col_reader.pick_slot,
+                     u_dut.u_col_reader.u_assembler.slot_ready,
+                     u_dut.u_col_reader.u_assembler.issue_valid_r,
+                     u_dut.u_col_reader.issue_stall,
+                     u_dut.u_col_reader.u_assembler.credit_r[0],
+                     u_dut.u_col_reader.u_assembler.credit_r[1],
+                     u_dut.u_col_reader.u_assembler.credit_r[2], u_dut.ht_in_valid,
+                     u_dut.ht_in_ready, u_dut.ht_in_hdr.tag.slot, u_dut.u_hash_table.room,
+                     u_dut.dest_valid);
+    line = {line, $sformatf(" rq=%b/%b wq=%b/%b wd=%b/%b", u_dut.rd_req_valid, u_dut.rd_req_ready,
+                            u_dut.wr_req_valid, u_dut.wr_req_ready, u_dut.wr_data_valid,
+                            u_dut.wr_data_ready)};
+    if (axi_arvalid && axi_arready) line = {line, $sformatf(" AR%0d:%h", axi_arid, axi_araddr)};
+    if (axi_rvalid && axi_rready) line = {line, $sformatf(" R%0d", axi_rid)};
+    if (axi_awvalid && axi_awready) line = {line, $sformatf(" AW%0d:%h", axi_awid, axi_awaddr)};
+    if (axi_wvalid && axi_wready) line = {line, " W"};
+    if (axi_bvalid && axi_bready) line = {line, $sformatf(" B%0d", axi_bid)};
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (u_dut.slot_state[slot].active || u_dut.slot_state[slot].kill)
+        line = {line, $sformatf(" s%0d:%0d%0d", slot, u_dut.slot_state[slot].active,
+                                u_dut.slot_state[slot].kill)};
+      for (int stage = 0; stage < 6; stage++)
+        if (u_dut.iso_hold[stage][slot] != '0)
+          line = {line, $sformatf(" h%0d.%0d=%b", stage, slot, u_dut.iso_hold[stage][slot])};
+    end
+    return line;
+  endfunction
+
+  always @(posedge clk) begin
+    if (isodiff_trace_prefix != "" && isodiff_run_index >= 0 && rst_n) begin
+      if (isodiff_trace_run != isodiff_run_index) begin
+        if (isodiff_trace_fd != 0) $fclose(isodiff_trace_fd);
+        isodiff_trace_fd = $fopen($sformatf("%s_%s.txt", isodiff_trace_prefix,
+                                            isodiff_run_index == ISODIFF_RUN_B ? "B" : "A"), "w");
+        isodiff_trace_run = isodiff_run_index;
+      end
+      if (isodiff_now() >= isodiff_trace_from && isodiff_now() < isodiff_trace_to)
+        $fdisplay(isodiff_trace_fd, "%s", isodiff_trace_line());
+    end
+  end
+
   task automatic isodiff_check_prefix(int run);
     int count;
     count = isodiff_log[ISODIFF_RUN_B].size() < isodiff_log[run].size() ?
@@ -320,6 +374,7 @@
     u_mem.set_latency(200, 200);
     u_mem.set_ready(100);
     u_mem.interleave_pct = 0;
+    u_mem.in_order = 1'b1;
     for (int c = 0; c < CTXS; c++) begin
       exp_q[c].delete();
       sort_q[c].delete();
@@ -685,6 +740,9 @@
       void'($value$plusargs("isodiff_plant=%d", isodiff_plant_cycles));
       void'($value$plusargs("isodiff_plant_event=%d", isodiff_plant_event));
     end
+    void'($value$plusargs("isodiff_trace=%s", isodiff_trace_prefix));
+    void'($value$plusargs("isodiff_trace_from=%d", isodiff_trace_from));
+    void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
     isodiff_make_jobs();
     isodiff_run(ISODIFF_RUN_B);
     isodiff_run(ISODIFF_RUN_A);

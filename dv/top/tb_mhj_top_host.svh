@@ -234,6 +234,89 @@
   endtask
 
   // ===========================================================================
+  // Test: WEIGHT written during a turn
+  // ===========================================================================
+
+  // Contexts 2 and up fill every slot but one with a long active job and a
+  // shadow job. Context 0 takes the last slot's shadow with job A, its turn's
+  // first grant, and has job B queued behind it. Its WEIGHT is then rewritten
+  // and context 1 rings its doorbell. Both become eligible in the cycle A
+  // commits and frees the shadow, so the next grant shows whether the turn of
+  // context 0 kept the length read at its first grant.
+`ifdef MHJ_SMALL
+  localparam int WEIGHT_FILL_BUILD = 1000;
+  localparam int WEIGHT_FILL_PROBE = 12000;
+`else
+  localparam int WEIGHT_FILL_BUILD = 2000;
+  localparam int WEIGHT_FILL_PROBE = 40000;
+`endif
+
+  int     weight_grants[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_sched.o_grant_valid) weight_grants.push_back(int'(u_dut.u_sched.o_grant_ctx));
+  end
+
+  task automatic weight_turn_case(int first_weight, int new_weight);
+    gen_t       g;
+    job_expect  e;
+    int         granted;
+    int         fillers;
+    int         next_ctx;
+    fillers = 2 * (SLOTS - 1);
+
+    // long jobs in every slot but one, each with a shadow job
+    weight_grants.delete();
+    for (int c = 2; c <= SLOTS; c++) begin
+      for (int n = 0; n < 2; n++) begin
+        g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), WEIGHT_FILL_BUILD,
+                        WEIGHT_FILL_PROBE);
+        submit(c, jobs.make_join(c, g));
+      end
+    end
+    while (weight_grants.size() < fillers) @(posedge clk);
+
+    // job A starts the turn of context 0, job B waits behind it
+    reg_write(creg(0, CTX_WEIGHT), 32'(first_weight));
+    for (int n = 0; n < 2; n++) begin
+      g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 40, 40);
+      enqueue(0, jobs.make_join(0, g), n == 1, 1'b1, e);
+    end
+    while (weight_grants.size() < fillers + 1) @(posedge clk);
+    if (weight_grants[fillers] != 0)
+      $fatal(1, "%s: grant %0d went to ctx %0d, not ctx 0", test_name, fillers,
+             weight_grants[fillers]);
+
+    // the write and the other context's doorbell land while A still loads
+    reg_write(creg(0, CTX_WEIGHT), 32'(new_weight));
+    g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 40, 40);
+    submit(1, jobs.make_join(1, g));
+    wait_cycles(4);
+    granted = weight_grants.size();
+    if (granted != fillers + 1 || !u_dut.ctx_ready[1] || u_dut.slot_shadow != '1)
+      $fatal(1, "%s: job A no longer loading when ctx 1 rang (%0d grants, ready %0d, shadows %b)",
+             test_name, granted, u_dut.ctx_ready[1], u_dut.slot_shadow);
+
+    // the next grant
+    while (weight_grants.size() < fillers + 2) @(posedge clk);
+    next_ctx = weight_grants[fillers+1];
+    $display("[%0d] %s: WEIGHT of ctx 0 written from %0d to %0d after the turn's first grant, next grant to ctx %0d",
+             cycle, test_name, first_weight, new_weight, next_ctx);
+    if (next_ctx != (first_weight > 1 ? 0 : 1))
+      $fatal(1, "%s: the turn of ctx 0 with weight %0d at its first grant %s after a write of %0d",
+             test_name, first_weight, first_weight > 1 ? "was cut short" : "was lengthened",
+             new_weight);
+    wait_all_done();
+  endtask
+
+  task automatic test_weight_turn();
+    for (int c = 0; c <= SLOTS; c++) ctx_open(c, 3, 1, 1'b0);
+    weight_turn_case(2, 1);
+    weight_turn_case(1, 2);
+    finish_test();
+  endtask
+
+  // ===========================================================================
   // Test: host port across resets
   // ===========================================================================
 
@@ -371,5 +454,6 @@
 
   `HOST_TEST("cq_pending", test_cq_pending())
   `HOST_TEST("axil_reset", test_axil_reset())
+  `HOST_TEST("weight_turn", test_weight_turn())
 
 `undef HOST_TEST

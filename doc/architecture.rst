@@ -1014,8 +1014,9 @@ floor to 8 cycles.
 13.5 Faults of the RTL as built
 -------------------------------
 
-The cases below exceed the bound of 32 cycles. Each is fixed by a change the
-specification already describes or by the change named.
+The cases below exceed the bound of 32 cycles or a stage's bound in section
+13.2. Each is fixed by a change the specification already describes or by
+the change named.
 
 .. list-table::
    :header-rows: 1
@@ -1049,6 +1050,17 @@ specification already describes or by the change named.
        slot
      - Destination credits (section 6), and the reservations and cap of
        the column block pools (section 4)
+   * - Kill hold at the issue stage
+     - The column buffer stalls an issue while a forced write of its full
+       arrival queue needs a bank that the group in the issue stage reads
+       (``mhj_col_reader_buffer``, ``issue_stall``). The stall does not
+       look at the group's slot, so the group picked in the kill cycle can
+       wait there, and the column reader's unit tests show runs of two
+       stalls in a row. The kill hold then lasts one cycle more for each
+       stall (two cycles in ``iso_abort`` on the large build)
+     - A group of a slot that is no longer live reads no bank and does not
+       wait for a forced write, so it leaves the issue stage in the cycle
+       after the kill. Not yet built
 
 13.6 Hold signals and checker
 -----------------------------

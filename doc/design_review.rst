@@ -254,7 +254,8 @@ findings are listed below.
        and a queue of 14 beats a destination. Beats of a killed slot reach
        their destination, are dropped and return their credits
      - ``probe_rate_k8`` and ``credit_kill``; ``kill_then_each``,
-       ``hold_spill`` and ``hold_sort`` in ``make regress``
+       ``kill_full_rate``, ``hold_spill`` and ``hold_sort`` in ``make
+       regress``
    * - R4-3
      - The clear copied a level a cycle lets a sentinel from a level still
        clearing enter a cleared cell, and the next group loses the runs
@@ -316,4 +317,4 @@ findings are listed below.
      - High
      - None yet. The walk queues need a credit a slot, or a bound on the
        queued walks of one slot, so that another slot's lookups still enter
-     - ``id_floors`` (``make regress``, failing and listed)
+     - ``walk_isolation`` (``make regress``)

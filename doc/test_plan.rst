@@ -13,7 +13,18 @@ across IDs, ready backpressure on every channel and SLVERR injection. Expected
 join output comes from the reference model in ``dv/top/mhj_ref_pkg.sv`` and is
 compared as a multiset, and completions are compared field by field. Every test
 runs on a fixed seed with random initial state, assertions on and a cycle
-watchdog. ``make test`` runs the CI list of section 4 on both builds, and
+watchdog.
+
+Every top-level test also checks each completion write at the memory port.
+The testbench lists every descriptor it puts on a ring with its context,
+index and cookie. A completion write must fall inside the ring of the
+context whose completion area it lands in, carry that context's number, and
+match a listed job of that context by index and cookie that has not been
+written before. A write that matches no listed job, that repeats a written
+one, or that belongs to a job whose ring was set up again or that a reset
+forgot, fails the test at once, whether or not the host ever reads it. A
+failed completion write (SLVERR) counts as written, because it must not be
+written again. ``make test`` runs the CI list of section 4 on both builds, and
 ``make regress`` runs all of them.
 
 2 Tests in the suite
@@ -196,8 +207,10 @@ named in each unit's ``tests.txt``.
        other slot holds an active and a shadow job of another context. PAGES
        of the context must read 0, and a job of another context that waits
        for a slot must be granted in the released slot, each within 512 cycles
-       of the later of the abort and the last response of the two jobs. That
-       job completes while STATUS reads BUSY and CPL_WAIT, CQ_TAIL does not
+       of the later of the abort and the last response of the two jobs, and
+       the slot's memory tags must be quiet and the jobs released from the
+       scheduler within the same bound. That job completes while STATUS
+       reads BUSY and CPL_WAIT, CQ_TAIL does not
        move, a further job of the context is not fetched and the context
        makes no memory access. Once the host makes room, both completions are
        written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
@@ -218,19 +231,59 @@ named in each unit's ``tests.txt``.
        over the column reads of the partitioned join and input rows over the
        column reads of the sort
    * - ``id_floors``
-     - A walk of 64 probes down a chain of equal build keys and a stream of
-       two-pass sorts, beside a stream of on-chip joins and a stream of
-       partitioned joins on other contexts, at a fixed 200-cycle latency. The
-       small build runs the walk beside the joins, then the sorts beside the
-       partitioned joins. The requests each client holds are counted at the
-       memory port from grant to last read beat or write response. A client
-       that asks while it holds fewer than its floor must be granted within 8
-       cycles, and no client may hold more than its cap (interface
-       specification, section 14.2). The measure runs until the column,
-       partition and result clients have each been granted 40 times while
-       every heavy client is active. Each client's peak held count, longest
-       wait, longest wait while contended and longest wait below its floor
-       are printed
+     - A walk of 64 probes down a chain of equal build keys (2,000 on the
+       large build, 1,024 on the small) and a stream of two-pass sorts,
+       beside a stream of on-chip joins and a stream of partitioned joins on
+       other contexts, at a fixed 200-cycle latency. The small build runs the
+       walk beside joins of 1,000 build rows, so that the walk's two banks
+       and the join's two fit its four, then two sorts beside partitioned
+       joins. A round lasts until the walk, or the sorts, have ended and
+       every job has completed. The requests each client holds are counted
+       at the memory port from grant to last read beat or write response.
+       The test asks only what the interface specification, section 14.2,
+       promises: a client that asks while it holds fewer than its floor is
+       granted within 8 cycles, no client holds more than its cap, and a
+       direction never holds more requests than its IDs. Each client's
+       requests, peak held count, longest and mean wait for a grant, longest
+       wait below its floor and cycles spent asking while the shared part
+       was full are printed. Every client that the round's jobs use must
+       have made requests, and every count must be back at 0 once the engine
+       is idle. The match byte client is not used, because no job of the
+       test walks past the on-chip match bits
+   * - ``walk_isolation``
+     - A walk of 64 probes down a chain of equal build keys on context 0,
+       beside streams of on-chip joins, partitioned joins and sorts on
+       contexts 1 to 3, each kept two jobs deep, at a fixed 200-cycle
+       latency. The longest time in which each other context moves nothing
+       on the memory port while it has a job running is measured over the
+       walk and held to the bound of section 3.6. Every output is checked
+       against the models
+   * - ``ring_fault_cq``
+     - Completion ring faults on context 0 while contexts 1 and 2 stream
+       joins and context 3 sorts: a job refused at commit whose completion
+       also falls outside the window, a live window moved off the ring while
+       an active and a shadow job run, and SLVERR on an active job's
+       completion write with a shadow behind it. The failed completion is
+       never written again, the shadow's completion waits in its entry while
+       FAULT is set, with STATUS reading BUSY and FAULT, and lands in the
+       slot the failed one missed once the host fixes the ring and sets
+       ENABLE. A doorbell overrun follows, the ring is set up again, and
+       more jobs run on every context between two idle periods of 40,000
+       cycles, in which no completion write may appear and every CQ_TAIL
+       must equal the completions taken
+   * - ``kill_full_rate``
+     - An on-chip join killed halfway through its probe column stream, then
+       an on-chip join, a partitioned join and a sort on the same context
+       and on another one, each alone at a fixed 200-cycle latency and at
+       the conditions of the rate targets (64K probes against 12,288 uniform
+       build rows with 25% matches, and a sort of 65,536 records whose last
+       pass merges 64 runs). On the large build the join must reach 3.0
+       probes a cycle and the sort 3.5 records a cycle at the merge root
+       (interface specification, section 19). On both builds every job must
+       reach 90% of the rate its kind reached alone before the kill. The
+       small build, for which the specification sets no rate, runs 16,384
+       probes against 3,072 build rows and a sort of 4,096 records whose
+       last pass merges 16 runs
    * - ``axil_reset``
      - Resets of one, two and eight cycles, a reset with a write address
        accepted and its data held back, with a read response not taken, and
@@ -402,6 +455,64 @@ probe rows of one job.
        and 3 aborts (``iso_part``)
      - Same as the large build
 
+3.6 Chain walk beside other contexts
+-------------------------------------
+
+A chain walk is not an event of the interface specification, section 19.1,
+so the hold checker does not charge it, and the specification gives no
+figure for the stall that one context's walks may cause on another
+context's stream. ``walk_isolation`` therefore holds every other context to
+a bound of its own, 500 cycles, the bound of the held writer tests (section
+6). At a fixed 200-cycle latency a context that keeps its floor of read IDs
+sees its next beat within one round trip, and a step from one phase of a
+job to the next costs at most one more.
+
+A context moves when a request, a data beat or a response of its own
+passes the AXI4 port. Host addresses belong to the context whose region
+holds them. A scratch page belongs to the context whose job wrote it last.
+A write that holds the walked key is the walk's chain log, a write of four
+strobed bytes (a partition index entry) or of partition records whose hash
+field matches their key (interface specification, section 9.1) is the
+partitioned join's, and any other write is the sort's. Reads of a page are
+charged to its writer. A context is measured while it has a job running,
+from the job's first column read to its completion write, so the waits of a
+job for a slot, banks, pages or the sort and partition units before it
+starts are not counted. The walk runs from its first chain read to its
+completion write. Each other context must run a job for at least 4,000
+cycles of the walk, and the walk must last at least 20,000 cycles, or the
+test fails.
+
+The partitioned join's build keys never put a fifth row in a bucket of
+their partition and the on-chip join's never in a bucket of its group, so
+neither writes a chain log. The walking context queues a short join behind
+the walk, so that the walk's slot holds its shadow and no other context
+waits there. The sizes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job
+     - Large build
+     - Small build
+   * - Walk: equal build keys, probes of that key
+     - 2,000 and 64 (four banks)
+     - 1,024 and 64 (two banks)
+   * - On-chip join stream, build and probe rows
+     - 2,000 and 16,000 (four banks)
+     - 1,000 and 6,000 (two banks)
+   * - Partitioned join stream, fan-out 16
+     - 3,000 and 8,000 (one bank)
+     - 2,000 and 4,000 (one bank)
+   * - Sort stream
+     - 16,384 records, two passes
+     - 4,000 records, two passes
+
+The large build runs all four jobs in its four slots with nine of its 16
+banks. The small build has two slots, so the three streams take turns in the
+slot the walk leaves, and the walk and the job beside it hold at most four
+banks.
+
 4 Test tiers
 ============
 
@@ -496,8 +607,17 @@ same feature. A test is on both builds unless the table says otherwise.
      - A second test of a kill followed by a job of each kind, with rates
      - ``credit_kill``
    * - ``id_floors``
-     - The top-level floor measure fails as written (known issues)
+     - Rounds of well over 100,000 cycles, each as long as a walk of 64
+       probes down a long chain
      - Memory port unit ``floor``
+   * - ``walk_isolation``
+     - A walk of 64 probes down a long chain beside three streams, well over
+       100,000 cycles
+     - ``credit_part_hold``, ``credit_sort_hold`` (other contexts keep moving
+       beside a held job)
+   * - ``kill_full_rate``
+     - Seven jobs at the sizes of the rate targets
+     - ``credit_kill``, ``probe_rate_k8``, ``sort_rate_random``
    * - Result writer ``random_long`` (large build)
      - A longer seed
      - ``random``

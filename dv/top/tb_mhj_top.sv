@@ -391,6 +391,7 @@ module tb_mhj_top;
     hold_head[c] = 1'b0;
     irq_mode[c] = use_irq;
     exp_q[c].delete();
+    cpl_retire(c);
     fence[c] = '{win_base: 0, win_size: 0, scratch_base: fence[c].scratch_base,
                  scratch_bytes: fence[c].scratch_bytes};
     image.fill(cq_base[c], u64_t'(CPL_BYTES << log2), 8'h00);
@@ -416,6 +417,7 @@ module tb_mhj_top;
   task automatic ctx_restart(int c);
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
+    cpl_retire(c);
     reg_write(creg(c, CTX_RING_LOG2), 32'(ring_log2[c]));
     sw_tail[c] = 0;
     cq_seen[c] = 0;
@@ -534,6 +536,7 @@ module tb_mhj_top;
     e.index = sw_tail[c];
     e.result = job_model::run_job(image, desc, fence[c], BANKS, PARTS);
     exp_q[c].push_back(e);
+    cpl_expect(c, sw_tail[c], desc.cookie);
     sw_tail[c]++;
     if (ring) reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));
   endtask
@@ -574,6 +577,8 @@ module tb_mhj_top;
       $fatal(1, "%s: %0d accesses outside every window", test_name,
              u_mem.watch_hits(outside_watch));
     u_mem.report(test_name);
+    $display("%s: %0d completion writes, each matched to one submitted job", test_name,
+             cpl_total_writes());
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1736,6 +1741,7 @@ module tb_mhj_top;
   endtask
 
 `include "tb_mhj_top_sort.svh"
+`include "tb_mhj_top_cpl_check.svh"
 `include "tb_mhj_top_chains.svh"
 `include "tb_mhj_top_iso.svh"
 `include "tb_mhj_top_part.svh"

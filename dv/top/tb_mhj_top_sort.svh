@@ -262,6 +262,7 @@
     if (result.status != ST_NULL_KEY && result.records.size() != 0)
       sort_expected_order(result.records, e);
     sort_q[c].push_back(e);
+    cpl_expect(c, sw_tail[c], desc.cookie);
     sort_submitted++;
     sw_tail[c]++;
     if (ring) reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));

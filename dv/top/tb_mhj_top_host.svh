@@ -114,6 +114,9 @@
     longint    base;
     longint    c_grant_at;
     int        region_hits;
+    int        a_slot;
+    longint    tags_busy_at;
+    longint    release_at = -1;
     bit [31:0] data;
 
     // ring full of completions the host has not consumed
@@ -135,6 +138,10 @@
     job_watches(A, desc_b, e.index, 1'b0, held_watch);
     poll_until(REG_SLOT_STATUS, 32'h0101, 32'h0101, 5);
     u_host.read_expect(creg(A, CTX_STATUS), STATUS_BUSY, STATUS_BUSY);
+    a_slot = -1;
+    for (int s = 0; s < SLOTS; s++)
+    if (u_dut.u_sched.active[s] && int'(u_dut.u_sched.active_ctx[s]) == A) a_slot = s;
+    if (a_slot < 0) $fatal(1, "%s: no slot holds the active job of context %0d", test_name, A);
 
     // fillers take every other slot, active and shadow
     for (int s = 1; s < SLOTS; s++) begin
@@ -166,6 +173,20 @@
     exp_q[A][1].result.pairs_exact = 1'b0;
     abort_at = u_mem.cycle;
     reg_write(creg(A, CTX_CTRL), CTRL_ABORT);
+
+    // The slot's memory tags belong to A's jobs until the scheduler lets
+    // them go, so the last cycle they are busy is when the memory port last
+    // held a request, response or ID of those jobs.
+    tags_busy_at = abort_at;
+    fork
+      begin
+        while (u_dut.ctx_busy[A]) begin
+          if (u_dut.mem_busy[a_slot] != 2'b00) tags_busy_at = u_mem.cycle;
+          @(posedge clk);
+        end
+        release_at = u_mem.cycle;
+      end
+    join_none
 
     // pages of A back, then C granted in the released slot
     do begin
@@ -204,6 +225,12 @@
     if (c_grant_at - base > PEND_FREE_LIMIT)
       $fatal(1, "%s: the released slot was granted %0d cycles after the last response, over %0d",
              test_name, c_grant_at - base, PEND_FREE_LIMIT);
+    if (release_at < 0) $fatal(1, "%s: the jobs of context %0d never left slot %0d", test_name, A, a_slot);
+    $display("[%0d] %s: slot %0d memory tags quiet %0d cycles and jobs released %0d cycles after the last response",
+             cycle, test_name, a_slot, tags_busy_at + 1 - base, release_at - base);
+    if (tags_busy_at + 1 - base > PEND_FREE_LIMIT || release_at - base > PEND_FREE_LIMIT)
+      $fatal(1, "%s: memory tags or slot of context %0d held past %0d cycles after the last response",
+             test_name, A, PEND_FREE_LIMIT);
 
     // both entries held: busy, waiting, no completion and no new grant
     u_host.read_expect(creg(A, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT,

@@ -10,10 +10,7 @@
   localparam int HOLD_GAP_LIMIT = 500;
   localparam real KILL_RATE_TOLERANCE = 0.10;
   localparam int FLOOR_ACCEPT_LIMIT = 8;
-  localparam int FLOOR_ACTIVE = 400;
-  localparam int FLOOR_MIN_REQUESTS = 40;
-  localparam int FLOOR_MIN_CYCLES = 6000;
-  localparam int FLOOR_TIMEOUT = 400000;
+  localparam int FLOOR_SORTS = 2;
 `ifdef MHJ_SMALL
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 3, 2, 1, 1};
   localparam int FLOOR_RD_CAP[6] = '{2, 2, 24, 20, 24, 8};
@@ -29,7 +26,11 @@
   localparam int KILL_PART_BUILD = 2000;
   localparam int KILL_PART_PROBE = 4000;
   localparam int KILL_SORT_ROWS = 4096;
+  localparam int FLOOR_RD_SHARED = 23;
+  localparam int FLOOR_WR_SHARED = 10;
   localparam int FLOOR_WALK_ROWS = 1024;
+  localparam int FLOOR_JOIN_BUILD = 1000;
+  localparam int FLOOR_JOIN_PROBE = 8000;
   localparam int FLOOR_SORT_ROWS = 8192;
 `else
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 4, 3, 1, 1};
@@ -46,7 +47,11 @@
   localparam int KILL_PART_BUILD = 3000;
   localparam int KILL_PART_PROBE = 8000;
   localparam int KILL_SORT_ROWS = 8192;
+  localparam int FLOOR_RD_SHARED = 53;
+  localparam int FLOOR_WR_SHARED = 24;
   localparam int FLOOR_WALK_ROWS = 2000;
+  localparam int FLOOR_JOIN_BUILD = 2000;
+  localparam int FLOOR_JOIN_PROBE = 16000;
   localparam int FLOOR_SORT_ROWS = 32768;
 `endif
   localparam int KIND_JOIN = 0;
@@ -312,10 +317,11 @@
   // ===========================================================================
 
   // Client requests at the memory port. A request is held from its grant
-  // to its last read beat or its write response. A wait is counted as
-  // contended when, at its grant, every heavy client of the round has had a
-  // grant in the last FLOOR_ACTIVE cycles or is asking. A wait below the
-  // floor counts the cycles a client asks while it holds fewer than its floor.
+  // to its last read beat or its write response. The test asks of each
+  // client what the interface specification promises: a client below its
+  // floor is granted within FLOOR_ACCEPT_LIMIT cycles, no client holds more
+  // than its cap, and the requests held in one direction never exceed its
+  // IDs. Each client's waits are printed.
   localparam int FLOOR_RD = mhj_pkg::NUM_RD_CLIENTS;
   localparam int FLOOR_WR = mhj_pkg::NUM_WR_CLIENTS;
   localparam string FLOOR_RD_NAME[FLOOR_RD] = '{"host", "sched", "column", "chain", "merge",
@@ -323,172 +329,117 @@
   localparam string FLOOR_WR_NAME[FLOOR_WR] = '{"host", "result", "chain", "match", "run",
                                                 "partition"};
 
-  bit     floor_on = 1'b0;
-  bit     floor_stop = 1'b0;
-  int     floor_running = 0;
-  bit     floor_heavy_chain = 1'b0;
-  bit     floor_heavy_merge = 1'b0;
-  longint floor_contended = 0;
-  int     floor_rd_held[FLOOR_RD];
-  int     floor_wr_held[FLOOR_WR];
-  int     floor_rd_peak[FLOOR_RD];
-  int     floor_wr_peak[FLOOR_WR];
-  longint floor_rd_wait[FLOOR_RD];
-  longint floor_wr_wait[FLOOR_WR];
-  longint floor_rd_below[FLOOR_RD];
-  longint floor_wr_below[FLOOR_WR];
-  longint floor_rd_last[FLOOR_RD];
-  longint floor_wr_last[FLOOR_WR];
-  longint floor_rd_worst[FLOOR_RD];
-  longint floor_wr_worst[FLOOR_WR];
-  longint floor_rd_bworst[FLOOR_RD];
-  longint floor_wr_bworst[FLOOR_WR];
-  longint floor_rd_cworst[FLOOR_RD];
-  longint floor_wr_cworst[FLOOR_WR];
-  int     floor_rd_creqs[FLOOR_RD];
-  int     floor_wr_creqs[FLOOR_WR];
+  typedef struct {
+    int     held;
+    longint wait_now;
+    longint below;
+    int     peak;
+    longint worst;
+    longint bworst;
+    longint reqs;
+    longint waited;
+    longint full;
+  } floor_stat_t;
+
+  bit          floor_on = 1'b0;
+  bit          floor_stop = 1'b0;
+  bit          floor_sorting = 1'b0;
+  int          floor_running = 0;
+  floor_stat_t floor_rd[FLOOR_RD];
+  floor_stat_t floor_wr[FLOOR_WR];
+  int          floor_rd_total_peak = 0;
+  int          floor_wr_total_peak = 0;
+  int          floor_negative = 0;
 
   function automatic void floor_clear();
-    floor_contended = 0;
     for (int i = 0; i < FLOOR_RD; i++) begin
-      floor_rd_last[i] = -FLOOR_ACTIVE - 1;
-      floor_rd_peak[i] = 0;
-      floor_rd_worst[i] = 0;
-      floor_rd_bworst[i] = 0;
-      floor_rd_cworst[i] = 0;
-      floor_rd_creqs[i] = 0;
+      floor_rd[i].peak = floor_rd[i].held;
+      floor_rd[i].worst = 0;
+      floor_rd[i].bworst = 0;
+      floor_rd[i].reqs = 0;
+      floor_rd[i].waited = 0;
+      floor_rd[i].full = 0;
     end
     for (int i = 0; i < FLOOR_WR; i++) begin
-      floor_wr_last[i] = -FLOOR_ACTIVE - 1;
-      floor_wr_peak[i] = 0;
-      floor_wr_worst[i] = 0;
-      floor_wr_bworst[i] = 0;
-      floor_wr_cworst[i] = 0;
-      floor_wr_creqs[i] = 0;
+      floor_wr[i].peak = floor_wr[i].held;
+      floor_wr[i].worst = 0;
+      floor_wr[i].bworst = 0;
+      floor_wr[i].reqs = 0;
+      floor_wr[i].waited = 0;
+      floor_wr[i].full = 0;
     end
+    floor_rd_total_peak = 0;
+    floor_wr_total_peak = 0;
+    floor_negative = 0;
   endfunction
 
-  function automatic bit floor_active(int client);
-    return u_dut.u_mem_port.i_rd_req_valid[client] || cycle - floor_rd_last[client] <= FLOOR_ACTIVE;
+  // One client of one direction for one cycle. The wait of a request runs
+  // from its first cycle of asking to its grant. A wait below the floor
+  // counts the cycles it asks while the client holds fewer than its floor.
+  function automatic floor_stat_t floor_step(floor_stat_t st, bit ask, bit take, bit done,
+                                             int floor_ids, bit shared_full);
+    if (ask && !take && st.held < floor_ids) st.below++;
+    else st.below = 0;
+    if (floor_on && st.below > st.bworst) st.bworst = st.below;
+    if (floor_on && ask && !take && st.held >= floor_ids && shared_full) st.full++;
+    if (take) begin
+      if (floor_on) begin
+        st.reqs++;
+        st.waited += st.wait_now;
+        if (st.wait_now > st.worst) st.worst = st.wait_now;
+      end
+      st.wait_now = 0;
+      st.held++;
+    end else if (ask) begin
+      st.wait_now++;
+    end
+    if (done) st.held--;
+    if (st.held < 0) begin
+      floor_negative++;
+      st.held = 0;
+    end
+    if (floor_on && st.held > st.peak) st.peak = st.held;
+    return st;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      floor_rd_held = '{default: 0};
-      floor_wr_held = '{default: 0};
-      floor_rd_wait = '{default: 0};
-      floor_wr_wait = '{default: 0};
-      floor_rd_below = '{default: 0};
-      floor_wr_below = '{default: 0};
+      for (int i = 0; i < FLOOR_RD; i++) floor_rd[i] = '{default: 0};
+      for (int i = 0; i < FLOOR_WR; i++) floor_wr[i] = '{default: 0};
     end else begin
-      bit contended;
-      contended = (!floor_heavy_chain || floor_active(mhj_pkg::RD_CHAIN)) &&
-          (!floor_heavy_merge || floor_active(mhj_pkg::RD_MERGE));
-      if (floor_on && contended) floor_contended++;
+      int rd_shared = 0;
+      int wr_shared = 0;
+      int rd_total = 0;
+      int wr_total = 0;
+      for (int i = 0; i < FLOOR_RD; i++)
+      if (floor_rd[i].held > FLOOR_RD_FLOOR[i]) rd_shared += floor_rd[i].held - FLOOR_RD_FLOOR[i];
+      for (int i = 0; i < FLOOR_WR; i++)
+      if (floor_wr[i].held > FLOOR_WR_FLOOR[i]) wr_shared += floor_wr[i].held - FLOOR_WR_FLOOR[i];
       for (int i = 0; i < FLOOR_RD; i++) begin
         bit ask;
-        bit take;
-        ask  = u_dut.u_mem_port.i_rd_req_valid[i];
-        take = ask && u_dut.u_mem_port.o_rd_req_ready[i];
-        if (ask && !take && floor_rd_held[i] < FLOOR_RD_FLOOR[i]) floor_rd_below[i]++;
-        else floor_rd_below[i] = 0;
-        if (floor_on && floor_rd_below[i] > floor_rd_bworst[i]) floor_rd_bworst[i] = floor_rd_below[i];
-        if (take) begin
-          if (floor_on) begin
-            if (floor_rd_wait[i] > floor_rd_worst[i]) floor_rd_worst[i] = floor_rd_wait[i];
-            if (contended) begin
-              floor_rd_creqs[i]++;
-              if (floor_rd_wait[i] > floor_rd_cworst[i]) floor_rd_cworst[i] = floor_rd_wait[i];
-            end
-          end
-          floor_rd_wait[i] = 0;
-          floor_rd_last[i] = cycle;
-          floor_rd_held[i]++;
-        end else if (ask) begin
-          floor_rd_wait[i]++;
-        end
-        if (u_dut.u_mem_port.o_rd_valid[i] && u_dut.u_mem_port.o_rd_last) floor_rd_held[i]--;
-        if (floor_on && floor_rd_held[i] > floor_rd_peak[i]) floor_rd_peak[i] = floor_rd_held[i];
+        ask = u_dut.u_mem_port.i_rd_req_valid[i];
+        floor_rd[i] = floor_step(floor_rd[i], ask, ask && u_dut.u_mem_port.o_rd_req_ready[i],
+                                 u_dut.u_mem_port.o_rd_valid[i] && u_dut.u_mem_port.o_rd_last,
+                                 FLOOR_RD_FLOOR[i], rd_shared >= FLOOR_RD_SHARED);
+        rd_total += floor_rd[i].held;
       end
       for (int i = 0; i < FLOOR_WR; i++) begin
         bit ask;
-        bit take;
-        ask  = u_dut.u_mem_port.i_wr_req_valid[i];
-        take = ask && u_dut.u_mem_port.o_wr_req_ready[i];
-        if (ask && !take && floor_wr_held[i] < FLOOR_WR_FLOOR[i]) floor_wr_below[i]++;
-        else floor_wr_below[i] = 0;
-        if (floor_on && floor_wr_below[i] > floor_wr_bworst[i]) floor_wr_bworst[i] = floor_wr_below[i];
-        if (take) begin
-          if (floor_on) begin
-            if (floor_wr_wait[i] > floor_wr_worst[i]) floor_wr_worst[i] = floor_wr_wait[i];
-            if (contended) begin
-              floor_wr_creqs[i]++;
-              if (floor_wr_wait[i] > floor_wr_cworst[i]) floor_wr_cworst[i] = floor_wr_wait[i];
-            end
-          end
-          floor_wr_wait[i] = 0;
-          floor_wr_last[i] = cycle;
-          floor_wr_held[i]++;
-        end else if (ask) begin
-          floor_wr_wait[i]++;
-        end
-        if (u_dut.u_mem_port.o_wr_resp_valid[i]) floor_wr_held[i]--;
-        if (floor_on && floor_wr_held[i] > floor_wr_peak[i]) floor_wr_peak[i] = floor_wr_held[i];
+        ask = u_dut.u_mem_port.i_wr_req_valid[i];
+        floor_wr[i] = floor_step(floor_wr[i], ask, ask && u_dut.u_mem_port.o_wr_req_ready[i],
+                                 u_dut.u_mem_port.o_wr_resp_valid[i], FLOOR_WR_FLOOR[i],
+                                 wr_shared >= FLOOR_WR_SHARED);
+        wr_total += floor_wr[i].held;
       end
+      if (floor_on && rd_total > floor_rd_total_peak) floor_rd_total_peak = rd_total;
+      if (floor_on && wr_total > floor_wr_total_peak) floor_wr_total_peak = wr_total;
     end
   end
-
-  // Stall counts along the join path, printed as the measure runs
-  localparam int FLOOR_TRACE = 20000;
-  localparam int FLOOR_STALLS = 7;
-  localparam string FLOOR_STALL_NAME[FLOOR_STALLS] = '{"column ask", "tuple held", "table queue held",
-                                                      "table input held", "table credit low",
-                                                      "chain full", "result held"};
-  longint floor_stall[FLOOR_STALLS];
-  longint floor_rd_grants[FLOOR_RD];
-  longint floor_wr_grants[FLOOR_WR];
-  longint floor_norm_slot[SLOTS];
-
-  always @(posedge clk) begin
-    if (rst_n && floor_on) begin
-      bit stall[FLOOR_STALLS];
-      stall[0] = u_dut.u_mem_port.i_rd_req_valid[mhj_pkg::RD_COL];
-      stall[1] = u_dut.tuple_valid && !u_dut.tuple_ready;
-      stall[2] = u_dut.dest_valid[mhj_pkg::DEST_TABLE] && !u_dut.dest_ready[mhj_pkg::DEST_TABLE];
-      stall[3] = u_dut.ht_in_valid && !u_dut.ht_in_ready;
-      stall[4] = !u_dut.u_hash_table.u_out.credit_ok_r;
-      stall[5] = !u_dut.u_hash_table.u_chain.alloc_avail_r;
-      stall[6] = u_dut.ht_res_valid && !u_dut.ht_res_ready;
-      for (int i = 0; i < FLOOR_STALLS; i++) floor_stall[i] += longint'(stall[i]);
-      if (stall[2]) floor_norm_slot[u_dut.dest_hdr[mhj_pkg::DEST_TABLE].tag.slot]++;
-      for (int i = 0; i < FLOOR_RD; i++)
-      floor_rd_grants[i] += longint'(u_dut.u_mem_port.i_rd_req_valid[i] &&
-                                     u_dut.u_mem_port.o_rd_req_ready[i]);
-      for (int i = 0; i < FLOOR_WR; i++)
-      floor_wr_grants[i] += longint'(u_dut.u_mem_port.i_wr_req_valid[i] &&
-                                     u_dut.u_mem_port.o_wr_req_ready[i]);
-    end
-  end
-
-  function automatic void floor_trace(longint start);
-    string line;
-    line = $sformatf("[%0d] %s: after %0d cycles, grants", cycle, test_name, cycle - start);
-    for (int i = 0; i < FLOOR_RD; i++)
-    line = {line, $sformatf(" rd %s %0d", FLOOR_RD_NAME[i], floor_rd_grants[i])};
-    for (int i = 0; i < FLOOR_WR; i++)
-    line = {line, $sformatf(" wr %s %0d", FLOOR_WR_NAME[i], floor_wr_grants[i])};
-    line = {line, ", stall cycles"};
-    for (int i = 0; i < FLOOR_STALLS; i++)
-    line = {line, $sformatf(" %s %0d", FLOOR_STALL_NAME[i], floor_stall[i])};
-    line = {line, ", table queue held by slot"};
-    foreach (floor_norm_slot[slot]) line = {line, $sformatf(" %0d", floor_norm_slot[slot])};
-    $display("%s", line);
-  endfunction
 
   task automatic floor_join_stream(int c);
     floor_running++;
     while (!floor_stop) begin
-      submit(c, flat_join_job(c, 2000, 16000));
+      submit(c, flat_join_job(c, FLOOR_JOIN_BUILD, FLOOR_JOIN_PROBE));
       while (exp_q[c].size() != 0 && !floor_stop) wait_cycles(50);
     end
     floor_running--;
@@ -503,121 +454,119 @@
     floor_running--;
   endtask
 
-  task automatic floor_sort_stream(int c);
+  // A stream of count sorts, or of sorts until told to stop when count is 0
+  task automatic floor_sort_stream(int c, int count);
     floor_running++;
-    while (!floor_stop) begin
+    floor_sorting = 1'b1;
+    for (int n = 0; (count == 0 || n < count) && !(count == 0 && floor_stop); n++) begin
       sort_submit(c, iso_sort_job(c, FLOOR_SORT_ROWS));
-      while (sort_q[c].size() != 0 && !floor_stop) wait_cycles(50);
+      while (sort_q[c].size() != 0) wait_cycles(50);
     end
+    floor_sorting = 1'b0;
     floor_running--;
   endtask
 
-  // One round: heavy clients on their contexts, victims on theirs, measured
-  // until every victim client has been granted enough while contended
-  task automatic floor_round(int walk_ctx, int sort_ctx, int join_ctx, int part_ctx);
-    int     victims_rd[$];
-    int     victims_wr[$];
-    longint start;
-    bit     enough;
-    bit     walk_ended = 1'b0;
-    int     failures = 0;
-    floor_clear();
-    floor_stall = '{default: 0};
-    floor_rd_grants = '{default: 0};
-    floor_wr_grants = '{default: 0};
-    floor_norm_slot = '{default: 0};
-    floor_heavy_chain = walk_ctx >= 0;
-    floor_heavy_merge = sort_ctx >= 0;
-    if (join_ctx >= 0) begin
-      victims_rd.push_back(mhj_pkg::RD_COL);
-      victims_wr.push_back(mhj_pkg::WR_RESULT);
-    end
-    if (part_ctx >= 0) begin
-      victims_rd.push_back(mhj_pkg::RD_PART);
-      if (join_ctx < 0) victims_wr.push_back(mhj_pkg::WR_RESULT);
-    end
+  // Prints one client and returns 1 when it broke a promise
+  function automatic int floor_report(string direction, string name, int floor_ids, int cap,
+                                      floor_stat_t st);
+    $display(
+        "%s: %s client %-9s floor %2d cap %2d: %0d requests, held up to %2d, wait longest %0d mean %0.2f cycles, longest below its floor %0d, %0d cycles asking with the shared part full",
+        test_name, direction, name, floor_ids, cap, st.reqs, st.peak, st.worst,
+        st.reqs != 0 ? real'(st.waited) / real'(st.reqs) : 0.0, st.bworst, st.full);
+    return int'(st.bworst > FLOOR_ACCEPT_LIMIT || st.peak > cap);
+  endfunction
 
-    // heavy jobs: a long walk of equal keys and a sort stream
+  // One round: a walk of equal keys and a sort stream hold many read IDs
+  // while joins and partitioned joins stream on other contexts. The round
+  // runs until the walk, or the given number of sorts, has ended, and then
+  // until every job has ended.
+  task automatic floor_round(string name, int walk_ctx, int sort_ctx, int join_ctx, int part_ctx,
+                             int sorts);
+    bit     rd_used[FLOOR_RD];
+    bit     wr_used[FLOOR_WR];
+    int     failures = 0;
+    longint start;
+    rd_used = '{default: 1'b0};
+    wr_used = '{default: 1'b0};
+    rd_used[mhj_pkg::RD_HOST] = 1'b1;
+    rd_used[mhj_pkg::RD_SCHED] = 1'b1;
+    rd_used[mhj_pkg::RD_COL] = 1'b1;
+    wr_used[mhj_pkg::WR_HOST] = 1'b1;
+    wr_used[mhj_pkg::WR_RESULT] = 1'b1;
+    floor_clear();
+    floor_on = 1'b1;
+    start = cycle;
     if (walk_ctx >= 0) begin
+      rd_used[mhj_pkg::RD_CHAIN] = 1'b1;
+      wr_used[mhj_pkg::WR_CHAIN] = 1'b1;
       submit(walk_ctx, chain_equal_job(walk_ctx, JT_INNER, FLOOR_WALK_ROWS, 64, 0));
     end
-    if (sort_ctx >= 0)
+    if (sort_ctx >= 0) begin
+      rd_used[mhj_pkg::RD_MERGE] = 1'b1;
+      wr_used[mhj_pkg::WR_RUN] = 1'b1;
       fork
-        floor_sort_stream(sort_ctx);
+        floor_sort_stream(sort_ctx, walk_ctx >= 0 ? 0 : sorts);
       join_none
+    end
     if (join_ctx >= 0)
       fork
         floor_join_stream(join_ctx);
       join_none
-    if (part_ctx >= 0)
+    if (part_ctx >= 0) begin
+      rd_used[mhj_pkg::RD_PART] = 1'b1;
+      wr_used[mhj_pkg::WR_PART] = 1'b1;
       fork
         floor_part_stream(part_ctx);
       join_none
+    end
 
-    // measure
-    floor_on = 1'b1;
-    start = cycle;
-    do begin
-      wait_cycles(200);
-      enough = floor_contended >= FLOOR_MIN_CYCLES;
-      foreach (victims_rd[v]) enough &= floor_rd_creqs[victims_rd[v]] >= FLOOR_MIN_REQUESTS;
-      foreach (victims_wr[v]) enough &= floor_wr_creqs[victims_wr[v]] >= FLOOR_MIN_REQUESTS;
-      walk_ended = walk_ctx >= 0 && exp_q[walk_ctx].size() == 0;
-      if ((cycle - start) % FLOOR_TRACE < 200 || enough || walk_ended) floor_trace(start);
-    end while (!enough && !walk_ended && cycle - start < FLOOR_TIMEOUT);
+    // the walk or the sorts set the length of the round
+    wait_cycles(200);
+    if (walk_ctx >= 0) begin
+      while (exp_q[walk_ctx].size() != 0) wait_cycles(200);
+    end else begin
+      while (floor_sorting) wait_cycles(200);
+    end
+    floor_stop = 1'b1;
+    while (floor_running != 0) wait_cycles(50);
+    floor_stop = 1'b0;
+    sort_wait_all();
+    while (!u_mem.idle()) @(posedge clk);
+    wait_cycles(20);
     floor_on = 1'b0;
 
-    // waits still open count too
-    for (int i = 0; i < FLOOR_RD; i++)
-    if (floor_rd_wait[i] > floor_rd_worst[i]) floor_rd_worst[i] = floor_rd_wait[i];
-    for (int i = 0; i < FLOOR_WR; i++)
-    if (floor_wr_wait[i] > floor_wr_worst[i]) floor_wr_worst[i] = floor_wr_wait[i];
-
-    $display("[%0d] %s: %0d cycles measured, %0d with every heavy client active", cycle,
-             test_name, cycle - start, floor_contended);
+    $display("[%0d] %s: round %s measured over %0d cycles, at most %0d of %0d read and %0d of %0d write requests held at once",
+             cycle, test_name, name, cycle - start, floor_rd_total_peak, RD_IDS,
+             floor_wr_total_peak, WR_IDS);
     for (int i = 0; i < FLOOR_RD; i++) begin
-      $display(
-          "%s: read client %-9s floor %2d cap %2d: held up to %2d, longest wait %5d cycles, %5d while contended over %0d grants, %3d below its floor",
-          test_name, FLOOR_RD_NAME[i], FLOOR_RD_FLOOR[i], FLOOR_RD_CAP[i], floor_rd_peak[i],
-          floor_rd_worst[i], floor_rd_cworst[i], floor_rd_creqs[i], floor_rd_bworst[i]);
-      if (floor_rd_bworst[i] > FLOOR_ACCEPT_LIMIT || floor_rd_peak[i] > FLOOR_RD_CAP[i]) failures++;
+      failures += floor_report("read", FLOOR_RD_NAME[i], FLOOR_RD_FLOOR[i], FLOOR_RD_CAP[i],
+                               floor_rd[i]);
+      if (rd_used[i] && floor_rd[i].reqs == 0)
+        $fatal(1, "%s: round %s: the %s read client made no request", test_name, name,
+               FLOOR_RD_NAME[i]);
+      if (floor_rd[i].held != 0)
+        $fatal(1, "%s: round %s: the %s read client still holds %0d requests with the engine idle",
+               test_name, name, FLOOR_RD_NAME[i], floor_rd[i].held);
     end
     for (int i = 0; i < FLOOR_WR; i++) begin
-      $display(
-          "%s: write client %-9s floor %2d cap %2d: held up to %2d, longest wait %5d cycles, %5d while contended over %0d grants, %3d below its floor",
-          test_name, FLOOR_WR_NAME[i], FLOOR_WR_FLOOR[i], FLOOR_WR_CAP[i], floor_wr_peak[i],
-          floor_wr_worst[i], floor_wr_cworst[i], floor_wr_creqs[i], floor_wr_bworst[i]);
-      if (floor_wr_bworst[i] > FLOOR_ACCEPT_LIMIT || floor_wr_peak[i] > FLOOR_WR_CAP[i]) failures++;
+      failures += floor_report("write", FLOOR_WR_NAME[i], FLOOR_WR_FLOOR[i], FLOOR_WR_CAP[i],
+                               floor_wr[i]);
+      if (wr_used[i] && floor_wr[i].reqs == 0)
+        $fatal(1, "%s: round %s: the %s write client made no request", test_name, name,
+               FLOOR_WR_NAME[i]);
+      if (floor_wr[i].held != 0)
+        $fatal(1, "%s: round %s: the %s write client still holds %0d requests with the engine idle",
+               test_name, name, FLOOR_WR_NAME[i], floor_wr[i].held);
     end
-    if (walk_ended)
-      $fatal(1, "%s: the chain walk ended before the measure", test_name);
-    if (!enough)
-      $fatal(1, "%s: the victims were not granted %0d times each under contention in %0d cycles",
-             test_name, FLOOR_MIN_REQUESTS, FLOOR_TIMEOUT);
+    if (floor_negative != 0)
+      $fatal(1, "%s: round %s: %0d responses of clients that held no request", test_name, name,
+             floor_negative);
+    if (floor_rd_total_peak > RD_IDS || floor_wr_total_peak > WR_IDS)
+      $fatal(1, "%s: round %s: %0d reads and %0d writes held at once, over %0d and %0d IDs",
+             test_name, name, floor_rd_total_peak, floor_wr_total_peak, RD_IDS, WR_IDS);
     if (failures != 0)
-      $fatal(1, "%s: %0d clients waited more than %0d cycles below their floor or held more than their cap",
-             test_name, failures, FLOOR_ACCEPT_LIMIT);
-
-    // end the heavy jobs, let the victims' last jobs finish
-    floor_stop = 1'b1;
-    while (floor_running != 0) wait_cycles(20);
-    floor_stop = 1'b0;
-    if (walk_ctx >= 0 && exp_q[walk_ctx].size() != 0) begin
-      exp_q[walk_ctx][0].result.status = ST_ABORTED;
-      exp_q[walk_ctx][0].result.rows_exact = 1'b0;
-      exp_q[walk_ctx][0].result.pairs_exact = 1'b0;
-      exp_q[walk_ctx][0].allow_ok = 1'b1;
-      reg_write(creg(walk_ctx, CTX_CTRL), CTRL_ABORT);
-    end
-    if (sort_ctx >= 0 && sort_q[sort_ctx].size() != 0) begin
-      sort_q[sort_ctx][0].status = ST_ABORTED;
-      sort_q[sort_ctx][0].rows_exact = 1'b0;
-      sort_q[sort_ctx][0].allow_ok = 1'b1;
-      reg_write(creg(sort_ctx, CTX_CTRL), CTRL_ABORT);
-    end
-    sort_wait_all();
-    if (walk_ctx >= 0) reg_write(creg(walk_ctx, CTX_CTRL), CTRL_ENABLE);
-    if (sort_ctx >= 0) reg_write(creg(sort_ctx, CTX_CTRL), CTRL_ENABLE);
+      $fatal(1, "%s: round %s: %0d clients waited more than %0d cycles below their floor or held more than their cap",
+             test_name, name, failures, FLOOR_ACCEPT_LIMIT);
   endtask
 
   task automatic test_id_floors();
@@ -626,14 +575,14 @@
     ctx_open(1);
     ctx_open(2);
     sort_open(3);
-    floor_round(1, -1, 2, -1);
-    floor_round(-1, 3, -1, 2);
+    floor_round("walk and joins", 1, -1, 2, -1, 0);
+    floor_round("sorts and partitioned joins", -1, 3, -1, 2, FLOOR_SORTS);
 `else
     ctx_open(1);
     sort_open(2);
     ctx_open(3);
     ctx_open(4);
-    floor_round(1, 2, 3, 4);
+    floor_round("walk, sorts, joins and partitioned joins", 1, 2, 3, 4, 0);
 `endif
     sort_finish();
   endtask

@@ -1752,6 +1752,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_credits.svh"
 `include "tb_mhj_top_pending.svh"
 `include "tb_mhj_top_dest_credits.svh"
+`include "tb_mhj_top_walk.svh"
 
   // ===========================================================================
   // Test selection

@@ -1753,6 +1753,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_pending.svh"
 `include "tb_mhj_top_dest_credits.svh"
 `include "tb_mhj_top_walk.svh"
+`include "tb_mhj_top_kill.svh"
 
   // ===========================================================================
   // Test selection

@@ -333,6 +333,58 @@ offered when its job ended stays offered until the destination takes it,
 because a valid is never withdrawn, and the destination drops it by its
 epoch. Every count is full whenever the engine is idle.
 
+The hash table takes the beats of every slot through one input, fed by the
+beat arbiter (``mhj_ht_beat_arb``) from the key normalizer's queue and the
+partition reader. A probe that enters the table must hold a walk place of its
+slot (section 8.3), so the table tells its upstream which slots it can take a
+beat of. The signals of the table's input are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 54
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_beat_valid``
+     - in
+     - 1
+     - A beat is offered
+   * - ``i_beat_hdr``, ``i_beat_lane``
+     - in
+     - beat
+     - Header and LANES rows of the offered beat
+   * - ``o_beat_ready``
+     - out
+     - 1
+     - The table takes the offered beat in this cycle
+   * - ``o_slot_open``
+     - out
+     - SLOTS
+     - Registered. Bit s is set while slot s holds walk places for two more
+       beats
+
+The table takes a beat when its window has room and the beat's slot holds
+walk places for one beat, or when the beat's epoch is no longer live, in
+which case it drops the beat. Its ready therefore depends on the slot of the
+offered beat. The upstream keeps to the rules below.
+
+* It chooses a beat only of a slot whose ``o_slot_open`` bit is set, or a
+  beat whose epoch is dead.
+* Once it offers a beat, it keeps offering the same beat until the table
+  takes it. The valid is never withdrawn.
+
+Only the table takes places from a slot, and it takes at most one beat a
+cycle, so a beat chosen in cycle t while its slot's bit is set still finds
+places for one beat in cycle t + 1, even if a beat of the same slot was taken
+in cycle t. An upstream that registers its choice, as the beat arbiter does,
+therefore has its beat taken as soon as the window has room. A slot without
+places stops only its own beats. The beat arbiter applies the rule to the
+beats of both its sources. The key normalizer's queue for the table offers
+its beats in arrival order, so a head beat of a slot without places waits
+there, and the beats behind it wait with it.
+
 The memory port cannot deadlock because of three rules:
 
 * A client issues a read only against buffer space it has reserved, so read
@@ -457,7 +509,10 @@ its sweep of 256 cycles, at a group grant or at a partition restart. The
 owning job's sequencer therefore sends its build command, or the partition's
 read commands, only once every bank of its group reports swept. Its lookups
 then never wait in the dispatch window on a sweep, where they would take the
-places that the lookups of other slots need (section 13.5).
+places that the lookups of other slots need (section 13). The job-end
+controller reports a group swept from the cycle after its last bump shows in
+the banks' ready flags, so a sequencer never starts on a group whose sweep is
+still to begin.
 
 8.2 Dispatch window
 -------------------
@@ -524,6 +579,66 @@ acknowledged. Right and full outer joins record chain matches. The first
 a later node sets the node's match bytes with one strobed write. Semi joins
 stop at the first match, and anti joins decide after the whole chain. The
 scan of section 8.4 reads the log through the same engine.
+
+A probe holds a walk place of its slot from the cycle it enters the dispatch
+window until its bank result shows that it does not walk, or until its walk
+enters the chain engine. A dead probe gives its place back when it leaves the
+window or its result leaves the bank. Inserts, scan lookups and never-match
+rows hold no place. Walks wait in a walk store with one entry for every
+place, so a walk always finds an entry and the window never issues against a
+credit. The store is not kept in order. Each cycle it offers the chain engine
+one waiting walk whose slot the engine accepts, round robin over the entries,
+because the walks of one probe stream are independent and their results form
+a multiset. The offer is registered, and the engine takes it only while its
+slot is still accepted.
+
+Walk places and chain engine entries are shared among the slots in the way
+the memory port shares its IDs (section 7). Each slot has a floor that no
+other slot uses and a cap on all it holds, and the shared part is what the
+floors leave. A slot may take a place or an entry while it holds fewer than
+its floor, or fewer than its cap while the shared part has room. The
+counts are registered from the next counts, so a take is counted before the
+next cycle's decision. The table takes a beat of slot s only while s may take
+LANES more places, and it sets ``o_slot_open[s]`` while s may take twice as
+many (section 6). The chain engine takes a walk only while its slot may take
+one more entry. A log scan burst counts its nodes against its slot and is
+granted only while the slot may take eight more. The floors and caps are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Limit
+     - Large
+     - Small
+   * - Walk places, one walk store entry each
+     - 64
+     - 16
+   * - Walk place floor of each slot
+     - 8
+     - 4
+   * - Walk place cap of each slot
+     - 40
+     - 12
+   * - Chain engine entries
+     - 64
+     - 32
+   * - Chain engine entry floor of each slot
+     - 2
+     - 4
+   * - Chain engine entry cap of each slot
+     - 58
+     - 28
+
+A slot whose walks hold all the engine entries it may take keeps its further
+walks in the store. Once those hold its places, its lookups no longer enter
+the window, and its beats wait upstream. The other slots keep at least their
+floors of both, so their lookups still enter the window and their walks
+still enter the engine. A slot alone reaches its caps, which cover the
+probe target's walks (section 14). A floor of places covers two beats on the
+large build and four on the small build, so a slot held to its floor still
+keeps more than one beat in flight.
 
 8.4 Outer scan
 --------------
@@ -1010,6 +1125,13 @@ its grant (section 5).
 The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
 floor to 8 cycles.
+
+Walk places and chain engine entries are shared in the same way, and a walk
+is not an event. The floors of section 8.3 keep places and entries for every
+slot, so the long walks of one slot stop only its own lookups. A log scan
+burst needs an aligned group of eight free entries, which the floors do not
+keep free. While another slot's long walks hold the engine, an outer join's
+log scan can therefore wait for a free group, though its bucket scan goes on.
 
 13.5 Faults of the RTL as built
 -------------------------------

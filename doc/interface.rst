@@ -1690,6 +1690,40 @@ A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep
 moving their column reads and output writes beside it.
 
+A join's bank group is swept when a generation bump wraps it, at a grant or
+at a partition restart. The job sends no build or partition read command
+before its group is swept, so a sweep holds no lookup of another context.
+
+Chain walks are not events, but the walks of every context share the hash
+table's walk places and chain engine entries. A probe holds a walk place from
+the time it enters the table until it is known not to walk or its walk enters
+the chain engine. Each slot has a floor of both that no other slot uses and a
+cap on all it holds (architecture, section 8.3), as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Resource
+     - Large floor
+     - Large cap
+     - Small floor
+     - Small cap
+   * - Walk places (64 large, 16 small)
+     - 8
+     - 40
+     - 4
+     - 12
+   * - Chain engine entries (64 large, 32 small)
+     - 2
+     - 58
+     - 4
+     - 28
+
+A context whose walks hold all that its slot may take stops only its own
+lookups. The lookups and chain walks of other contexts keep entering the
+hash table and the chain engine beside it.
+
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.
 

@@ -20,6 +20,7 @@ module mhj_rac #(
     output logic                 [MAX_BANKS-1:0] o_gen_bump_mask,
     input  logic                 [MAX_BANKS-1:0] i_bank_ready,
     input  logic                 [    SLOTS-1:0] i_bank_bump,
+    output logic                 [    SLOTS-1:0] o_bank_swept,
     // job end from the sequencers
     input  logic                 [    SLOTS-1:0] i_end_valid,
     input  mhj_pkg::cpl_t                        i_end_cpl          [      SLOTS],
@@ -83,6 +84,7 @@ module mhj_rac #(
       .o_bump_mask (o_gen_bump_mask),
       .i_bank_ready(i_bank_ready),
       .i_bump      (i_bank_bump),
+      .o_swept     (o_bank_swept),
       .i_free      (bank_free),
       .i_owner_idle(i_ht_idle)
   );

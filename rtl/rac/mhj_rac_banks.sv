@@ -20,6 +20,7 @@ module mhj_rac_banks #(
     input  logic [    SLOTS-1:0] i_bump,
     output logic                 o_bump_valid,
     output logic [MAX_BANKS-1:0] o_bump_mask,
+    output logic [    SLOTS-1:0] o_swept,
     /* verilator lint_off UNUSEDSIGNAL */  // banks above the build's count never exist
     input  logic [MAX_BANKS-1:0] i_bank_ready,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -164,6 +165,29 @@ module mhj_rac_banks #(
       if (i_bump[slot]) owned_bump = owned_bump | owned_r[slot];
     end
   end
+
+  // ===========================================================================
+  // Swept groups
+  // ===========================================================================
+
+  // A bump clears the flag in its own cycle and the next, until the bank's
+  // sweep shows in its ready, so a sequencer never starts on a group whose
+  // sweep is still to begin.
+  logic [SLOTS-1:0] swept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swept_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        swept_r[slot] <= owns[slot] && !i_free[slot] && !i_bump[slot] &&
+            (owned_r[slot] & ~i_bank_ready[BANKS-1:0]) == '0 &&
+            !(o_bump_valid && (o_bump_mask[BANKS-1:0] & owned_r[slot]) != '0);
+      end
+    end
+  end
+
+  assign o_swept = swept_r;
 
   // ===========================================================================
   // Grant and free

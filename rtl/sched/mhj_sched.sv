@@ -107,6 +107,7 @@ module mhj_sched #(
     output logic                         [ SLOTS-1:0] o_log_restart,
     input  logic                         [ SLOTS-1:0] i_log_quiet,
     output logic                         [ SLOTS-1:0] o_bank_bump,
+    input  logic                         [ SLOTS-1:0] i_bank_swept,
     // job end controller
     output logic                         [ SLOTS-1:0] o_bank_req,
     output logic                         [       2:0] o_bank_log2       [  SLOTS],
@@ -396,6 +397,7 @@ module mhj_sched #(
         .o_bank_req        (o_bank_req[slot]),
         .o_bank_log2       (o_bank_log2[slot]),
         .i_bank_grant      (i_bank_grant[slot]),
+        .i_bank_swept      (i_bank_swept[slot]),
         .o_col_req         (col_req[slot]),
         .o_col_cmd         (col_cmd[slot]),
         .i_col_take        (col_take[slot]),
@@ -478,6 +480,7 @@ module mhj_sched #(
         .o_log_restart   (o_log_restart[slot]),
         .i_log_quiet     (i_log_quiet[slot]),
         .o_bank_bump     (o_bank_bump[slot]),
+        .i_bank_swept    (i_bank_swept[slot]),
         .o_list_free     (part_list_free[slot]),
         .i_list_free_done(i_list_free_done[slot])
     );

@@ -53,6 +53,7 @@ module mhj_sched_part #(
     input  logic                               i_log_quiet,
     // bank generation and chain log pages
     output logic                               o_bank_bump,
+    input  logic                               i_bank_swept,
     output logic                               o_list_free,
     input  logic                               i_list_free_done
 );
@@ -472,7 +473,7 @@ module mhj_sched_part #(
   assign o_info_side      = look_side_r;
   assign o_info_part      = look_part_r;
 
-  assign o_read_cmd_valid = i_run && (state_r == PART_READ_CMD);
+  assign o_read_cmd_valid = i_run && (state_r == PART_READ_CMD) && i_bank_swept;
   always_comb begin
     o_read_cmd.tag.slot  = slot_t'(SLOT);
     o_read_cmd.tag.epoch = i_epoch;

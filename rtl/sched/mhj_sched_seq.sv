@@ -46,6 +46,7 @@ module mhj_sched_seq #(
     output logic                                         o_bank_req,
     output logic                  [                 2:0] o_bank_log2,
     input  logic                                         i_bank_grant,
+    input  logic                                         i_bank_swept,
     // column reader
     output logic                                         o_col_req,
     output mhj_pkg::col_cmd_t                            o_col_cmd,
@@ -491,7 +492,8 @@ module mhj_sched_seq #(
   assign o_list_free_id    = gen_r ? list_t'(LIST_RUN_ODD) : list_t'(LIST_RUN_EVEN);
   assign o_bank_req        = (state_r == SEQ_BANKS);
   assign o_bank_log2       = on_chip_r ? bank_log2_r : i_part_bank_log2;
-  assign o_col_req         = (state_r == SEQ_BUILD_CMD) || (state_r == SEQ_PROBE_CMD) ||
+  assign o_col_req         = (state_r == SEQ_BUILD_CMD && i_bank_swept) ||
+                             (state_r == SEQ_PROBE_CMD) ||
                              (state_r == SEQ_RUN_CMD && !col_sent_r) ||
                              (state_r == SEQ_PART && i_part_col_req);
   assign o_part_run        = (state_r == SEQ_PART);
@@ -578,6 +580,10 @@ module mhj_sched_seq #(
 
   a_col_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_take |-> o_col_req);
+
+  a_build_swept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_req && state_r == SEQ_BUILD_CMD |-> i_bank_swept);
 
   // the end waited for quiet, so no error of the job can follow it
   a_no_error_after_end :

@@ -139,6 +139,7 @@ module mhj_top
   logic [SLOTS-1:0]    log_restart;
   logic [SLOTS-1:0]    log_quiet;
   logic [SLOTS-1:0]    bank_bump;
+  logic [SLOTS-1:0]    bank_swept;
   logic [SLOTS-1:0]    part_idle;
   logic [SLOTS-1:0]    reader_idle;
 
@@ -488,6 +489,7 @@ module mhj_top
       .o_log_restart    (log_restart),
       .i_log_quiet      (log_quiet),
       .o_bank_bump      (bank_bump),
+      .i_bank_swept     (bank_swept),
       .o_bank_req       (bank_req),
       .o_bank_log2      (bank_log2),
       .i_bank_grant     (bank_grant),
@@ -517,6 +519,7 @@ module mhj_top
       .o_gen_bump_mask   (gen_bump_mask),
       .i_bank_ready      (bank_ready),
       .i_bank_bump       (bank_bump),
+      .o_bank_swept      (bank_swept),
       .i_end_valid       (end_valid),
       .i_end_cpl         (end_cpl),
       .o_end_ready       (end_ready),

@@ -82,6 +82,7 @@ module tb_mhj_rac
       .o_gen_bump_mask  (gen_bump_mask),
       .i_bank_ready     (bank_ready),
       .i_bank_bump      ('0),
+      .o_bank_swept     (),
       .i_end_valid      (end_valid),
       .i_end_cpl        (end_cpl),
       .o_end_ready      (end_ready),

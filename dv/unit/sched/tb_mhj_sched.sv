@@ -115,6 +115,7 @@ module tb_mhj_sched
   logic         [ SLOTS-1:0] log_hold;
   logic         [ SLOTS-1:0] log_restart;
   logic         [ SLOTS-1:0] bank_bump;
+  logic         [ SLOTS-1:0] bank_swept;
 
   mhj_sched #(
       .BUILD(BUILD)
@@ -201,6 +202,7 @@ module tb_mhj_sched
       .o_log_restart   (log_restart),
       .i_log_quiet     ('1),
       .o_bank_bump     (bank_bump),
+      .i_bank_swept    (bank_swept),
       .o_bank_req      (bank_req),
       .o_bank_log2     (bank_log2),
       .i_bank_grant    (bank_grant),
@@ -484,6 +486,7 @@ module tb_mhj_sched
   err_event_t         err_q            [    4] [$];
   tb_job              active_job       [SLOTS];
   int                 bank_due         [SLOTS];
+  int                 swept_due        [SLOTS];
   int                 flush_due        [SLOTS];
   int                 release_due      [SLOTS];
   logic        [63:0] rows_cnt         [SLOTS];
@@ -518,6 +521,7 @@ module tb_mhj_sched
     for (int slot = 0; slot < SLOTS; slot++) begin
       active_job[slot]  = null;
       bank_due[slot]    = -1;
+      swept_due[slot]   = 0;
       flush_due[slot]   = -1;
       release_due[slot] = -1;
       rows_cnt[slot]    = '0;
@@ -547,6 +551,7 @@ module tb_mhj_sched
     ht_done_kind     = KIND_BUILD;
     flush_done       = '0;
     bank_grant       = '0;
+    bank_swept       = '0;
     resv_grant       = '0;
     list_free_done   = '0;
     scratch_usable   = page_cnt_t'(scratch_pages(BUILD));
@@ -833,6 +838,8 @@ module tb_mhj_sched
       if (col_cmd.kind == KIND_BUILD) begin
         if (job.cmd_build || !job.bank_granted)
           $fatal(1, "job %0d build command out of order", job.id);
+        if (!bank_swept[col_cmd.tag.slot])
+          $fatal(1, "job %0d build command before its banks were swept", job.id);
         if (col_cmd.rows != job.build_rows || col_cmd.row_base != job.build_base || chunk_raw_of(
                 col_cmd
             ) != job.build_raw)
@@ -1012,8 +1019,12 @@ module tb_mhj_sched
           bank_due[slot]   = -1;
           bank_grant[slot] = 1'b1;
           job.bank_granted = 1'b1;
+          // a group reads swept two cycles after its grant, or after a
+          // whole sweep when the bump wraps it
+          swept_due[slot]  = cycle + (chance(20) ? 258 : 2);
         end
       end
+      bank_swept[slot] = job != null && job.bank_granted && cycle >= swept_due[slot];
 
       // end handshake at the coming edge
       end_ready[slot] = !end_block && chance(ready_pct);

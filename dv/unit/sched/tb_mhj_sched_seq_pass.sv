@@ -108,6 +108,7 @@ module tb_mhj_sched_seq_pass
       .o_bank_req        (bank_req),
       .o_bank_log2       (bank_log2),
       .i_bank_grant      (1'b0),
+      .i_bank_swept      (1'b0),
       .o_col_req         (col_req),
       .o_col_cmd         (col_cmd),
       .i_col_take        (col_take),

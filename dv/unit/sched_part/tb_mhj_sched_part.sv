@@ -76,6 +76,8 @@ module tb_mhj_sched_part
   logic                 log_restart;
   logic                 log_quiet;
   logic                 bank_bump;
+  logic                 bank_swept = 1'b1;
+  int                   swept_due = 0;
   logic                 list_free;
   logic                 list_free_done;
 
@@ -122,6 +124,7 @@ module tb_mhj_sched_part
       .o_log_restart   (log_restart),
       .i_log_quiet     (log_quiet),
       .o_bank_bump     (bank_bump),
+      .i_bank_swept    (bank_swept),
       .o_list_free     (list_free),
       .i_list_free_done(list_free_done)
   );
@@ -347,6 +350,7 @@ module tb_mhj_sched_part
       if (!log_hold || quiet_wait != 1) $fatal(1, "log restart before the log was quiet");
       if (free_due >= 0) $fatal(1, "second list free");
       free_due   = cycle + 1 + $urandom_range(20);
+      swept_due  = cycle + (chance(30) ? 258 : 2);
       quiet_wait = 0;
       restarts++;
     end
@@ -359,6 +363,7 @@ module tb_mhj_sched_part
     // partition reads
     if (read_cmd_valid) begin
       int part;
+      if (!bank_swept) $fatal(1, "partition read command before the banks were swept");
       if (read_index >= expect_parts.size()) $fatal(1, "read command past the last partition");
       part = expect_parts[read_index];
       if (dirty && !clean_done) $fatal(1, "partition %0d read before the table was cleared", part);
@@ -405,6 +410,7 @@ module tb_mhj_sched_part
       done_seen   = 1'b1;
       loop_cycles = cycle - loop_start;
     end
+    bank_swept = cycle >= swept_due;
   endtask
 
   // ===========================================================================

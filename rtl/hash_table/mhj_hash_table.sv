@@ -15,6 +15,7 @@ module mhj_hash_table
     input  logic                                           i_rst_n,
     input  logic                                           i_beat_valid,
     output logic                                           o_beat_ready,
+    output logic                  [             SLOTS-1:0] o_slot_open,
     input  mhj_pkg::beat_hdr_t                             i_beat_hdr,
     input  mhj_pkg::norm_lane_t                            i_beat_lane          [LANES],
     input  mhj_pkg::slot_job_t                             i_slot_job           [SLOTS],
@@ -92,18 +93,22 @@ module mhj_hash_table
   // Beat job lookup
   // ===========================================================================
 
-  mhj_pkg::join_type_e beat_join_type;
-  bank_t               beat_base;
-  bank_t               beat_group_mask;
-  logic                beat_live;
+  mhj_pkg::join_type_e             beat_join_type;
+  bank_t                           beat_base;
+  bank_t                           beat_group_mask;
+  logic                            beat_live;
+  logic                            beat_places;
+  logic                [SLOTS-1:0] take_ok;
 
   always_comb begin
     beat_join_type  = mhj_pkg::JT_INNER;
     beat_base       = '0;
     beat_group_mask = '0;
     beat_live       = 1'b0;
+    beat_places     = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot)) begin
+        beat_places = take_ok[slot];
         beat_join_type = i_slot_job[slot].plan.join_type;
         beat_base = i_bank_base[slot];
         beat_group_mask = bank_t'((5'd1 << i_bank_group_log2[slot]) - 5'd1);
@@ -168,13 +173,14 @@ module mhj_hash_table
   lookup_t             alloc        [LANES];
 
   // The scan gets every other cycle of the write port while it has entries, so
-  // a busy input stream cannot starve it.
+  // a busy input stream cannot starve it. A live beat also needs walk places
+  // of its slot for every lane, and a dead one is taken and dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scan_claim_r <= 1'b0;
     else scan_claim_r <= scan_valid[0] && !scan_claim_r;
   end
 
-  assign o_beat_ready = i_rst_n && room && !scan_claim_r;
+  assign o_beat_ready = i_rst_n && room && !scan_claim_r && (beat_places || !beat_live);
   assign beat_take    = i_beat_valid && o_beat_ready;
   assign scan_take    = scan_valid[0] && room && !beat_take;
 
@@ -189,18 +195,19 @@ module mhj_hash_table
   // Dispatch window
   // ===========================================================================
 
-  logic    [LANES-1:0] grant_lane;
-  logic    [LANES-1:0] port_valid;
-  lookup_t             port         [LANES];
-  logic    [BANKS-1:0] bank_valid;
-  port_t               bank_port    [BANKS];
-  logic    [BANKS-1:0] bank_hold;
-  logic                credit_ok;
-  logic    [SLOTS-1:0] window_busy;
-  logic    [SLOTS-1:0] dead_held;
-  logic    [SLOTS-1:0] sweep_held;
-  logic    [SLOTS-1:0] spill_ok;
-  logic    [SLOTS-1:0] spill_ok_new;
+  logic        [LANES-1:0] grant_lane;
+  logic        [LANES-1:0] port_valid;
+  lookup_t                 port         [LANES];
+  logic        [BANKS-1:0] bank_valid;
+  port_t                   bank_port    [BANKS];
+  logic        [BANKS-1:0] bank_hold;
+  logic                    credit_ok;
+  logic        [SLOTS-1:0] window_busy;
+  logic        [SLOTS-1:0] dead_held;
+  logic        [SLOTS-1:0] sweep_held;
+  logic        [SLOTS-1:0] spill_ok;
+  logic        [SLOTS-1:0] spill_ok_new;
+  drop_count_t             probe_drop   [SLOTS];
 
   mhj_ht_window #(
       .BUILD(BUILD)
@@ -223,7 +230,8 @@ module mhj_hash_table
       .o_bank_port   (bank_port),
       .o_slot_busy   (window_busy),
       .o_dead_held   (dead_held),
-      .o_sweep_held  (sweep_held)
+      .o_sweep_held  (sweep_held),
+      .o_probe_drop  (probe_drop)
   );
 
   // ===========================================================================
@@ -293,14 +301,20 @@ module mhj_hash_table
   // Results
   // ===========================================================================
 
-  logic        [SLOTS-1:0] out_busy;
-  logic                    res_valid;
-  logic                    walk_valid;
-  logic                    walk_ready;
-  chain_walk_t             walk;
-  logic                    chain_res_valid;
-  logic                    chain_res_ready;
-  result_t                 chain_res;
+  logic              [SLOTS-1:0] out_busy;
+  logic                          res_valid;
+  logic              [LANES-1:0] probe_valid;
+  mhj_pkg::job_tag_t             probe_tag       [LANES];
+  logic              [LANES-1:0] lane_walk_valid;
+  chain_walk_t                   lane_walk       [LANES];
+  logic                          walk_valid;
+  logic                          walk_ready;
+  chain_walk_t                   walk;
+  logic              [SLOTS-1:0] walk_accept;
+  logic              [SLOTS-1:0] walks_busy;
+  logic                          chain_res_valid;
+  logic                          chain_res_ready;
+  result_t                       chain_res;
 
   mhj_ht_out #(
       .BUILD(BUILD)
@@ -321,13 +335,50 @@ module mhj_hash_table
       .i_res_ready      (i_res_ready),
       .o_res_hdr        (o_res_hdr),
       .o_res_lane       (o_res_lane),
-      .o_walk_valid     (walk_valid),
-      .i_walk_ready     (walk_ready),
-      .o_walk           (walk),
+      .o_probe_valid    (probe_valid),
+      .o_probe_tag      (probe_tag),
+      .o_walk_valid     (lane_walk_valid),
+      .o_walk           (lane_walk),
       .i_chain_valid    (chain_res_valid),
       .o_chain_ready    (chain_res_ready),
       .i_chain          (chain_res),
       .o_slot_busy      (out_busy)
+  );
+
+  // ===========================================================================
+  // Walk places and walk store
+  // ===========================================================================
+
+  logic [LANES-1:0] enter_probe;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      enter_probe[lane] = beat_enter[lane] && beat_lookup[lane].op == OP_PROBE;
+    end
+  end
+
+  mhj_ht_walks #(
+      .BUILD(BUILD)
+  ) u_walks (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enter_valid  (beat_take && beat_live),
+      .i_enter_slot   (i_beat_hdr.tag.slot),
+      .i_enter_probe  (enter_probe),
+      .i_drop         (probe_drop),
+      .i_probe_valid  (probe_valid),
+      .i_probe_tag    (probe_tag),
+      .i_walk_valid   (lane_walk_valid),
+      .i_walk         (lane_walk),
+      .i_slot_state   (i_slot_state),
+      .i_slot_clear   (i_slot_clear),
+      .i_engine_accept(walk_accept),
+      .o_walk_valid   (walk_valid),
+      .i_walk_ready   (walk_ready),
+      .o_walk         (walk),
+      .o_take_ok      (take_ok),
+      .o_slot_open    (o_slot_open),
+      .o_slot_busy    (walks_busy)
   );
 
   // ===========================================================================
@@ -433,6 +484,7 @@ module mhj_hash_table
       .i_walk_valid     (walk_valid),
       .o_walk_ready     (walk_ready),
       .i_walk           (walk),
+      .o_walk_accept    (walk_accept),
       .o_res_valid      (chain_res_valid),
       .i_res_ready      (chain_res_ready),
       .o_res            (chain_res),
@@ -485,7 +537,7 @@ module mhj_hash_table
 
   // Chain walks and log writes keep a slot busy as much as the bank pipeline.
   always_comb begin
-    held = window_busy | out_busy | chain_busy | log_busy;
+    held = window_busy | out_busy | walks_busy | chain_busy | log_busy;
     for (int bank = 0; bank < BANKS; bank++) held = held | bank_busy[bank];
   end
 
@@ -676,6 +728,14 @@ module mhj_hash_table
       i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
       i_beat_hdr
   ));
+
+  // only probes hold walk places, and a bank result names a probe by its kind
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    a_probe_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        alloc_valid[lane] && alloc[lane].op != OP_EMIT |->
+        (alloc[lane].op == OP_PROBE) == (alloc[lane].kind == mhj_pkg::KIND_PROBE));
+  end
 
   a_scan_take_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scan_take && beat_take));

@@ -17,6 +17,7 @@ module mhj_ht_chain
     input  logic                                             i_walk_valid,
     output logic                                             o_walk_ready,
     input  mhj_ht_pkg::chain_walk_t                          i_walk,
+    output logic                    [             SLOTS-1:0] o_walk_accept,
     // results
     output logic                                             o_res_valid,
     input  logic                                             i_res_ready,
@@ -147,17 +148,31 @@ module mhj_ht_chain
   burst_nodes_t                          burst_nodes_r    [GROUPS];
   logic               [SCAN_GROUP_W-1:0] scan_held;
   logic                                  scan_room_r;
+  logic                                  scan_ask;
+  logic               [       SLOTS-1:0] accept_r;
+  logic               [       SLOTS-1:0] scan_accept_r;
+
+  function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
+    logic result;
+    result = 1'b0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (slot == mhj_pkg::slot_t'(index)) result = flags[index];
+    end
+    return result;
+  endfunction
 
   assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
+  assign scan_ask = scan_alloc_req && slot_flag(scan_accept_r, scan_alloc_tag.slot);
 
   // Semi and anti walks are only needed when the bucket gave no match.
   // Walks wait for the scan's turn only while a group is free to take.
-  assign o_walk_ready = i_rst_n && alloc_avail_r &&
-      !(scan_alloc_req && group_avail_r && scan_room_r && scan_turn_r);
+  assign o_walk_ready = i_rst_n && alloc_avail_r && slot_flag(
+      accept_r, i_walk.tag.slot
+  ) && !(scan_ask && group_avail_r && scan_room_r && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
       !(i_walk.matched && i_walk.join_type inside {mhj_pkg::JT_SEMI, mhj_pkg::JT_ANTI});
-  assign scan_alloc_grant = scan_alloc_req && group_avail_r && scan_room_r && !walk_take;
+  assign scan_alloc_grant = scan_ask && group_avail_r && scan_room_r && !walk_take;
 
   // A burst takes the first entries of its group, one a node.
   always_comb begin
@@ -581,6 +596,62 @@ module mhj_ht_chain
   logic [SLOTS-1:0] scan_busy;
   logic [SLOTS-1:0] slot_quiet;
 
+  // ===========================================================================
+  // Entries held a slot
+  // ===========================================================================
+
+  // Counted from the entry states with this cycle's allocation added and this
+  // cycle's frees still in, so a registered accept never lets a slot past its
+  // cap or into another slot's floor.
+  localparam int FLOOR = entry_floor(BUILD);
+  localparam int CAP = entry_cap(BUILD);
+  localparam int SHARED = ENTRIES - SLOTS * FLOOR;
+
+  typedef logic [ENTRY_W:0] held_t;
+
+  held_t slot_held[SLOTS];
+  held_t shared_used;
+
+  always_comb begin
+    shared_used = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_held[slot] = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (state_r[entry] != E_FREE && slot_r[entry] == slot_idx_t'(slot)) begin
+          slot_held[slot] = slot_held[slot] + 1'b1;
+        end
+      end
+      if (walk_keep && i_walk.tag.slot == mhj_pkg::slot_t'(slot)) begin
+        slot_held[slot] = slot_held[slot] + 1'b1;
+      end
+      if (scan_alloc_grant && scan_alloc_tag.slot == mhj_pkg::slot_t'(slot)) begin
+        slot_held[slot] = slot_held[slot] + held_t'(scan_alloc_nodes);
+      end
+      if (int'(slot_held[slot]) > FLOOR) begin
+        shared_used = shared_used + slot_held[slot] - held_t'(FLOOR);
+      end
+    end
+  end
+
+  // Every entry is free after reset, so every slot is accepted at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r      <= '1;
+      scan_accept_r <= '1;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        accept_r[slot] <= mhj_ht_pkg::share_fits(
+            int'(slot_held[slot]), int'(shared_used), FLOOR, CAP, SHARED, 1
+        );
+        scan_accept_r[slot] <= mhj_ht_pkg::share_fits(
+            int'(slot_held[slot]), int'(shared_used), FLOOR, CAP, SHARED, SCAN_BURST_NODES
+        );
+      end
+    end
+  end
+
+  assign o_walk_accept = accept_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_busy_r  <= '0;
@@ -710,6 +781,15 @@ module mhj_ht_chain
 
   a_walk_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    a_slot_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_held[slot]) <= CAP);
+  end
+
+  a_entries_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(shared_used) <= SHARED);
 
   a_busy_walks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,17 @@ package mhj_ht_chain_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 32 : 64;
   endfunction
 
+  // Entries of each slot that no other slot takes, and all one slot may
+  // hold, walks and scan reads together. One slot alone keeps enough entries
+  // for the chain engine's read cap.
+  function automatic int entry_floor(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 4 : 2;
+  endfunction
+
+  function automatic int entry_cap(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 28 : 58;
+  endfunction
+
   // Entries one log scan may hold at a time, whole burst groups. A node read
   // holds its entry about 234 cycles, so 40 entries scan about one node every
   // 6 cycles and leave the other slots a quarter of the engine.

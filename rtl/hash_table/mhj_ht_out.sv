@@ -27,9 +27,10 @@ module mhj_ht_out
     input  logic                             i_res_ready,
     output mhj_pkg::beat_hdr_t               o_res_hdr,
     output mhj_pkg::res_lane_t               o_res_lane       [LANES],
-    output logic                             o_walk_valid,
-    input  logic                             i_walk_ready,
-    output chain_walk_t                      o_walk,
+    output logic                 [LANES-1:0] o_probe_valid,
+    output mhj_pkg::job_tag_t                o_probe_tag      [LANES],
+    output logic                 [LANES-1:0] o_walk_valid,
+    output chain_walk_t                      o_walk           [LANES],
     input  logic                             i_chain_valid,
     output logic                             o_chain_ready,
     input  result_t                          i_chain,
@@ -37,14 +38,12 @@ module mhj_ht_out
 );
 
   localparam int EMIT_STAGES = 3;
-  localparam int COUNT_W = $clog2(LANES * (QUEUE_DEPTH + WALK_DEPTH) + 2 + 1);
+  localparam int COUNT_W = $clog2(LANES * QUEUE_DEPTH + 2 + 1);
   localparam int FIFO_W = $bits(result_t);
-  localparam int LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
 
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LANES-1:0] lane_mask_t;
-  typedef logic [$clog2(WALK_DEPTH+1)-1:0] walk_credit_t;
 
   // ===========================================================================
   // Emit path
@@ -113,21 +112,33 @@ module mhj_ht_out
     end
   end
 
+  // A probe's result and its walk, if any, leave a bank together, so the walk
+  // store learns at once whether the probe keeps its walk place.
   logic        [LANES-1:0] merged_walk_valid;
   chain_walk_t             merged_walk       [LANES];
+  logic        [LANES-1:0] from_bank;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       merged_walk_valid[lane] = 1'b0;
       merged_walk[lane]       = '0;
+      from_bank[lane]         = 1'b0;
       for (int bank = 0; bank < BANKS; bank++) begin
+        if (i_bank_out[bank].valid && i_bank_port[bank] == port_t'(lane)) begin
+          from_bank[lane] = 1'b1;
+        end
         if (i_bank_walk_valid[bank] && i_bank_port[bank] == port_t'(lane)) begin
           merged_walk_valid[lane] = 1'b1;
           merged_walk[lane]       = merged_walk[lane] | i_bank_walk[bank];
         end
       end
+      o_probe_valid[lane] = from_bank[lane] && merged[lane].result.kind == mhj_pkg::KIND_PROBE;
+      o_probe_tag[lane]   = merged[lane].result.tag;
     end
   end
+
+  assign o_walk_valid = merged_walk_valid;
+  assign o_walk       = merged_walk;
 
   // ===========================================================================
   // Result queues
@@ -176,104 +187,24 @@ module mhj_ht_out
   // A credit is taken at grant and returned when the result leaves its queue or
   // turns out to carry no pair. The issue enable lags one cycle behind the
   // count, so it asks for two credits where one would do.
-  credit_t credit_r [LANES];
+  credit_t credit_r   [LANES];
   logic    credit_ok_r;
-  walk_credit_t walk_credit_r [LANES];
-  logic    [LANES-1:0] walk_push;
-  logic    [LANES-1:0] walk_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_ok_r <= 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        credit_r[lane]      <= credit_t'(QUEUE_DEPTH);
-        walk_credit_r[lane] <= walk_credit_t'(WALK_DEPTH);
-      end
+      for (int lane = 0; lane < LANES; lane++) credit_r[lane] <= credit_t'(QUEUE_DEPTH);
     end else begin
       credit_ok_r <= 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         credit_r[lane] <= credit_r[lane] - credit_t'(i_grant_lane[lane]) +
             credit_t'(merged[lane].valid && !push[lane]) + credit_t'(pop[lane]);
         if (credit_r[lane] < credit_t'(2)) credit_ok_r <= 1'b0;
-        // Every grant takes a walk place too, returned at once by a result
-        // that does not walk.
-        walk_credit_r[lane] <= walk_credit_r[lane] - walk_credit_t'(i_grant_lane[lane]) +
-            walk_credit_t'(merged[lane].valid && !walk_push[lane]) +
-            walk_credit_t'(walk_pop[lane]);
-        if (walk_credit_r[lane] < walk_credit_t'(2)) credit_ok_r <= 1'b0;
       end
     end
   end
 
   assign o_credit_ok = credit_ok_r;
-
-  // ===========================================================================
-  // Walk queues, drained one walk a cycle into the chain engine
-  // ===========================================================================
-
-  logic        [     LANES-1:0] walk_head_valid;
-  logic        [     LANES-1:0] walk_head_live;
-  chain_walk_t                  walk_head       [LANES];
-  logic        [     LANES-1:0] walk_grant;
-  logic        [LANE_IDX_W-1:0] walk_idx;
-  logic                         walk_any;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_walk_queue
-    logic [$clog2(WALK_DEPTH+1)-1:0] count;
-    logic                            walk_queue_ready;
-
-    assign walk_push[lane] = merged_walk_valid[lane] && slot_set#(SLOTS)::tag_live(
-        i_slot_state, i_slot_clear, merged_walk[lane].tag
-    );
-
-    mhj_fifo #(
-        .WIDTH($bits(chain_walk_t)),
-        .DEPTH(WALK_DEPTH)
-    ) u_walk_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(1'b0),
-        .i_valid(walk_push[lane]),
-        .o_ready(walk_queue_ready),
-        .i_data (merged_walk[lane]),
-        .o_valid(walk_head_valid[lane]),
-        .i_ready(walk_pop[lane]),
-        .o_data (walk_head[lane]),
-        .o_count(count)
-    );
-
-    assign walk_head_live[lane] = walk_head_valid[lane] && slot_set#(SLOTS)::tag_live(
-        i_slot_state, i_slot_clear, walk_head[lane].tag
-    );
-
-    /* verilator lint_off UNUSEDSIGNAL */  // the walk credits bound the queue
-    logic unused_walk_count;
-    assign unused_walk_count = ^count ^ walk_queue_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
-  end
-
-  mhj_rr_arb #(
-      .N(LANES)
-  ) u_walk_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (walk_head_live),
-      .i_advance  (o_walk_valid && i_walk_ready),
-      .o_grant    (walk_grant),
-      .o_grant_idx(walk_idx),
-      .o_valid    (walk_any)
-  );
-
-  assign o_walk_valid = walk_any;
-  assign o_walk       = walk_head[walk_idx];
-
-  // Dead walks leave at once.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      walk_pop[lane] = (walk_head_valid[lane] && !walk_head_live[lane]) ||
-          (walk_grant[lane] && i_walk_ready);
-    end
-  end
 
   // ===========================================================================
   // Chain engine results
@@ -423,12 +354,6 @@ module mhj_ht_out
             count = count + 1'b1;
           end
           if (pop[lane] && head[lane].tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
-          if (walk_push[lane] && merged_walk[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
-            count = count + 1'b1;
-          end
-          if (walk_pop[lane] && walk_head[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
-            count = count - 1'b1;
-          end
         end
         if (i_chain_valid && o_chain_ready && i_chain.tag.slot == mhj_pkg::slot_t'(slot)) begin
           count = count + 1'b1;
@@ -482,9 +407,9 @@ module mhj_ht_out
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         credit_r[lane] <= credit_t'(QUEUE_DEPTH));
 
-    a_walk_queue_room :
+    a_probe_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        walk_push[lane] |-> g_walk_queue[lane].walk_queue_ready);
+        merged_walk_valid[lane] |-> o_probe_valid[lane]);
 
     a_grant_has_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,12 +10,12 @@ package mhj_ht_pkg;
 
   localparam int WINDOW_ENTRIES = 12;
   localparam int QUEUE_DEPTH = 8;
-  localparam int WALK_DEPTH = 8;
   localparam int GEN_W = 8;
   localparam int SLOT_W = 256;
   localparam int BUCKETS = 256;
   localparam int PORT_W = 2;
   localparam int CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int DROP_W = $clog2(WINDOW_ENTRIES + 1);
   localparam int SPARE_W = SLOT_W - mhj_pkg::KEY_W - mhj_pkg::ROW_W - 1 - GEN_W;
 
   // chain filter, indexed by hash bits 19:12, spread over the spare bits of
@@ -27,7 +27,35 @@ package mhj_ht_pkg;
   localparam int FILTER_PART_W = (FILTER_W + FILTER_PARTS - 1) / FILTER_PARTS;
   localparam int FILTER_PAD_W = FILTER_PART_W * FILTER_PARTS - FILTER_W;
 
+  // Walk places: one walk store entry each, with a floor a slot and a cap on
+  // all one slot holds. A floor of the large build covers two beats.
+  function automatic int walk_places(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 16 : 64;
+  endfunction
+
+  function automatic int walk_place_floor(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 4 : 8;
+  endfunction
+
+  function automatic int walk_place_cap(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 12 : 40;
+  endfunction
+
+  // Floor and cap rule shared by walk places and chain engine entries: a slot
+  // may take more while it stays within its floor, or within its cap while
+  // the shared part, what the floors leave, has room.
+  function automatic logic share_fits(int held, int shared_used, int floor, int cap, int shared,
+                                      int take);
+    int over_before;
+    int over_after;
+    over_before = (held > floor) ? held - floor : 0;
+    over_after  = (held + take > floor) ? held + take - floor : 0;
+    return (held + take <= floor) ||
+        (held + take <= cap && shared_used - over_before + over_after <= shared);
+  endfunction
+
   typedef logic [GEN_W-1:0] gen_t;
+  typedef logic [DROP_W-1:0] drop_count_t;
   typedef logic [mhj_pkg::BANK_W-1:0] bank_t;
   typedef logic [mhj_pkg::BUCKET_W-1:0] bucket_t;
   typedef logic [PORT_W-1:0] port_t;

@@ -28,7 +28,8 @@ module mhj_ht_window
     output port_t                            o_bank_port   [BANKS],
     output logic                 [SLOTS-1:0] o_slot_busy,
     output logic                 [SLOTS-1:0] o_dead_held,
-    output logic                 [SLOTS-1:0] o_sweep_held
+    output logic                 [SLOTS-1:0] o_sweep_held,
+    output drop_count_t                      o_probe_drop  [SLOTS]
 );
 
   localparam int N = WINDOW_ENTRIES;
@@ -142,6 +143,20 @@ module mhj_ht_window
   entry_mask_t leave;
 
   assign leave = grant | (valid_r & ~live);
+
+  // Dead probes that leave without a grant give back their walk places here.
+  // A granted one gives its place back with its bank result.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_probe_drop[slot] = '0;
+      for (int entry = 0; entry < N; entry++) begin
+        if (valid_r[entry] && !live[entry] && !grant[entry] && entry_r[entry].op == OP_PROBE &&
+            entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot)) begin
+          o_probe_drop[slot] = o_probe_drop[slot] + 1'b1;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Places for new entries

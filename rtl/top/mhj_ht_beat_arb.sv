@@ -7,40 +7,63 @@ module mhj_ht_beat_arb #(
     localparam int              LANES = mhj_pkg::num_lanes(BUILD),
     localparam int              SLOTS = mhj_pkg::num_slots(BUILD)
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // key normalizer
-    input  logic                            i_norm_valid,
-    output logic                            o_norm_ready,
-    input  mhj_pkg::beat_hdr_t              i_norm_hdr,
-    input  mhj_pkg::norm_lane_t             i_norm_lane [LANES],
+    input  logic                             i_norm_valid,
+    output logic                             o_norm_ready,
+    input  mhj_pkg::beat_hdr_t               i_norm_hdr,
+    input  mhj_pkg::norm_lane_t              i_norm_lane [LANES],
     // partition reader
-    input  logic                            i_read_valid,
-    output logic                            o_read_ready,
-    input  mhj_pkg::beat_hdr_t              i_read_hdr,
-    input  mhj_pkg::norm_lane_t             i_read_lane [LANES],
+    input  logic                             i_read_valid,
+    output logic                             o_read_ready,
+    input  mhj_pkg::beat_hdr_t               i_read_hdr,
+    input  mhj_pkg::norm_lane_t              i_read_lane [LANES],
     // hash table
-    output logic                            o_beat_valid,
-    input  logic                            i_beat_ready,
-    output mhj_pkg::beat_hdr_t              o_beat_hdr,
-    output mhj_pkg::norm_lane_t             o_beat_lane [LANES],
+    output logic                             o_beat_valid,
+    input  logic                             i_beat_ready,
+    output mhj_pkg::beat_hdr_t               o_beat_hdr,
+    output mhj_pkg::norm_lane_t              o_beat_lane [LANES],
+    input  logic                 [SLOTS-1:0] i_slot_open,
+    input  mhj_pkg::slot_state_t             i_slot_state[SLOTS],
+    input  logic                 [SLOTS-1:0] i_slot_clear,
     // job end
-    output logic                [SLOTS-1:0] o_slot_idle
+    output logic                 [SLOTS-1:0] o_slot_idle
 );
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
+  // A source's beat may be chosen while the table has walk places for its
+  // slot, or when its job has ended and the table will drop it. The flag
+  // covers the beat in the output register as well, so the chosen beat is
+  // taken once the window has room.
+  function automatic logic beat_ok(logic [SLOTS-1:0] open, mhj_pkg::slot_state_t state[SLOTS],
+                                   logic [SLOTS-1:0] clear, mhj_pkg::job_tag_t tag);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
+        result = open[slot] || !mhj_pkg::beat_live(state[slot], tag.epoch) || clear[slot];
+      end
+    end
+    return result;
+  endfunction
+
   // Whole beats alternate while both sources have one. Each beat carries its
   // own tag, so streams of different jobs may interleave freely.
   logic load;
+  logic norm_ok;
+  logic read_ok;
   logic pick_read;
   logic read_last_r;
 
-  assign load         = i_rst_n && (!o_beat_valid || i_beat_ready);
-  assign pick_read    = i_read_valid && (!i_norm_valid || !read_last_r);
-  assign o_norm_ready = load && !pick_read;
+  assign norm_ok = i_norm_valid && beat_ok(i_slot_open, i_slot_state, i_slot_clear, i_norm_hdr.tag);
+  assign read_ok = i_read_valid && beat_ok(i_slot_open, i_slot_state, i_slot_clear, i_read_hdr.tag);
+  assign load = i_rst_n && (!o_beat_valid || i_beat_ready);
+  assign pick_read = read_ok && (!norm_ok || !read_last_r);
+  assign o_norm_ready = load && norm_ok && !pick_read;
   assign o_read_ready = load && pick_read;
 
   // ===========================================================================
@@ -52,8 +75,8 @@ module mhj_ht_beat_arb #(
       o_beat_valid <= 1'b0;
       read_last_r  <= 1'b0;
     end else if (load) begin
-      o_beat_valid <= i_norm_valid || i_read_valid;
-      if (i_norm_valid || i_read_valid) read_last_r <= pick_read;
+      o_beat_valid <= norm_ok || read_ok;
+      if (norm_ok || read_ok) read_last_r <= pick_read;
     end
   end
 

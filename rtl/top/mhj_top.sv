@@ -254,6 +254,7 @@ module mhj_top
 
   logic                ht_in_valid;
   logic                ht_in_ready;
+  logic [SLOTS-1:0]    ht_slot_open;
   beat_hdr_t           ht_in_hdr;
   norm_lane_t          ht_in_lane  [LANES];
 
@@ -717,6 +718,7 @@ module mhj_top
       .i_rst_n           (i_rst_n),
       .i_beat_valid      (ht_in_valid),
       .o_beat_ready      (ht_in_ready),
+      .o_slot_open       (ht_slot_open),
       .i_beat_hdr        (ht_in_hdr),
       .i_beat_lane       (ht_in_lane),
       .i_slot_job        (slot_job),
@@ -930,6 +932,9 @@ module mhj_top
       .i_beat_ready(ht_in_ready),
       .o_beat_hdr  (ht_in_hdr),
       .o_beat_lane (ht_in_lane),
+      .i_slot_open (ht_slot_open),
+      .i_slot_state(slot_state),
+      .i_slot_clear(slot_clear),
       .o_slot_idle (ht_arb_idle)
   );
 
@@ -1230,16 +1235,29 @@ module mhj_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       engine_idle |-> u_hash_table.u_log.claim_r == u_hash_table.u_log.head_r);
 
-  // result and walk queue credits
+  // result queue credits
   for (genvar lane = 0; lane < LANES; lane++) begin : g_idle_lane_credit
     a_idle_result_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         engine_idle |-> int'(u_hash_table.u_out.credit_r[lane]) == mhj_ht_pkg::QUEUE_DEPTH);
-
-    a_idle_walk_credits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> int'(u_hash_table.u_out.walk_credit_r[lane]) == mhj_ht_pkg::WALK_DEPTH);
   end
+
+  // A beat the arbiter offers finds walk places of its slot, so it never
+  // waits at the table input for them.
+  a_table_input_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ht_in_valid && u_hash_table.beat_live |-> u_hash_table.beat_places);
+
+  // walk places and walk store entries
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_idle_walk_places
+    a_idle_walk_places :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> u_hash_table.u_walks.held_r[slot] == '0);
+  end
+
+  a_idle_walk_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_hash_table.u_walks.valid_r == '0);
 
   // destination credits, a return still registered in its queue included
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_idle_dest_credit

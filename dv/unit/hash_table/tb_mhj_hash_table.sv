@@ -77,6 +77,7 @@ module tb_mhj_hash_table #(
 
   logic                         beat_valid;
   logic                         beat_ready;
+  logic         [    SLOTS-1:0] slot_open;
   beat_hdr_t                    beat_hdr;
   norm_lane_t                   beat_lane      [LANES];
   slot_job_t                    slot_job       [SLOTS];
@@ -139,6 +140,7 @@ module tb_mhj_hash_table #(
       .i_rst_n              (rst_n),
       .i_beat_valid         (beat_valid),
       .o_beat_ready         (beat_ready),
+      .o_slot_open          (slot_open),
       .i_beat_hdr           (beat_hdr),
       .i_beat_lane          (beat_lane),
       .i_slot_job           (slot_job),
@@ -318,7 +320,8 @@ module tb_mhj_hash_table #(
       beat_valid = 1'b0;
       beat_fire  = 1'b0;
       res_fire   = 1'b0;
-      if (beat_ready) $fatal(1, "beat ready while in reset");
+      #1;
+      if (!rst_n && beat_ready) $fatal(1, "beat ready while in reset");
       if (res_valid) $fatal(1, "result valid while in reset");
       if (done_valid) $fatal(1, "done while in reset");
     end else begin
@@ -339,7 +342,8 @@ module tb_mhj_hash_table #(
       check_events();
       check_idle();
 
-      // next beat
+      // Next beat, chosen as the table's upstream does: only a beat of a slot
+      // the table is open to, or one whose job was killed.
       if (!beat_valid && urand(100) >= stall_pct) begin
         int start;
         start = urand(SLOTS);
@@ -348,7 +352,8 @@ module tb_mhj_hash_table #(
           slot = (start + step) % SLOTS;
           if (beat_q[slot].size() != 0 && beat_q[slot][0].gap != '0) begin
             beat_q[slot][0].gap = beat_q[slot][0].gap - 1'b1;
-          end else if (beat_q[slot].size() != 0) begin
+          end else if (beat_q[slot].size() != 0 &&
+                       (slot_open[slot] || killed[slot][beat_q[slot][0].hdr.tag.epoch])) begin
             beat_slot  = slot;
             beat_valid = 1'b1;
             beat_hdr   = beat_q[slot][0].hdr;
@@ -360,10 +365,17 @@ module tb_mhj_hash_table #(
       // A result is recorded when its transfer is decided, since the payload
       // changes at the edge that takes it.
       res_ready = urand(100) >= backpressure_pct;
-      beat_fire = beat_valid && beat_ready;
       res_fire  = res_valid && res_ready;
-      if (beat_fire) log_allocation();
       if (res_fire) record_results();
+
+      // The table's ready follows the offered beat's slot, so it is read once
+      // the new beat has settled on the wires.
+      #1;
+      beat_fire = beat_valid && beat_ready;
+      if (beat_fire) log_allocation();
+      if (beat_valid && !killed[beat_slot][beat_hdr.tag.epoch] && !u_dut.beat_places) begin
+        $fatal(1, "a beat of open slot %0d found no walk places", beat_slot);
+      end
     end
   end
 
@@ -1395,6 +1407,251 @@ module tb_mhj_hash_table #(
     submit(cfg);
   endtask
 
+  // ===========================================================================
+  // Isolation of one slot's sweep and walks
+  // ===========================================================================
+
+  localparam int ISO_BOUND = 32;
+  localparam int ENTRY_FLOOR = mhj_ht_chain_pkg::entry_floor(BUILD);
+  localparam int ENTRY_CAP = mhj_ht_chain_pkg::entry_cap(BUILD);
+  localparam int PLACE_FLOOR = mhj_ht_pkg::walk_place_floor(BUILD);
+  localparam int PLACE_CAP = mhj_ht_pkg::walk_place_cap(BUILD);
+
+  // A walk of another slot that waits longer than this with none of its
+  // slot's walks entering the engine waits for the long walks, not for its
+  // own one-node walks.
+  localparam int WALK_WAIT_BOUND = 1000;
+
+  bit iso_watch = 1'b0;
+  int iso_run = 0;
+  int iso_longest = 0;
+  int iso_slot = -1;
+
+  // longest run of cycles in which an offered beat waits, of one slot or any
+  always @(posedge clk) begin
+    if (rst_n && iso_watch && beat_valid && !beat_ready &&
+        (iso_slot < 0 || beat_slot == iso_slot)) begin
+      iso_run++;
+      if (iso_run > iso_longest) iso_longest = iso_run;
+    end else begin
+      iso_run = 0;
+    end
+  end
+
+  int  entry_peak   [SLOTS];
+  int  place_peak   [SLOTS];
+  int  floor_excess = 0;
+  int  entered      [SLOTS];
+  int  entered_held [SLOTS];
+  int  walk_wait    [SLOTS];
+  int  walk_longest [SLOTS];
+  bit  closed_seen  = 1'b0;
+
+  // Engine entries and walk places a slot, walks of each slot that enter the
+  // engine, and the longest time a slot has walks in the store and none of
+  // them enters. While slot 0 holds its whole cap of entries the shared part
+  // is full, so no other slot may hold more than its floor.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int   entries;
+        int   places;
+        logic stored;
+        entries = int'(u_dut.u_chain.slot_held[slot]);
+        places  = int'(u_dut.u_walks.held_r[slot]);
+        if (entries > entry_peak[slot]) entry_peak[slot] = entries;
+        if (places > place_peak[slot]) place_peak[slot] = places;
+        if (slot != 0 && int'(u_dut.u_chain.slot_held[0]) == ENTRY_CAP && entries > ENTRY_FLOOR) begin
+          floor_excess++;
+        end
+        stored = 1'b0;
+        for (int entry = 0; entry < mhj_ht_pkg::walk_places(BUILD); entry++) begin
+          if (u_dut.u_walks.valid_r[entry] && int'(u_dut.u_walks.walk_r[entry].tag.slot) == slot) begin
+            stored = 1'b1;
+          end
+        end
+        if (u_dut.walk_valid && u_dut.walk_ready && int'(u_dut.walk.tag.slot) == slot) begin
+          entered[slot]++;
+          if (int'(u_dut.u_chain.slot_held[0]) == ENTRY_CAP) entered_held[slot]++;
+          walk_wait[slot] = 0;
+        end else if (stored) begin
+          walk_wait[slot]++;
+          if (walk_wait[slot] > walk_longest[slot]) walk_longest[slot] = walk_wait[slot];
+        end else begin
+          walk_wait[slot] = 0;
+        end
+      end
+      if (!slot_open[0] && beat_q[0].size() != 0) closed_seen = 1'b1;
+    end
+  end
+
+  function automatic void clear_walk_stats();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      entry_peak[slot]   = 0;
+      place_peak[slot]   = 0;
+      entered[slot]      = 0;
+      entered_held[slot] = 0;
+      walk_wait[slot]    = 0;
+      walk_longest[slot] = 0;
+    end
+    floor_excess = 0;
+    closed_seen  = 1'b0;
+  endfunction
+
+  // Slot 0 probes one long chain with more probes than it may hold entries
+  // and places together, so its walks fill its entries, then its places, and
+  // its beats wait upstream.
+  task automatic start_long_walks();
+    job_cfg_t walker;
+    int       waited;
+    stall_pct              = 0;
+    backpressure_pct       = 0;
+    u_mem.rd_lat_min       = 100;
+    u_mem.rd_lat_max       = 200;
+    walker                 = default_cfg(0, JT_INNER);
+    walker.build_rows      = 0;
+    walker.full_key_copies = 400;
+    walker.probe_rows      = ENTRY_CAP + PLACE_CAP + 8 * LANES;
+    walker.match_pct       = 100;
+    walker.old_pct         = 0;
+    walker.never_pct       = 0;
+    clear_walk_stats();
+    submit(walker);
+    waited = 0;
+    while (!(entry_peak[0] == ENTRY_CAP && closed_seen) && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        $fatal(1, "slot 0 reached %0d entries and %0d places without closing", entry_peak[0],
+               place_peak[0]);
+      end
+    end
+  endtask
+
+  function automatic void check_long_walks();
+    $display("slot 0: %0d of %0d entries, %0d of %0d places at most", entry_peak[0], ENTRY_CAP,
+             place_peak[0], PLACE_CAP);
+    if (entry_peak[0] != ENTRY_CAP) $fatal(1, "slot 0 held %0d entries", entry_peak[0]);
+    if (place_peak[0] > PLACE_CAP || place_peak[0] < PLACE_CAP - 2 * LANES) begin
+      $fatal(1, "slot 0 held %0d places", place_peak[0]);
+    end
+  endfunction
+
+  // A join of one-node chains beside the long walks
+  function automatic job_cfg_t short_chain_cfg(int slot);
+    job_cfg_t cfg;
+    cfg             = default_cfg(slot, JT_INNER);
+    cfg.log2        = 0;
+    cfg.bucket_bits = 5;
+    cfg.max_fill    = 2 * WAYS;
+    cfg.build_rows  = 300;
+    cfg.probe_rows  = 300;
+    cfg.match_pct   = 60;
+    cfg.old_pct     = 0;
+    return cfg;
+  endfunction
+
+  // Floors and caps: while slot 0 holds its caps, every other slot runs a
+  // join whose probes walk short chains. Each must keep within its floor of
+  // entries while slot 0 holds the whole shared part, and its walks must still
+  // enter the engine in that time and its join complete.
+  task automatic test_walk_floors();
+    start_long_walks();
+    for (int slot = 1; slot < SLOTS; slot++) submit(short_chain_cfg(slot));
+    for (int slot = 1; slot < SLOTS; slot++) begin
+      while ((worker_busy[slot] || job_q[slot].size() != 0) && !abort_all) @(negedge clk);
+    end
+    check_long_walks();
+    for (int slot = 1; slot < SLOTS; slot++) begin
+      $display("slot %0d: %0d entries and %0d places at most, %0d walks entered, %0d of them beside slot 0's cap",
+               slot, entry_peak[slot], place_peak[slot], entered[slot], entered_held[slot]);
+      if (entered_held[slot] == 0) begin
+        $fatal(1, "no walk of slot %0d entered the engine while slot 0 held its cap", slot);
+      end
+    end
+    if (floor_excess != 0) begin
+      $fatal(1, "another slot passed its floor of entries in %0d cycles", floor_excess);
+    end
+  endtask
+
+  // Slot 1 runs a join whose chains are one node long while slot 0 is out of
+  // places. Its beats must enter as the window has room, and its walks must
+  // keep entering the engine.
+  task automatic test_iso_walks();
+    start_long_walks();
+    iso_longest = 0;
+    iso_slot    = 1;
+    iso_watch   = 1'b1;
+    submit(short_chain_cfg(1));
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) @(negedge clk);
+    iso_watch = 1'b0;
+    iso_slot  = -1;
+    check_long_walks();
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's walks ended before slot 1's join");
+    $display("iso_walks: slot 1 done at cycle %0d, beats waited at most %0d cycles, %0d walks entered, at most %0d cycles without one",
+             cycle, iso_longest, entered[1], walk_longest[1]);
+    if (entered[1] == 0) $fatal(1, "slot 1 walked no chain");
+    if (iso_longest > ISO_BOUND) $fatal(1, "a beat of slot 1 waited %0d cycles", iso_longest);
+    if (walk_longest[1] > WALK_WAIT_BOUND) begin
+      $fatal(1, "slot 1's walks waited %0d cycles for the engine", walk_longest[1]);
+    end
+  endtask
+
+  // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
+  // With the wait for the sweep, slot 0's input must keep moving. Without it,
+  // slot 1's inserts wait in the window for the sweep, and the measure must
+  // then see slot 0's input held past the bound.
+  task automatic test_iso_sweep();
+    int longest[2];
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      job_cfg_t             stream;
+      job_cfg_t             owner;
+      logic [MAX_BANKS-1:0] mask;
+      owner            = default_cfg(1, JT_INNER);
+      owner.log2       = 0;
+      owner.build_rows = 300;
+      owner.probe_rows = 100;
+      mask             = group_mask(owner.base, owner.log2);
+      for (int bump = 0; bump < 254; bump++) begin
+        bump_banks(mask);
+        if ((bank_ready & mask) != mask) $fatal(1, "bank swept before the wrap, bump %0d", bump);
+      end
+
+      stream            = default_cfg(0, JT_INNER);
+      stream.probe_rows = 8000;
+      stream.match_pct  = 25;
+      submit(stream);
+      while (probe_first_cycle[0] == 0 && !abort_all) @(negedge clk);
+      wait_cycles(20);
+
+      // measured from the wrapping bump to 20 cycles after the sweep
+      iso_longest = 0;
+      iso_watch   = 1'b1;
+      if (round == 0) begin
+        submit(owner);
+        while ((bank_ready & mask) == mask && !abort_all) @(negedge clk);
+      end else begin
+        bump_banks(mask);
+        if ((bank_ready & mask) != '0) $fatal(1, "no sweep at the wrap");
+        owner.skip_bank_wait = 1'b1;
+        submit(owner);
+      end
+      wait_banks_ready(mask);
+      wait_cycles(20);
+      iso_watch = 1'b0;
+      if (beat_q[0].size() == 0) $fatal(1, "slot 0's stream ended before the sweep did");
+      longest[round] = iso_longest;
+      wait_workers();
+    end
+
+    $display("iso_sweep: input held at most %0d cycles with the wait for the sweep, %0d without",
+             longest[0], longest[1]);
+    if (longest[0] > ISO_BOUND) $fatal(1, "input held %0d cycles by a sweep", longest[0]);
+    if (longest[1] <= ISO_BOUND) $fatal(1, "the measure did not see the hold without the wait");
+  endtask
+
   // A probe stream into a large table with no stalls and no backpressure.
   task automatic test_throughput();
     job_cfg_t cfg;
@@ -1951,11 +2208,14 @@ module tb_mhj_hash_table #(
       "ht_same_cycle_hazard": test_same_cycle_hazard();
       "scan_kill_waiting":    test_scan_kill_waiting();
       "scan_empty":           test_scan_empty();
+      "walk_floors":          test_walk_floors();
+      "iso_walks":            test_iso_walks();
+      "iso_sweep":            test_iso_sweep();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
-                          "build_rate"} &&
+                          "build_rate", "walk_floors", "iso_walks"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

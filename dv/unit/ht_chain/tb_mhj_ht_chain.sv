@@ -106,6 +106,7 @@ module tb_mhj_ht_chain #(
 
   logic                        walk_valid;
   logic                        walk_ready;
+  logic        [SLOTS-1:0]     walk_accept;
   chain_walk_t                 walk;
   logic                        res_valid;
   logic                        res_ready;
@@ -152,6 +153,7 @@ module tb_mhj_ht_chain #(
       .i_walk_valid     (walk_valid),
       .o_walk_ready     (walk_ready),
       .i_walk           (walk),
+      .o_walk_accept    (walk_accept),
       .o_res_valid      (res_valid),
       .i_res_ready      (res_ready),
       .o_res            (res),

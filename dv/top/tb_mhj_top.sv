@@ -1841,6 +1841,7 @@ module tb_mhj_top;
   `MHJ_TEST("chain_slverr", test_chain_slverr)
   `MHJ_TEST("chain_abort", test_chain_abort)
   `MHJ_TEST("chain_match_bytes", test_chain_match_bytes)
+  `MHJ_TEST("iso_sweep", test_iso_sweep)
 
   initial begin
     wait (tests_go);

@@ -1177,6 +1177,70 @@
   endtask
 
   // ===========================================================================
+  // Tests: bank sweeps
+  // ===========================================================================
+
+  localparam int ISO_SWEEP_JOBS = 600;
+
+  // Bank sweeps begin where a bank's ready falls
+  int                   iso_sweeps = 0;
+  logic [mhj_pkg::MAX_BANKS-1:0] iso_ready_last = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && tests_go) begin
+      if ((iso_ready_last & ~u_dut.u_hash_table.o_bank_ready) != '0) iso_sweeps++;
+      iso_ready_last <= u_dut.u_hash_table.o_bank_ready;
+    end
+  end
+
+  // Context 0 runs a partitioned join of the build's largest fan-out, whose
+  // restarts wrap the generation of its bank group, and then one-bank joins
+  // until a grant wraps a bank too, beside an on-chip probe stream of
+  // context 1 at a fixed 50-cycle latency. The owner waits for its sweeps, so
+  // the hold checker must charge no sweep hold.
+  task automatic test_iso_sweep();
+    int    kinds [$];
+    int    first;
+    int    part_sweeps;
+    int    grant_sweeps;
+    int    jobs_sent;
+    desc_t desc;
+    iso_scratch();
+    u_mem.set_latency(50, 50);
+    u_mem.set_ready(100);
+    kinds.push_back(ISO_KIND_JOIN);
+    first = iso_count;
+    iso_background(kinds);
+    iso_background_wait(first);
+
+    ctx_open(0);
+    iso_event_ctx[0] = 1'b1;
+    iso_mark_range(region_of(0), region_of(0) + HEAP_OFFSET - 1);
+    desc = iso_part_job(0, 16 * PARTS, 16 * PARTS, PARTS);
+    iso_mark_job(0, desc);
+    iso_sweeps = 0;
+    submit(0, desc);
+    while (exp_q[0].size() != 0) wait_cycles(20);
+    part_sweeps = iso_sweeps;
+
+    jobs_sent = 0;
+    while (iso_sweeps == part_sweeps && jobs_sent < ISO_SWEEP_JOBS) begin
+      submit(0, iso_join_job(0, 40, 40));
+      jobs_sent++;
+      while (exp_q[0].size() > 8) wait_cycles(10);
+    end
+    while (exp_q[0].size() != 0) wait_cycles(20);
+    grant_sweeps = iso_sweeps - part_sweeps;
+    $display("%s: %0d sweeps in the partitioned join (%0d restarts), %0d at grants in %0d one-bank joins",
+             test_name, part_sweeps, u_dut.iso_events[2], grant_sweeps, jobs_sent);
+    if (PARTS > 255 && part_sweeps == 0) $fatal(1, "%s: no restart wrapped a bank", test_name);
+    if (grant_sweeps == 0) $fatal(1, "%s: no grant wrapped a bank", test_name);
+    iso_background_stop();
+    iso_judge("bank sweeps");
+    sort_finish_any();
+  endtask
+
+  // ===========================================================================
   // Tests: abort reclaim
   // ===========================================================================
 

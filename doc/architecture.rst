@@ -892,8 +892,8 @@ into the pending entry its context reserved at the grant (section 5). Every
 step after the quiet slot takes a fixed number of cycles, so all resources
 are free within 512 cycles of the job's last AXI response, and no step stalls
 another slot's beats. The top level asserts that every pool (pages, reorder
-blocks, AXI IDs, credits, chain engine entries, leaf blocks and burst
-segments) is full whenever the engine is idle.
+blocks, AXI IDs, credits, walk places, chain engine entries, leaf blocks and
+burst segments) is full whenever the engine is idle.
 
 Quiet is exact, so the fence is passed in the cycle after the end request is
 taken. Every unit counts a beat of the slot in its idle flag from the cycle it
@@ -1001,8 +1001,7 @@ longest such run for one cause of one event, in cycles.
      - Sweep of a bank of s
      - sweep
      - 0
-     - The owner sends no lookup before its banks are swept (section 8.1).
-       The RTL as built holds up to 256 cycles (section 13.5)
+     - The owner sends no lookup before its banks are swept (section 8.1)
    * - Page allocator list sequencer (``mhj_page_alloc``)
      - Page release of s
      - pages
@@ -1085,7 +1084,7 @@ stream's path are listed below.
      - cmd, kill (issue, window), sweep, pages, list (own chain log draws,
        and draws of a slot whose inserts fill the window), flush, cpl
      - 21
-     - Unbounded (dest), about 180 at a wrapping grant bump (sweep)
+     - Unbounded (dest)
    * - Partitioned join, sides
      - cmd, kill (issue), pages and list (partitioner draws), cpl
      - 19
@@ -1093,7 +1092,7 @@ stream's path are listed below.
    * - Partitioned join, read-back
      - kill (window), sweep, pages and list (chain log draws), flush, cpl
      - 16
-     - About 125 at a wrapping restart bump (sweep)
+     - 16
    * - Sort, run generation
      - cmd, kill (issue), pages and list (run writer draws), cpl
      - 19
@@ -1106,8 +1105,8 @@ stream's path are listed below.
    * - Chain walk
      - kill (window), cpl
      - 6
-     - Unbounded (dest), about 180 (sweep), both through the window once
-       the walks in flight have ended
+     - Unbounded (dest), through the window once the walks in flight have
+       ended
 
 13.4 Waits before a job starts
 ------------------------------
@@ -1146,21 +1145,6 @@ specification already describes or by the change named.
    * - Fault
      - Case
      - Change
-   * - Sweep hold
-     - A bank sweeps for 256 cycles from a bump at its last generation
-       (``mhj_ht_bank``, ``sweeping_r``), and the held bank blocks the
-       owner's lookups in the window (``bank_block``). They collect until
-       they fill its 12 places, and room then stops the input of every
-       slot. A partitioned join of fan-out 256 with no empty partition bumps
-       its group 256 times, so one restart always wraps. At 50 cycles of
-       memory latency its index and record page reads bring the first
-       read-back beat about 130 cycles after the bump, and another slot's
-       probe stream moves no lookup for about 125 cycles. The 255th bump of
-       one bank can also be a grant. At 50 cycles of latency the build's
-       first column beat reaches the window about 78 cycles after it, and
-       the hold is about 180 cycles. At a fixed 200-cycle latency the grant
-       case holds about 30 cycles and the restart case none
-     - The sequencer waits for its group to be swept (section 8.1)
    * - Destination hold
      - The normalizer's ready is its head beat's destination ready, so a
        held partitioner or run generator stops the column streams of every

@@ -304,8 +304,9 @@ findings are listed below.
      - High
      - A job's sequencer waits for its bank group to finish sweeping before
        it sends the build or the partition read commands (architecture,
-       sections 8.1 and 13). Not yet built
-     - ``iso_sweep`` (not yet written)
+       sections 8.1 and 13)
+     - Hash table unit ``iso_sweep``, top-level ``iso_sweep`` (``make
+       regress``)
    * - R4-7
      - One context's walk of 64 probes down a chain of 2,000 equal keys
        fills the chain engine's 64 entries, and its later walks wait in the
@@ -314,6 +315,13 @@ findings are listed below.
        147,600 cycles), the key normalizer's output stalls, and the other
        contexts' column reads and merge passes stop
      - High
-     - None yet. The walk queues need a credit a slot, or a bound on the
-       queued walks of one slot, so that another slot's lookups still enter
-     - ``id_floors`` (``make regress``, failing and listed)
+     - A probe holds a walk place of its slot from window entry until it is
+       known not to walk or its walk enters the chain engine, and walk
+       places and engine entries have a floor and a cap a slot. The table
+       takes a beat only while its slot has places, and its upstream
+       chooses only beats of slots the table is open to (architecture,
+       sections 6 and 8.3). The key normalizer's queue still offers its
+       beats in order, so a head beat of a slot without places holds the
+       beats behind it
+     - Hash table unit ``walk_floors`` and ``iso_walks``; ``id_floors``
+       (``make regress``, failing and listed)

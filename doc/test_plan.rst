@@ -168,6 +168,9 @@ named in each unit's ``tests.txt``.
        beat before that event, run A charges the event at most 32 cycles and
        the third run charges it more than 32. ``+isodiff_plant=N`` and
        ``+isodiff_plant_event=E`` change the hold and the event
+   * - ``iso_sweep``
+     - Bank generations wrapped by partition restarts and by grants beside
+       another context's probe stream, with no sweep hold (section 3.4)
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an
@@ -359,17 +362,57 @@ with the killed slot's ``kill`` bit raised. Each stage stays within its own
 no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
 ``make regress`` checks.
 
-3.4 Tests still to write
-------------------------
+3.4 Bank sweeps
+---------------
 
-The test below is not yet written. ``iso_sweep`` runs a partitioned join of
-fan-out 256 with no empty partition, and then 255 one-bank joins on one
-context, beside an on-chip probe stream of another context at a fixed
-50-cycle latency. It shows the sweep hold of the
-architecture, section 13.5, which it must charge at 0 once the owner waits
-for its sweep.
+``iso_sweep`` runs a partitioned join on context 0 at the build's largest
+fan-out (256, or 64 on the small build) with 16 rows a partition on each
+side, so that no partition is empty, and then one-bank joins of 40 rows on
+the same context until a grant wraps a bank's generation, at most 600. An
+on-chip probe stream of context 1 runs beside it at a fixed 50-cycle
+latency. On the large build the restarts must wrap the partitioned join's
+bank group, and on both builds a grant must wrap a bank. The hold checker
+must charge no sweep hold, and the measure of section 3.1 applies.
 
-3.5 Sizes
+3.5 Hash table isolation at the unit
+------------------------------------
+
+Three tests of the hash table's own testbench check the sweep wait and the
+floors and caps of walk places and chain engine entries (architecture,
+section 8.3). The testbench chooses a beat only of a slot whose
+``o_slot_open`` bit is set, or of a killed job, and fails when the table
+finds no walk places for a live beat it offers. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Purpose
+   * - ``iso_sweep``
+     - Slot 1 bumps its bank 254 times, then starts a join whose bump wraps
+       the bank, while slot 0 streams probes. In the first round slot 1
+       waits for its bank to report swept before its first beat, as its
+       sequencer does, and slot 0's input may not wait more than 32 cycles
+       in a row. In the second round slot 1 sends its beats during the
+       sweep, and slot 0's input must then wait longer than 32 cycles, which
+       shows that the measure sees the hold
+   * - ``walk_floors``
+     - Slot 0 probes a chain of 400 equal keys with more probes than its
+       caps of entries and places together, until it holds its cap of
+       entries and its beats find the table closed. Every other slot then
+       runs a join of one-node chains. Slot 0 must reach its cap of entries
+       exactly and hold between its cap of places less two beats and that
+       cap. While slot 0 holds its cap, no other slot may hold more than its
+       floor of entries, and walks of every other slot must enter the engine
+   * - ``iso_walks``
+     - The same long walks of slot 0, then a join of one-node chains on
+       slot 1, which must complete and be checked while slot 0's probes are
+       still walking. A beat of slot 1 may wait at most 32 cycles at the
+       table input, and slot 1 may keep walks in the store for at most 1,000
+       cycles in a row with none of them entering the engine
+
+3.6 Sizes
 ---------
 
 The isolation tests use the sizes in the following table. Rows are build and
@@ -471,10 +514,10 @@ same feature. A test is on both builds unless the table says otherwise.
        streams and the spill rate
      - ``part_f16``, ``part_r34``, ``part_abort_spill``, ``part_slverr``,
        ``credit_kill`` (a partitioned join at the largest fan-out)
-   * - ``iso_abort``, ``iso_part``, ``iso_diff_plant``
-     - Further isolation measures, and the planted hold that checks the
-       differential measure
-     - ``iso_commit``, ``iso_diff``
+   * - ``iso_abort``, ``iso_part``, ``iso_diff_plant``, ``iso_sweep``
+     - Further isolation measures, the planted hold that checks the
+       differential measure, and bank sweeps at a generation wrap
+     - ``iso_commit``, ``iso_diff``, hash table unit ``iso_sweep``
    * - ``abort_spill``, ``reset_busy_part``
      - Abort in partition spill beside streams, reset with a partition
        read-back

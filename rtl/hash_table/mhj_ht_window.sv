@@ -144,19 +144,30 @@ module mhj_ht_window
 
   assign leave = grant | (valid_r & ~live);
 
-  // Dead probes that leave without a grant give back their walk places here.
-  // A granted one gives its place back with its bank result.
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      o_probe_drop[slot] = '0;
-      for (int entry = 0; entry < N; entry++) begin
-        if (valid_r[entry] && !live[entry] && !grant[entry] && entry_r[entry].op == OP_PROBE &&
-            entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot)) begin
-          o_probe_drop[slot] = o_probe_drop[slot] + 1'b1;
+  // Dead probes that leave without a grant give back their walk places, one
+  // cycle later to keep the issue pick off the place counts. A granted one
+  // gives its place back with its bank result.
+  drop_count_t drop_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) drop_r[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        drop_count_t count;
+        count = '0;
+        for (int entry = 0; entry < N; entry++) begin
+          if (valid_r[entry] && !live[entry] && !grant[entry] && entry_r[entry].op == OP_PROBE &&
+              entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot)) begin
+            count = count + 1'b1;
+          end
         end
+        drop_r[slot] <= count;
       end
     end
   end
+
+  assign o_probe_drop = drop_r;
 
   // ===========================================================================
   // Places for new entries
@@ -417,7 +428,7 @@ module mhj_ht_window
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_slot_busy[slot] = 1'b0;
+      o_slot_busy[slot] = drop_r[slot] != '0;
       for (int entry = 0; entry < N; entry++) begin
         if (valid_r[entry] && entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot)) begin
           o_slot_busy[slot] = 1'b1;

@@ -139,6 +139,7 @@ module mhj_top
   logic [SLOTS-1:0]    log_restart;
   logic [SLOTS-1:0]    log_quiet;
   logic [SLOTS-1:0]    bank_bump;
+  logic [SLOTS-1:0]    bank_swept;
   logic [SLOTS-1:0]    part_idle;
   logic [SLOTS-1:0]    reader_idle;
 
@@ -253,6 +254,7 @@ module mhj_top
 
   logic                ht_in_valid;
   logic                ht_in_ready;
+  logic [SLOTS-1:0]    ht_slot_open;
   beat_hdr_t           ht_in_hdr;
   norm_lane_t          ht_in_lane  [LANES];
 
@@ -488,6 +490,7 @@ module mhj_top
       .o_log_restart    (log_restart),
       .i_log_quiet      (log_quiet),
       .o_bank_bump      (bank_bump),
+      .i_bank_swept     (bank_swept),
       .o_bank_req       (bank_req),
       .o_bank_log2      (bank_log2),
       .i_bank_grant     (bank_grant),
@@ -517,6 +520,7 @@ module mhj_top
       .o_gen_bump_mask   (gen_bump_mask),
       .i_bank_ready      (bank_ready),
       .i_bank_bump       (bank_bump),
+      .o_bank_swept      (bank_swept),
       .i_end_valid       (end_valid),
       .i_end_cpl         (end_cpl),
       .o_end_ready       (end_ready),
@@ -714,6 +718,7 @@ module mhj_top
       .i_rst_n           (i_rst_n),
       .i_beat_valid      (ht_in_valid),
       .o_beat_ready      (ht_in_ready),
+      .o_slot_open       (ht_slot_open),
       .i_beat_hdr        (ht_in_hdr),
       .i_beat_lane       (ht_in_lane),
       .i_slot_job        (slot_job),
@@ -927,6 +932,9 @@ module mhj_top
       .i_beat_ready(ht_in_ready),
       .o_beat_hdr  (ht_in_hdr),
       .o_beat_lane (ht_in_lane),
+      .i_slot_open (ht_slot_open),
+      .i_slot_state(slot_state),
+      .i_slot_clear(slot_clear),
       .o_slot_idle (ht_arb_idle)
   );
 
@@ -1227,16 +1235,29 @@ module mhj_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       engine_idle |-> u_hash_table.u_log.claim_r == u_hash_table.u_log.head_r);
 
-  // result and walk queue credits
+  // result queue credits
   for (genvar lane = 0; lane < LANES; lane++) begin : g_idle_lane_credit
     a_idle_result_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         engine_idle |-> int'(u_hash_table.u_out.credit_r[lane]) == mhj_ht_pkg::QUEUE_DEPTH);
-
-    a_idle_walk_credits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> int'(u_hash_table.u_out.walk_credit_r[lane]) == mhj_ht_pkg::WALK_DEPTH);
   end
+
+  // A beat the arbiter offers finds walk places of its slot, so it never
+  // waits at the table input for them.
+  a_table_input_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ht_in_valid && u_hash_table.beat_live |-> u_hash_table.beat_places);
+
+  // walk places and walk store entries
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_idle_walk_places
+    a_idle_walk_places :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> u_hash_table.u_walks.held_r[slot] == '0);
+  end
+
+  a_idle_walk_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> u_hash_table.u_walks.valid_r == '0);
 
   // destination credits, a return still registered in its queue included
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_idle_dest_credit

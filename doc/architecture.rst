@@ -202,7 +202,18 @@ resources while its context's completion ring is full. The entries of a
 context form a queue in grant order, which is ring order, and the completion
 writer serves only its head. A job whose descriptor fetch fails gives its entry
 back when the fetch ends. It is always the youngest entry of its context,
-because a context has at most one job being fetched.
+because a context has at most one job being fetched. STATUS.BUSY is taken
+from the entries alone, so it falls in the cycle after a failed fetch gives
+its entry back, although the job still leaves its shadow over the next
+cycles.
+
+A ring fault frees no entry by itself. A granted job whose fetch is checked
+after the fault gets an error descriptor without a read and gives its entry
+back, and a job already loaded runs and fills its entry. The writer selects
+no entry of a faulted context, and a selection made before the fault is
+withdrawn unless its write has already been requested from the memory port.
+Filled entries are therefore held until the host enables the context again
+and are then written in ring order to the ring as configured at that time.
 
 The host writes a window in four registers that are staged in the host
 interface. A write of the last one moves all four to the live window in one

@@ -317,3 +317,24 @@ findings are listed below.
      - None yet. The walk queues need a credit a slot, or a bound on the
        queued walks of one slot, so that another slot's lookups still enter
      - ``id_floors`` (``make regress``, failing and listed)
+   * - R4-8
+     - With the sweep wait and walk limits in, ``ring_fault`` on the large
+       build stopped on a completion that no job wrote (cookie 0, status
+       ST_OK, rows 0, index 0), two cycles after the testbench set up the
+       ring again following the completion-outside-window fault. No
+       completion write had been issued. The testbench's collector had read
+       CQ_TAIL of the old ring while the ring was reset, and compared it
+       with its own count, already set back to 0. The same case showed two
+       faults of the completion writer. A context selected for a write just
+       before a fault still had its write issued with FAULT set, and
+       STATUS.BUSY stayed 1 for three cycles after a failed fetch gave its
+       entry back
+     - Medium
+     - The collectors read CQ_TAIL again when the ring was reset during the
+       read. The writer withdraws a selection whose context faults before
+       the write is requested from the memory port, and BUSY is taken from
+       the entries alone (interface, sections 5.2 and 5.4). An assertion
+       checks that every completion write comes from a filled entry that a
+       grant reserved
+     - ``ring_fault`` (top, both builds, and the large build with the walk
+       limits), ``fault_held`` and ``pending`` (host interface)

@@ -581,7 +581,8 @@ takes the job's completion when the job ends and is freed when the response
 to that completion's write returns, whether OKAY or an error. A job whose
 descriptor fetch returns an error (section 5.4) has no completion, and its
 entry is freed when the fetch ends. STATUS.BUSY reads 1 while the context
-holds an entry. Because the entry was reserved at the grant, a job that ends
+holds an entry and 0 otherwise, also in the cycles in which a job whose fetch
+failed is still leaving its plan slot. Because the entry was reserved at the grant, a job that ends
 never waits for ring space, and its resources and plan slot are released
 whatever the state of its completion ring (section 15.5).
 
@@ -621,12 +622,39 @@ Its causes are:
 
 A descriptor read that faults starts no job and writes no completion, and
 SQ_HEAD stays advanced past it. A completion write that faults is dropped,
-its pending entry is freed and CQ_TAIL does not advance. Jobs already granted
-run to their end. Their completions, and any completion already waiting in
-an entry, stay in their entries while FAULT is set and are written in ring
-order once it clears, to the ring as it is configured then. The context
-is not granted again until the host writes CTRL.ENABLE, which clears
-STATUS.FAULT.
+its pending entry is freed and CQ_TAIL does not advance. The context is not
+granted again until the host writes CTRL.ENABLE, which clears STATUS.FAULT.
+
+A fault frees no pending entry by itself. The state of each entry of the
+context when the fault is raised decides what happens to it, as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Entry when the fault is raised
+     - Outcome
+   * - Reserved, descriptor read not yet checked
+     - The fetch returns without a read and without a further fault. The
+       entry is freed when the fetch ends, the job writes no completion, and
+       SQ_HEAD does not advance, so the descriptor runs after the context is
+       enabled again
+   * - Reserved, descriptor read
+     - The job runs to its end and fills the entry, which is then held
+   * - Filled, write not yet requested from the memory port
+     - Held
+   * - Write requested from the memory port
+     - Completes. An OKAY response advances CQ_TAIL, an error response
+       drops the entry
+
+No completion write of the context is requested while FAULT is set. Held
+completions keep STATUS.BUSY at 1 and are written in ring order once FAULT
+clears, to the ring as it is configured at that time. Software that sets up
+the ring again after a fault therefore waits for STATUS.BUSY to read 0 only
+where no completion is held. Otherwise it rewrites the ring registers with
+ENABLE at 0, and the held completions go to the new ring when it writes
+CTRL.ENABLE.
 
 6 Memory layouts
 ================

@@ -43,7 +43,6 @@ module mhj_host_if
     output logic    [    CTXS-1:0] o_ctx_abort,
     input  logic                   i_grant_valid,
     input  ctx_t                   i_grant_ctx,
-    input  logic    [    CTXS-1:0] i_ctx_busy,
     input  logic    [   SLOTS-1:0] i_slot_active,
     input  logic    [   SLOTS-1:0] i_slot_shadow,
 
@@ -168,7 +167,6 @@ module mhj_host_if
   logic      [     CTXS-1:0] cpl_wait;
   logic      [     CTXS-1:0] entry_free;
   logic      [     CTXS-1:0] entry_held;
-  logic      [     CTXS-1:0] busy;
   logic      [     CTXS-1:0] fetch_pending;
 
   mhj_host_if_regs #(
@@ -184,7 +182,7 @@ module mhj_host_if
       .i_rd_addr      (reg_rd_addr),
       .o_rd_data      (reg_rd_data),
       .o_rd_err       (reg_rd_err),
-      .i_ctx_busy     (busy),
+      .i_ctx_busy     (entry_held),
       .i_slot_active  (i_slot_active),
       .i_slot_shadow  (i_slot_shadow),
       .i_sq_advance   (sq_advance),
@@ -294,13 +292,12 @@ module mhj_host_if
   // Scheduler view
   // ===========================================================================
 
-  // A context is granted only while it has a free completion entry. The
-  // scheduler's own view keeps BUSY set over the cycles in which a job whose
-  // fetch failed leaves its shadow after its entry is given back.
+  // A context is granted only while it has a free completion entry. STATUS.BUSY
+  // follows the entries alone, and the scheduler keeps a context whose failed
+  // job still leaves its shadow from a new grant.
   for (genvar c = 0; c < CTXS; c++) begin : g_ctx
     assign o_ctx_ready[c]  = enable[c] && !fault[c] && (sq_head[c] != sq_tail[c]) &&
         entry_free[c] && !fetch_pending[c];
-    assign busy[c] = entry_held[c] || i_ctx_busy[c];
     assign o_ctx_weight[c] = (weight[c] == '0) ? WEIGHT_W'(1) : weight[c];
   end
 

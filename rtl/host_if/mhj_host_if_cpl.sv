@@ -191,6 +191,7 @@ module mhj_host_if_cpl
 
   logic                      issue_busy;
   logic                      build;
+  logic                      withdraw;
   logic                      req_pending_r;
   logic                      data_pending_r;
   mem_req_t                  req_r;
@@ -206,8 +207,11 @@ module mhj_host_if_cpl
   logic      [ AXI_DW/8-1:0] build_strb;
   mem_req_t                  build_req;
 
+  // A context that faults while its selection waits for the issue stage keeps
+  // its entry, so no write is requested while FAULT is set.
   assign issue_busy = req_pending_r || data_pending_r;
-  assign build = sel_valid_r && !issue_busy;
+  assign build = sel_valid_r && !issue_busy && !i_fault[sel_idx_r];
+  assign withdraw = sel_valid_r && !issue_busy && i_fault[sel_idx_r];
 
   assign build_tail = i_cq_tail[sel_idx_r];
   assign build_log2 = i_ring_log2[sel_idx_r];
@@ -263,7 +267,7 @@ module mhj_host_if_cpl
       data_pending_r <= 1'b0;
     end else begin
       if (select) sel_valid_r <= 1'b1;
-      else if (build) sel_valid_r <= 1'b0;
+      else if (build || withdraw) sel_valid_r <= 1'b0;
       if (build) req_pending_r <= 1'b1;
       else if (i_wr_req_ready) req_pending_r <= 1'b0;
       if (req_pending_r && i_wr_req_ready) data_pending_r <= 1'b1;
@@ -302,16 +306,17 @@ module mhj_host_if_cpl
     o_cq_advance = '0;
     o_cpl_error  = '0;
     o_ring_fault = '0;
+    pop          = '0;
     if (select) inflight_set[pick_idx] = 1'b1;
+    if (withdraw) inflight_clr[sel_idx_r] = 1'b1;
     if (i_wr_resp_valid) begin
       inflight_clr[resp_idx] = 1'b1;
+      pop[resp_idx]          = 1'b1;
       o_cq_advance[resp_idx] = !i_wr_resp_err;
       o_cpl_error[resp_idx]  = !i_wr_resp_err && (head_entry[resp_idx].status != ST_OK);
       o_ring_fault[resp_idx] = i_wr_resp_err;
     end
   end
-
-  assign pop = inflight_clr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,7 +324,8 @@ module mhj_host_if_cpl
       outstanding_r <= '0;
     end else begin
       inflight_r    <= (inflight_r & ~inflight_clr) | inflight_set;
-      outstanding_r <= outstanding_r + CREDIT_W'(select) - CREDIT_W'(i_wr_resp_valid);
+      outstanding_r <= outstanding_r + CREDIT_W'(select) - CREDIT_W'(i_wr_resp_valid) -
+          CREDIT_W'(withdraw);
     end
   end
 
@@ -353,6 +359,8 @@ module mhj_host_if_cpl
     logic      last_valid_r;
     ring_idx_t last_index_r;
     ptr_t      unfilled_count;
+    ptr_t      granted_r;
+    ptr_t      filled_r;
 
     // entries waiting for their job's completion, read by the top level
     assign unfilled_count = resv_ptr_r[c] - fill_ptr_r[c];
@@ -390,6 +398,35 @@ module mhj_host_if_cpl
 
     a_inflight_filled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[c] |-> head_filled[c]);
+
+    // Entries held by grants and entries holding a completion, counted from
+    // the events alone and not from the queue pointers
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        granted_r <= '0;
+        filled_r  <= '0;
+      end else begin
+        granted_r <= granted_r + ptr_t'(reserve[c]) - ptr_t'(unreserve[c]) - ptr_t'(pop[c]);
+        filled_r  <= filled_r + ptr_t'(push[c]) - ptr_t'(pop[c]);
+      end
+    end
+
+    a_granted_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(granted_r) <= DEPTH && filled_r <= granted_r);
+
+    a_push_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push[c] |-> filled_r < granted_r);
+
+    // A completion write is requested only from a filled entry that a grant
+    // reserved, and never while its context is faulted.
+    a_write_from_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        build && int'(sel_idx_r) == c |-> filled_r != '0 && filled_r <= granted_r && !i_fault[c]);
+
+    a_withdraw_faulted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        withdraw && int'(sel_idx_r) == c |-> inflight_r[c] && head_filled[c] && !pop[c]);
 
     // completions of a context leave in ring order
     always_ff @(posedge i_clk) begin

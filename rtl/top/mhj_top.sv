@@ -84,7 +84,9 @@ module mhj_top
   window_t             ctx_win     [CTXS];
   logic [15:0]         ctx_quota   [CTXS];
   logic [CTXS-1:0]     ctx_abort;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the testbench and the coverage model
   logic [CTXS-1:0]     ctx_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                grant_valid;
   ctx_t                grant_ctx;
   logic [SLOTS-1:0]    slot_active;
@@ -355,7 +357,6 @@ module mhj_top
       .o_ctx_abort     (ctx_abort),
       .i_grant_valid   (grant_valid),
       .i_grant_ctx     (grant_ctx),
-      .i_ctx_busy      (ctx_busy),
       .i_slot_active   (slot_active),
       .i_slot_shadow   (slot_shadow),
       .o_scratch_base  (scratch_base),

@@ -309,6 +309,7 @@ module tb_mhj_top;
   bit [15:0]  sw_tail[CTXS];
   bit [15:0]  cq_seen[CTXS];
   bit [15:0]  head_written[CTXS];
+  int         ring_resets[CTXS];
   bit         hold_head[CTXS];
   bit         irq_mode[CTXS];
   bit         collector_on[CTXS];
@@ -388,6 +389,7 @@ module tb_mhj_top;
     sw_tail[c] = 0;
     cq_seen[c] = 0;
     head_written[c] = 0;
+    ring_resets[c]++;
     hold_head[c] = 1'b0;
     irq_mode[c] = use_irq;
     exp_q[c].delete();
@@ -399,6 +401,7 @@ module tb_mhj_top;
     reg_write(creg(c, CTX_CQ_BASE_LO), cq_base[c][31:0]);
     reg_write(creg(c, CTX_CQ_BASE_HI), cq_base[c][63:32]);
     reg_write(creg(c, CTX_RING_LOG2), 32'(log2));
+    ring_resets[c]++;
     reg_write(creg(c, CTX_WEIGHT), 32'(weight));
     reg_write(creg(c, CTX_QUOTA), 32'hFFFF);
     reg_write(creg(c, CTX_IRQ_ENABLE), use_irq ? (IRQ_DONE | IRQ_ERROR | IRQ_FAULT) : 32'h0);
@@ -417,6 +420,7 @@ module tb_mhj_top;
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
     reg_write(creg(c, CTX_RING_LOG2), 32'(ring_log2[c]));
+    ring_resets[c]++;
     sw_tail[c] = 0;
     cq_seen[c] = 0;
     head_written[c] = 0;
@@ -485,6 +489,18 @@ module tb_mhj_top;
     jobs_done[c]++;
   endtask
 
+  // A read that meets a ring reset may return the count of the old ring,
+  // while the expected count is already 0, so it is read again.
+  task automatic read_cq_tail(int c, output bit [15:0] tail);
+    bit [31:0] data;
+    int        resets;
+    do begin
+      resets = ring_resets[c];
+      reg_read(creg(c, CTX_CQ_TAIL), data);
+    end while (resets != ring_resets[c]);
+    tail = data[15:0];
+  endtask
+
   // One per open context; consumes completions as CQ_TAIL moves
   task automatic collector(int c);
     bit [31:0] data;
@@ -500,8 +516,7 @@ module tb_mhj_top;
       end else begin
         wait_cycles(50);
       end
-      reg_read(creg(c, CTX_CQ_TAIL), data);
-      tail = data[15:0];
+      read_cq_tail(c, tail);
       while (cq_seen[c] != tail) begin
         check_completion(c, cq_seen[c]);
         cq_seen[c]++;

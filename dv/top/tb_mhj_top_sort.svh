@@ -381,8 +381,7 @@
       end else begin
         wait_cycles(50);
       end
-      reg_read(creg(c, CTX_CQ_TAIL), data);
-      tail = data[15:0];
+      read_cq_tail(c, tail);
       while (cq_seen[c] != tail) begin
         sort_check_completion(c, cq_seen[c]);
         cq_seen[c]++;

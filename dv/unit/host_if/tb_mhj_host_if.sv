@@ -66,7 +66,6 @@ module tb_mhj_host_if;
   window_t                   ctx_win              [CTXS];
   logic       [ QUOTA_W-1:0] ctx_quota            [CTXS];
   logic       [    CTXS-1:0] ctx_abort;
-  logic       [    CTXS-1:0] ctx_busy = '0;
   logic                      grant_valid = 1'b0;
   ctx_t                      grant_ctx = '0;
   logic       [   SLOTS-1:0] slot_active = '0;
@@ -145,7 +144,6 @@ module tb_mhj_host_if;
       .o_ctx_abort    (ctx_abort),
       .i_grant_valid  (grant_valid),
       .i_grant_ctx    (grant_ctx),
-      .i_ctx_busy     (ctx_busy),
       .i_slot_active  (slot_active),
       .i_slot_shadow  (slot_shadow),
       .o_scratch_base (scratch_base),
@@ -397,7 +395,7 @@ module tb_mhj_host_if;
   function automatic void update_cpl_wait();
     for (int c = 0; c < CTXS; c++) begin
       model.cpl_wait[c] = (cpl_pending[c].size() != 0) && !model.cq_has_space(c);
-      model.busy[c]     = ctx_busy[c] || (entries_held(c) != 0);
+      model.busy[c]     = (entries_held(c) != 0);
     end
   endfunction
 
@@ -554,6 +552,7 @@ module tb_mhj_host_if;
   int           rd_err_inject = 0;
   int           wr_err_inject     [MAX_CTXS];
   bit           firewall = 0;
+  bit           wr_req_hold = 0;
   job_tag_t     fetch_expect_tag;
 
   mem_req_t     wr_reqs           [       $];
@@ -679,7 +678,7 @@ module tb_mhj_host_if;
   always @(negedge clk) begin
     int due[$];
     due.delete();
-    wr_req_ready  = rst_n && ($urandom_range(99) < wr_ready_pct);
+    wr_req_ready  = rst_n && !wr_req_hold && ($urandom_range(99) < wr_ready_pct);
     wr_data_ready = rst_n && ($urandom_range(99) < wr_ready_pct);
     wr_resp_valid = 1'b0;
     wr_resp_err   = 1'b0;
@@ -1029,10 +1028,8 @@ module tb_mhj_host_if;
       // engine status inputs
       if (iter % 16 == 0) begin
         @(negedge clk);
-        ctx_busy    = CTXS'({$urandom, $urandom});
         slot_active = ($urandom_range(2) == 0) ? SLOTS'($urandom) : '0;
         slot_shadow = ($urandom_range(2) == 0) ? SLOTS'($urandom) : '0;
-        for (int k = 0; k < CTXS; k++) model.busy[k] = ctx_busy[k];
         model.slot_active = 4'(slot_active);
         model.slot_shadow = 4'(slot_shadow);
         // disable everything now and then so the scratch registers open
@@ -1675,6 +1672,64 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // A completion selected for writing while another context's write holds the
+  // issue stage is not written once its context faults. It stays in its
+  // entry with BUSY set and goes to the ring as set up again when the host
+  // enables the context.
+  task automatic test_fault_held();
+    int c;
+    int other;
+    c          = 1;
+    other      = 0;
+    bready_pct = 100;
+    setup_ring(c, 2, 1);
+    setup_ring(other, 2, 1);
+    reg_write(ctx_addr(c, CREG_IRQ_ENABLE), 32'h4);
+
+    // the other context's write waits for the memory port
+    wr_req_hold = 1;
+    push_cpl(random_cpl(other, 0));
+    push_cpl(random_cpl(c, 0));
+    settle(4);
+    if (!dut.u_cpl.req_pending_r || !dut.u_cpl.sel_valid_r || int'(dut.u_cpl.sel_idx_r) != c)
+      $fatal(1, "context %0d: completion not selected behind a held write", c);
+
+    // doorbell overrun while the selection waits
+    reg_write(ctx_addr(c, CREG_SQ_TAIL), 32'(model.ring_size(c) + 1));
+    if (!model.fault[c]) $fatal(1, "context %0d: doorbell overrun raised no fault", c);
+    settle(2);
+    wr_req_hold = 0;
+    wait_cpl_drained(other);
+    settle(100);
+    if (cpl_pending[c].size() != 1 || wr_inflight[c])
+      $fatal(1, "context %0d: completion written while faulted", c);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    check_outputs();
+
+    // a new ring, then enable: the held completion lands in its first entry
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h0);
+    write_u64(ctx_addr(c, CREG_CQ_BASE_LO), cq_region(c) + 64'h2000);
+    reg_write(ctx_addr(c, CREG_RING_LOG2), 32'd3);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    wait_cpl_drained(c);
+    settle(4);
+    if (cpl_written[c] != 1) $fatal(1, "context %0d: %0d completions written", c, cpl_written[c]);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    check_outputs();
+
+    // a failed fetch gives its entry back, and BUSY falls with it
+    produce(c, 1);
+    rd_err_inject = 1;
+    fetch_check(c, 1, 1);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    settle();
+    check_outputs();
+    check_all_regs();
+  endtask
+
   task automatic test_irq();
     int c;
     c = CTXS - 1;
@@ -2007,6 +2062,7 @@ module tb_mhj_host_if;
       "fault_desc":    test_fault_desc();
       "pending":       test_pending();
       "fault_cpl":     test_fault_cpl();
+      "fault_held":    test_fault_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();
       "reset_mid":     test_reset_mid();

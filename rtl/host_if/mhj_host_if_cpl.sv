@@ -153,6 +153,7 @@ module mhj_host_if_cpl
   logic      [    CTXS-1:0] inflight_set;
   logic      [    CTXS-1:0] inflight_clr;
   logic      [CREDIT_W-1:0] outstanding_r;
+  logic      [CREDIT_W-1:0] credit_return;
   logic                     sel_valid_r;
   logic      [  CIDX_W-1:0] sel_idx_r;
   logic                     pick_valid;
@@ -318,14 +319,15 @@ module mhj_host_if_cpl
     end
   end
 
+  assign credit_return = CREDIT_W'(i_wr_resp_valid) + CREDIT_W'(withdraw);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r    <= '0;
       outstanding_r <= '0;
     end else begin
       inflight_r    <= (inflight_r & ~inflight_clr) | inflight_set;
-      outstanding_r <= outstanding_r + CREDIT_W'(select) - CREDIT_W'(i_wr_resp_valid) -
-          CREDIT_W'(withdraw);
+      outstanding_r <= outstanding_r + CREDIT_W'(select) - credit_return;
     end
   end
 

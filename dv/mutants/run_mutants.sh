@@ -23,6 +23,7 @@ cd "$root"
 table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
+rm -f "$work"/M*.cpu
 mode=named
 case "${1:-}" in
   --suite) mode=suite ;;
@@ -141,6 +142,8 @@ run_row() {
     gap=$(reference_gap "${named%%/*}" "${named#*/}")
     if [ -n "$gap" ]; then echo "$id REFERENCE $gap"; rm -rf "$copy"; return; fi
     verdict=$(run_in_copy "$copy" "${named%%/*}" "${named#*/}")
+    cat "$copy/build/test/${named%%/*}/build.cpu" "$copy/build/test/$named.cpu" 2>/dev/null |
+      awk '{cpu += $1 + $2} END {printf "%d\n", cpu}' >"$work/$id.cpu"
     rm -rf "$copy"
     case $verdict in
       KILLED | NOBUILD) echo "$id $verdict" ;;
@@ -266,5 +269,6 @@ while IFS=$'\t' read -r id reason; do
   fi
 done <<<"$waivers"
 
-echo "mutants: $killed killed, $bad not killed or failed"
+echo "mutants: $killed killed, $bad not killed or failed, $(cat "$work"/M*.cpu 2>/dev/null |
+  awk '{cpu += $1} END {printf "%d", cpu}') CPU s in the copies' builds and tests"
 [ "$bad" -eq 0 ]

@@ -543,7 +543,8 @@ on either build.
      - ``chain_match_bytes`` (small build)
    * - ``c_fanout_backpressure``
      - ``equal_keys``, ``out_overflow``
-   * - ``c_sort_one_record``, ``c_sort_1025_records``
+   * - ``c_sort_no_records``, ``c_sort_one_record``,
+       ``c_sort_1025_records``
      - ``sort_sizes``
    * - ``c_merge_middle_pass``
      - ``sort_sizes``, ``sort_rate_random``, ``sort_two_pass`` (small
@@ -570,9 +571,6 @@ on either build.
    * - ``c_commit_doorbell_race``
      - None. ``commit_race_mixed`` times doorbells against commits, but no
        test has hit the point yet (known issues)
-   * - ``c_sort_no_records``
-     - None. A sort of zero records ends without a run, so the point as
-       written cannot be reached (known issues)
 
 The table is drawn from what each test drives, not from a run of this list.
 The line and branch figures rest on the unit suites, which all run in CI and
@@ -658,8 +656,10 @@ slot.
      - The hash table offers a result the result writer does not take
    * - ``c_partition_spill``, ``c_partition_read``
      - A partition spill write and a partition read-back are issued
-   * - ``c_sort_no_records``, ``c_sort_one_record``, ``c_sort_1025_records``
-     - Run generation ends with 0, 1 and 1,025 records
+   * - ``c_sort_no_records``
+     - A sort job ends with status OK and zero rows
+   * - ``c_sort_one_record``, ``c_sort_1025_records``
+     - Run generation ends with 1 and 1,025 records
    * - ``c_merge_middle_pass``
      - A merge pass that is not the final one starts
    * - ``c_abort_active``, ``c_abort_with_shadow``, ``c_abort_partition``

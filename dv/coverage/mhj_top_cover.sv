@@ -113,10 +113,16 @@ module mhj_top_cover
     ctx_t   ctx;
     logic   abort;
     logic   ended;
+    op_e    op_r;
     assign plan  = mhj_top.slot_job[s].plan;
     assign ctx   = mhj_top.slot_job[s].ctx;
     assign abort = mhj_top.ctx_abort[ctx] && mhj_top.slot_state[s].active;
     assign ended = mhj_top.end_valid[s] && mhj_top.end_ready[s];
+
+    // operation of the job running in the slot, for its end
+    always_ff @(posedge i_clk) begin
+      if (start_r[s]) op_r <= plan.op;
+    end
 
     c_join_inner: cover property (@(posedge i_clk) disable iff (!i_rst_n)
         start_r[s] && plan.op == OP_JOIN && plan.join_type == JT_INNER);
@@ -173,6 +179,11 @@ module mhj_top_cover
         ended && mhj_top.end_cpl[s].status == ST_ABORTED);
     c_status_scratch_size: cover property (@(posedge i_clk) disable iff (!i_rst_n)
         ended && mhj_top.end_cpl[s].status == ST_SCRATCH_SIZE);
+
+    // A sort of zero records makes no run, so its point is its job end.
+    c_sort_no_records: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        ended && op_r == OP_SORT && mhj_top.end_cpl[s].status == ST_OK
+        && mhj_top.end_cpl[s].rows == '0);
   end
 
   // host side
@@ -197,8 +208,6 @@ module mhj_top_cover
       mhj_top.ht_res_valid && !mhj_top.ht_res_ready);
 
   // sort sizes and passes
-  c_sort_no_records: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      mhj_top.run_done_valid && mhj_top.run_done.records == 32'd0);
   c_sort_one_record: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       mhj_top.run_done_valid && mhj_top.run_done.records == 32'd1);
   c_sort_1025_records: cover property (@(posedge i_clk) disable iff (!i_rst_n)

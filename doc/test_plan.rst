@@ -721,7 +721,8 @@ on either build.
      - ``chain_match_bytes`` (small build)
    * - ``c_fanout_backpressure``
      - ``equal_keys``, ``out_overflow``
-   * - ``c_sort_one_record``, ``c_sort_1025_records``
+   * - ``c_sort_no_records``, ``c_sort_one_record``,
+       ``c_sort_1025_records``
      - ``sort_sizes``
    * - ``c_merge_middle_pass``
      - ``sort_sizes``, ``sort_rate_random``, ``sort_two_pass`` (small
@@ -746,11 +747,9 @@ on either build.
    * - ``c_status_quota``, ``c_status_scratch_size``
      - ``sort_sizes``
    * - ``c_commit_doorbell_race``
-     - None. ``commit_race_mixed`` times doorbells against commits, but no
-       test has hit the point yet (known issues)
-   * - ``c_sort_no_records``
-     - None. A sort of zero records ends without a run, so the point as
-       written cannot be reached (known issues)
+     - None. ``commit_race_mixed`` rings context 0's doorbells at random
+       gaps that are not aimed at its commits, and its run on the small
+       build with coverage hit the point 0 times (known issues)
 
 The table is drawn from what each test drives, not from a run of this list.
 The line and branch figures rest on the unit suites, which all run in CI and
@@ -836,8 +835,10 @@ slot.
      - The hash table offers a result the result writer does not take
    * - ``c_partition_spill``, ``c_partition_read``
      - A partition spill write and a partition read-back are issued
-   * - ``c_sort_no_records``, ``c_sort_one_record``, ``c_sort_1025_records``
-     - Run generation ends with 0, 1 and 1,025 records
+   * - ``c_sort_no_records``
+     - A sort job ends with status OK and zero rows
+   * - ``c_sort_one_record``, ``c_sort_1025_records``
+     - Run generation ends with 1 and 1,025 records
    * - ``c_merge_middle_pass``
      - A merge pass that is not the final one starts
    * - ``c_abort_active``, ``c_abort_with_shadow``, ``c_abort_partition``

@@ -11,8 +11,22 @@ set out_min       50
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
+# Port delays count from the clock at one of the design's own flip-flops,
+# because in the whole engine every port of a unit is driven and sampled by
+# flip-flops on the same tree. Before the tree is built this is the ideal
+# edge. After it, the reference follows the tree's latency at each corner,
+# which a fixed latency cannot do (about 140 ps slow and 70 ps fast).
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+set reference {}
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+}
+
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay  -max $in_max  -clock core_clock $data_inputs
-set_input_delay  -min $in_min  -clock core_clock $data_inputs
-set_output_delay -max $out_max -clock core_clock [all_outputs]
-set_output_delay -min $out_min -clock core_clock [all_outputs]
+set_input_delay  -max $in_max  -clock core_clock {*}$reference $data_inputs
+set_input_delay  -min $in_min  -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $out_max -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min $out_min -clock core_clock {*}$reference [all_outputs]

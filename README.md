@@ -440,12 +440,26 @@ not add up to the report's violation count.
 the stock OpenROAD flow on ASAP7, with the configuration (`syn/config.mk`) and
 constraints (`syn/constraint.sdc`) that `make synth` uses. The whole design is
 far past the 40,000 cells a run may hold, so each unit is laid out alone with
-the small build's parameters (`BUILD=BUILD_SMALL`). One 2.5 ns clock serves the
-engine and both AXI ports, and every input and output has 500 ps maximum and
-50 ps minimum delay. Setup and hold are timed at the slow (WC) and fast (BC)
-corners. Arrays over 4,096 bits are fakeram macros behind the RAM wrapper
-(architecture, section 15). `UNIT=<module>` runs one unit, `PNR_WORK` names
-the work folder (`build/pnr` by default) and `NUM_CORES` defaults to 2.
+the small build's parameters (`BUILD=BUILD_SMALL`). A unit past 40,000 cells is
+laid out by its submodules, each with the parameters its parent gives it.
+One 2.5 ns clock serves the engine and both AXI ports, and every input and
+output has 500 ps maximum and 50 ps minimum delay. Setup and hold are timed
+at the slow (WC) and fast (BC) corners. Arrays over 4,096 bits are fakeram
+macros behind the RAM wrapper (architecture, section 15). `UNIT=<module>`
+runs one unit, `PNR_WORK` names the work folder (`build/pnr` by default) and
+`NUM_CORES` defaults to 2.
+
+The port delays count from the clock at one of the unit's own flip-flops
+(`-reference_pin`), because in the whole design every port of a unit is
+driven and sampled by flip-flops on the same clock tree. Before the clock
+tree is built this is the ideal edge, so synthesis timing is unchanged.
+After it, the reference follows the tree's latency at each corner, which is
+about 140 ps at the slow corner and 70 ps at the fast one on the
+reconfiguration and abort controller. One fixed latency cannot serve both
+corners. With 140 ps on a virtual I/O clock, 141 outputs of that controller
+failed hold at the fast corner by up to 7.2 ps after routing. Counted from
+the ideal edge, as before, hold repair put delay cells on nearly every input
+path (1,678 cells in the hash table beat arbiter, 56% of its area).
 
 After the flow, `pnr/report_corners.tcl` reads the final database with its
 extracted parasitics and reports the cells, the area, the unrouted nets and
@@ -453,66 +467,60 @@ the worst setup and hold slack and failing endpoints at each corner.
 `pnr/check_pnr.sh` reads that report, the router's DRC report and metrics, the
 flow's final report and its stage times. It prints the figures and fails on a
 missing report or section, a line it cannot parse, an unrouted net, a router
-DRC violation or a negative slack.
+DRC violation or a negative slack. The flow's timing repair after clock tree
+synthesis runs with the largest buffer budget the resizer takes, and is
+called again while hold still fails, up to four times (`pnr/cts_repair.tcl`).
+The fakeram Liberty files have one corner, so a macro's timing is the same
+at both corners.
 
-The flow's timing repair after clock tree synthesis runs with the largest
-buffer budget the resizer takes, and is called again while hold still fails,
-up to four times (`pnr/cts_repair.tcl`). The minimum input delay is counted
-from the ideal clock edge, while the clock reaches the flip-flops about 140 ps
-later at the slow corner, so nearly every input path needs delay cells. With
-the default budget the repair stopped on the reconfiguration and abort
-controller with hold still failing, and one call with the largest budget
-stopped on the hash table beat arbiter. The fakeram Liberty files have one
-corner, so a macro's timing is the same at both corners.
-
-The runs are listed in the following table. Cells exclude fill and
-tap cells, slack is the worst at each corner, and the run time is the sum of
-the flow's stage times with NUM_CORES=2, on a machine shared with other
-builds (load average 30 to 47), so it is not that of a quiet machine.
+The runs are listed in the following table. Cells exclude fill and tap
+cells, slack is the worst at each corner, and the run time is the sum of the
+flow's stage times with NUM_CORES=4 on a machine shared with other builds
+(load average 10 to 16), so it is not that of a quiet machine.
 
 | Unit | Parameters | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Router DRC | Run time | Result | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| Result multiplexer (`mhj_result_mux`) | `BUILD_SMALL`, core utilization 15% for its 700 pins | 1,144 | 102.8 | +851.8 ps | +20.3 ps | +1,177.0 ps | +5.8 ps | 0 | 2 min 27 s | passed | `make pnr UNIT=mhj_result_mux` |
-| Reconfiguration and abort controller (`mhj_rac`) | `BUILD_SMALL` | 3,368 | 391.1 | +1,212.0 ps | +23.1 ps | +1,340.2 ps | +2.6 ps | 0 | 12 min 32 s | passed | `make pnr UNIT=mhj_rac` |
-| Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 3,013 | 308.7 | +1,181.1 ps | +14.7 ps | +1,335.4 ps | +2.3 ps | 0 | 8 min 25 s | passed | `make pnr UNIT=mhj_ht_beat_arb` |
-| Page allocator (`mhj_page_alloc`) | `BUILD_SMALL`, `NEXT_PORTS=2` | 6,179 synthesized, 2,309 hold cells added | | | | | | 1,699 after the first pass | stopped after 33 min of detailed routing | not finished | `make pnr UNIT=mhj_page_alloc` |
+| Result multiplexer (`mhj_result_mux`) | `BUILD_SMALL`, core utilization 15% for its 700 pins | 1,140 | 102.5 | +855.9 ps | +30.1 ps | +1,177.1 ps | +9.8 ps | 0 | 5 min 15 s | passed | `make pnr UNIT=mhj_result_mux` |
+| Reconfiguration and abort controller (`mhj_rac`) | `BUILD_SMALL` | 2,109 | 299.3 | +1,218.9 ps | +18.0 ps | +1,351.3 ps | +1.5 ps | 0 | 10 min 7 s | passed | `make pnr UNIT=mhj_rac` |
+| Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 1,335 | 186.4 | +1,216.9 ps | +29.3 ps | +1,349.4 ps | +7.2 ps | 0 | 11 min 44 s | passed | `make pnr UNIT=mhj_ht_beat_arb` |
 
-Every net of the three passing runs is routed, and none has a failing
-endpoint at either corner. In the beat arbiter, hold repair after the clock
-tree found 210 failing endpoints. Its first call added 1,477 delay cells
-(56% of the area), reached the resizer's buffer limit with -55.5 ps left at
-`o_beat_lane`, and the second call added 201 more and met hold. The page
-allocator's four fakeram7_2048x39 macros set a die of 191 um square at 40%
-utilization. Its detailed routing was stopped with 1,251 violations
-part-way through the second pass, after 33 minutes, so that other units
-could run. It ran before the repeated hold repair, which it did not need.
+Every net of the passing runs is routed, and none has a failing endpoint at
+either corner. With the port delays counted from a flip-flop's clock, hold
+repair after the clock tree found no failing endpoint in the result
+multiplexer and the beat arbiter and three in the controller, where it added
+five buffers. The controller went from 3,368 to 2,109 cells and the beat
+arbiter from 3,013 to 1,335 against the runs with the ideal reference.
 
 The units not laid out are listed below with their reasons. Cell counts are
-from the flow's synthesis of the unit alone at the small build, before the
-hold repair, which added 72% to the controller's synthesized cells and 37% to
-the page allocator's.
+from the flow's synthesis of the unit alone at the small build.
 
 | Unit | Cells at the small build | Reason |
 |---|---|---|
-| Key normalizer (`mhj_key_norm`) | 14,029 | In the run list of `make pnr`, stopped in floorplanning for lack of time |
-| Partition reader (`mhj_part_reader`) | 11,112 | In the run list of `make pnr`, not run yet for lack of time |
-| Host interface (`mhj_host_if`) | 27,156 | Fits, not run yet for lack of time |
-| Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Fits, not run yet for lack of time |
-| Run writer (`mhj_run_writer`) | 22,816 | Fits, not run yet for lack of time |
-| Result writer (`mhj_result_writer`) | 31,662 | Not run yet for lack of time. The hold repair may take it past 40,000 cells |
-| Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. No parameter besides the build reduces it |
-| Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. No parameter besides the build reduces it |
-| Run generator (`mhj_run_gen`) | 131,967 | Past 40,000 cells. Its other parameter sets the compare levels a pipeline stage, which would change the design the top uses |
+| Page allocator (`mhj_page_alloc`) | 6,179 | Running (`DRAW_PORTS=3`, `NEXT_PORTS=2`). The earlier run was stopped in detailed routing with 1,251 violations after 33 minutes |
+| Key normalizer (`mhj_key_norm`) | 14,029 | Queued behind the page allocator |
+| Partition reader (`mhj_part_reader`) | 11,112 | Queued behind the page allocator |
+| Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Queued behind the page allocator |
+| Host interface (`mhj_host_if`) | 27,156 | Queued behind the page allocator |
+| Run writer (`mhj_run_writer`) | 22,816 | Queued behind the page allocator |
+| Result writer (`mhj_result_writer`) | 31,662 | Queued behind the page allocator |
+| Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
+| Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
+| Run generator (`mhj_run_gen`) | 131,967 | Past 40,000 cells and has no submodule. Its other parameter sets the compare levels a pipeline stage, which would change the design the top uses |
 | Memory port (`mhj_mem_port`) | not synthesized | 184,530 cells at the large build (`syn/run_synth.sh`) |
 | Column reader (`mhj_col_reader`) | not synthesized | 174,289 cells at the large build (`syn/run_synth.sh`) |
 | Hash table (`mhj_hash_table`) | not synthesized | 465,583 cells at the large build (`syn/run_synth.sh`) |
 | Merge tree (`mhj_merge_tree`) | not synthesized | 245,007 flip-flops at the large build (`make synth`). The small build's 16-way tree has 15 merge cells, and one cell of the large build has 20,612 cells alone |
 
 `make gate` (`dv/gate/run_gate.sh`) runs a routed netlist of `make pnr` in
-Icarus with the ASAP7 `*RVT*.v` cell models and `empty.v`, from the unknown
-state in which every flip-flop starts. The testbench holds reset for four
-cycles with known inputs and checks that every control output is known in
-the last reset cycle and in every cycle after it.
+Icarus with the ASAP7 `*RVT*.v` cell models, `empty.v` and the fakeram
+models, from the unknown state in which every flip-flop starts. The
+testbench holds reset for four cycles with known inputs and checks that
+every control output is known in the last reset cycle and in every cycle
+after it. The result multiplexer and the controller have testbenches of
+their own. For every other unit the bench is derived from the netlist's
+ports (`dv/gate/gate_bench.py`), with the control outputs listed in
+`dv/gate/control_outputs.txt`. It drives idle inputs (zero, ready inputs
+one) for 50 cycles after reset and then random inputs for 600.
 
 The gate-level runs are listed in the following table.
 
@@ -520,9 +528,10 @@ The gate-level runs are listed in the following table.
 |---|---|---|---|---|
 | Result multiplexer | 400 cycles of random valids, ready and data (102 hash table and 111 record beats taken) | control outputs known, valid is the OR of the sources, one source taken a beat, a hash table beat passed through unchanged | passed | `make gate` |
 | Reconfiguration and abort controller | 20 idle cycles, then 600 cycles of random job ends with busy and idle inputs, page releases answered the next cycle (112 job ends taken, 111 completions) | control outputs known, an idle slot takes a job end, job ends complete | passed | `make gate UNIT=mhj_rac` |
+| Hash table beat arbiter | 50 idle cycles, then 600 cycles of random inputs | control outputs known | passed | `make gate UNIT=mhj_ht_beat_arb` |
 
 The top-level test on a synthesized netlist, which sign-off also asks for,
-is not run, because the whole design is not laid out.
+is not run yet.
 
 ## Known issues
 
@@ -813,22 +822,12 @@ test runner reports without failing the run.
   listed in `dv/known_failures.txt`. The first is written on a run of zero
   records, which a sort of zero records never makes, and must be rewritten on
   the job's end.
-- The layout (`make pnr`) is finished for three units (see Layout). The page
-  allocator's detailed routing was stopped unfinished. Of the thirteen units
-  not laid out, three exceed 40,000 cells at the small build and have no
-  parameter that reduces them further, four were not synthesized at the
-  small build and are far larger at the large one, and six fit but were not
-  run for lack of time. The top-level test on a synthesized netlist is not
-  run.
-- Hold repair puts delay cells on nearly every input path of a laid-out unit,
-  because the 50 ps minimum input delay is counted from the ideal clock edge
-  while the clock reaches the flip-flops about 140 ps later at the slow
-  corner. In the whole design every such input is driven by a flip-flop on
-  the same clock tree, so most of these cells would not be needed there.
-  Referencing the port delays to a clock with the tree's latency would model
-  those drivers, but it changes the constraints that `make synth` shares and
-  has not been done. The fakeram Liberty files have one corner, so macro paths are timed
-  alike at both corners.
+- The layout (`make pnr`) is finished for three units (see Layout), and the
+  other units of the small build are queued or not laid out, each with its
+  reason in the Layout section. The top-level test on a synthesized netlist
+  is not run.
+- The fakeram Liberty files have one corner, so macro paths are timed alike
+  at both corners.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a
   function, so such items in `mhj_key_norm_lane` (and in any function written
   that way) show as missed although tests reach them.

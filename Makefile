@@ -9,7 +9,7 @@ MODELS_F   := rtl/common/models.f
 TOP        := mhj_top
 export TMPDIR := /tmp
 
-.PHONY: all lint test regress elab coverage formal grant_plant iso_plant synth model mutants pnr gate clean
+.PHONY: all lint test regress elab coverage formal grant_plant iso_plant synth model mutants pnr gate gate_top clean
 
 all: lint test elab
 
@@ -112,6 +112,11 @@ pnr:
 # unknown state in Icarus
 gate:
 	@dv/gate/run_gate.sh $(or $(UNIT),mhj_result_mux)
+
+# gate_top: a top-level test of the small build with unit netlists in place
+# of their RTL (GATE_UNITS=, GATE_TEST=)
+gate_top:
+	@dv/gate/run_gate_top.sh
 
 # ----------------------------------------------------------------------------
 # model: Murphi models, outside CI

@@ -9,7 +9,8 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 
 # Runs and their parameters
-runs="mhj_result_mux mhj_ht_beat_arb mhj_rac mhj_page_alloc mhj_key_norm mhj_part_reader"
+runs="mhj_result_mux mhj_ht_beat_arb mhj_rac mhj_page_alloc mhj_key_norm mhj_part_reader
+  mhj_key_norm_queue mhj_host_if mhj_run_writer mhj_result_writer"
 params() {
   case $1 in
     mhj_page_alloc) echo "BUILD mhj_pkg::BUILD_SMALL NEXT_PORTS 2" ;;
@@ -36,7 +37,10 @@ expand() {
 }
 files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
 
-# One layout, synthesis to final report, then the corner report and its check
+# One layout, synthesis to final report, then the corner report and its check.
+# Hold is repaired to 10 ps, because routing moves the clock tree's wires and
+# left a flip-flop to flip-flop path of the page allocator 0.8 ps short at the
+# fast corner after a repair to 0 ps.
 layout() {
   local unit=$1 work=${PNR_WORK:-$root/build/pnr}/$1
   mkdir -p "$work"
@@ -45,7 +49,7 @@ layout() {
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit"
     MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
     VERILOG_TOP_PARAMS="$(params "$unit")" CORE_UTILIZATION="$(utilization "$unit")"
-    PRE_CTS_TCL="$root/pnr/cts_repair.tcl" NUM_CORES="${NUM_CORES:-2}")
+    PRE_CTS_TCL="$root/pnr/cts_repair.tcl" HOLD_SLACK_MARGIN=10 NUM_CORES="${NUM_CORES:-2}")
   echo "layout of $unit in $work"
   "${flow[@]}" >"$work/flow.log" 2>&1 || { echo "flow of $unit failed, see $work/flow.log"; return 1; }
   "${flow[@]}" run RUN_SCRIPT="$root/pnr/report_corners.tcl" RUN_LOG_NAME_STEM=6_corners \

@@ -62,14 +62,14 @@ def main():
     out.append("  logic clk = 1'b0;")
     out.append("  logic rst_n;")
     for direction, name, width in ports:
-        out.append(f"  logic [{width - 1}:0] {name[2:]};")
+        out.append(f"  logic [{width - 1}:0] {name};")
     out.append("  int errors = 0;")
     out.append("  int seed = 29;")
     out.append("")
     out.append("  always #1.25 clk = !clk;")
     out.append("")
     connections = ["      .i_clk(clk)", "      .i_rst_n(rst_n)"]
-    connections += [f"      .{name}({name[2:]})" for _, name, _ in ports]
+    connections += [f"      .{name}({name})" for _, name, _ in ports]
     out.append(f"  {unit} u_dut (")
     out.append(",\n".join(connections))
     out.append("  );")
@@ -82,20 +82,20 @@ def main():
     out.append("  // Control outputs, sampled before the clock edge")
     out.append("  task automatic check_outputs();")
     for name in checked:
-        out.append(f"    if ((^{name[2:]}) === 1'bx) fail($sformatf(\"{name} unknown: %b\", {name[2:]}));")
+        out.append(f"    if ((^{name}) === 1'bx) fail($sformatf(\"{name} unknown: %b\", {name}));")
     out.append("  endtask")
     out.append("")
     out.append("  task automatic drive_idle();")
     for name, width in inputs:
         value = "'1" if re.search(r"ready", name) else "'0"
-        out.append(f"    {name[2:]} = {value};")
+        out.append(f"    {name} = {value};")
     out.append("  endtask")
     out.append("")
     out.append("  task automatic drive_random();")
     for name, width in inputs:
         for word in range(0, width, 32):
             bits = min(32, width - word)
-            out.append(f"    {name[2:]}[{word + bits - 1}:{word}] = {bits}'($urandom);")
+            out.append(f"    {name}[{word + bits - 1}:{word}] = {bits}'($urandom);")
     out.append("  endtask")
     out.append("")
     out.append("  initial begin")

@@ -483,26 +483,34 @@ flow's stage times with NUM_CORES=4 on a machine shared with other builds
 | Result multiplexer (`mhj_result_mux`) | `BUILD_SMALL`, core utilization 15% for its 700 pins | 1,140 | 102.5 | +855.9 ps | +30.1 ps | +1,177.1 ps | +9.8 ps | 0 | 5 min 15 s | passed | `make pnr UNIT=mhj_result_mux` |
 | Reconfiguration and abort controller (`mhj_rac`) | `BUILD_SMALL` | 2,109 | 299.3 | +1,218.9 ps | +18.0 ps | +1,351.3 ps | +1.5 ps | 0 | 10 min 7 s | passed | `make pnr UNIT=mhj_rac` |
 | Hash table beat arbiter (`mhj_ht_beat_arb`) | `BUILD_SMALL` | 1,335 | 186.4 | +1,216.9 ps | +29.3 ps | +1,349.4 ps | +7.2 ps | 0 | 11 min 44 s | passed | `make pnr UNIT=mhj_ht_beat_arb` |
+| Page allocator (`mhj_page_alloc`) | `BUILD_SMALL`, `NEXT_PORTS=2` | 6,997 | 14,462.8 | +1,074.6 ps | +37.3 ps | +1,308.7 ps | -0.8 ps (1 endpoint) | 0 | 56 min 37 s | failed on fast-corner hold, run again with the 10 ps hold margin | `make pnr UNIT=mhj_page_alloc` |
 
 Every net of the passing runs is routed, and none has a failing endpoint at
-either corner. With the port delays counted from a flip-flop's clock, hold
+either corner. The page allocator's four fakeram7_2048x39 macros set a die of
+191 um square, so its detailed routing took 36 minutes and 8.6 GB and went
+from 1,727 violations after the first pass to none. One path failed hold at
+the fast corner after routing, from `next_port_r[1]` through one AND gate to
+`o_next_resp_valid[1]` (0.8 ps short), which the repair after the clock tree
+had met with estimated wires. The layout flow now repairs hold to a 10 ps
+margin (`HOLD_SLACK_MARGIN`), and the runs after this one use it. With the port delays counted from a flip-flop's clock, hold
 repair after the clock tree found no failing endpoint in the result
 multiplexer and the beat arbiter and three in the controller, where it added
 five buffers. The controller went from 3,368 to 2,109 cells and the beat
-arbiter from 3,013 to 1,335 against the runs with the ideal reference.
+arbiter from 3,013 to 1,335 against the runs with the ideal reference. In the
+page allocator the repair found 228 failing endpoints and added 335 buffers,
+against 2,309 hold cells in the earlier run.
 
 The units not laid out are listed below with their reasons. Cell counts are
 from the flow's synthesis of the unit alone at the small build.
 
 | Unit | Cells at the small build | Reason |
 |---|---|---|
-| Page allocator (`mhj_page_alloc`) | 6,179 | Running (`DRAW_PORTS=3`, `NEXT_PORTS=2`). The earlier run was stopped in detailed routing with 1,251 violations after 33 minutes |
-| Key normalizer (`mhj_key_norm`) | 14,029 | Queued behind the page allocator |
-| Partition reader (`mhj_part_reader`) | 11,112 | Queued behind the page allocator |
-| Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Queued behind the page allocator |
-| Host interface (`mhj_host_if`) | 27,156 | Queued behind the page allocator |
-| Run writer (`mhj_run_writer`) | 22,816 | Queued behind the page allocator |
-| Result writer (`mhj_result_writer`) | 31,662 | Queued behind the page allocator |
+| Key normalizer (`mhj_key_norm`) | 14,029 | Running |
+| Partition reader (`mhj_part_reader`) | 11,112 | Queued |
+| Key normalizer output queue (`mhj_key_norm_queue`, three in the top) | 15,288 | Queued |
+| Host interface (`mhj_host_if`) | 27,156 | Queued |
+| Run writer (`mhj_run_writer`) | 22,816 | Queued |
+| Result writer (`mhj_result_writer`) | 31,662 | Queued |
 | Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
 | Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
 | Run generator (`mhj_run_gen`) | 131,967 | Past 40,000 cells and has no submodule. Its other parameter sets the compare levels a pipeline stage, which would change the design the top uses |
@@ -529,6 +537,7 @@ The gate-level runs are listed in the following table.
 | Result multiplexer | 400 cycles of random valids, ready and data (102 hash table and 111 record beats taken) | control outputs known, valid is the OR of the sources, one source taken a beat, a hash table beat passed through unchanged | passed | `make gate` |
 | Reconfiguration and abort controller | 20 idle cycles, then 600 cycles of random job ends with busy and idle inputs, page releases answered the next cycle (112 job ends taken, 111 completions) | control outputs known, an idle slot takes a job end, job ends complete | passed | `make gate UNIT=mhj_rac` |
 | Hash table beat arbiter | 50 idle cycles, then 600 cycles of random inputs | control outputs known | passed | `make gate UNIT=mhj_ht_beat_arb` |
+| Page allocator (netlist of the run above with one hold failure) | 50 idle cycles, then 600 cycles of random inputs | control outputs known | passed | `make gate UNIT=mhj_page_alloc` |
 
 The top-level test on a synthesized netlist, which sign-off also asks for,
 is not run yet.

@@ -9,10 +9,9 @@ cd "$root"
 work=$(mkdir -p "${GATE_WORK:-build/gate/top}" && cd "${GATE_WORK:-build/gate/top}" && pwd)
 pnr=${PNR_WORK:-$root/build/pnr}
 test=${GATE_TEST:-smoke}
-# Units the testbench reaches into by hierarchical name stay RTL
-units=${GATE_UNITS:-"mhj_run_gen mhj_partitioner mhj_host_if mhj_result_writer mhj_run_writer
-  mhj_key_norm mhj_key_norm_queue mhj_part_reader mhj_page_alloc mhj_rac mhj_ht_beat_arb
-  mhj_result_mux"}
+# Units that the testbench or the engine's assertions reach into by
+# hierarchical name stay RTL
+units=${GATE_UNITS:-"mhj_run_gen mhj_page_alloc mhj_rac mhj_ht_beat_arb mhj_result_mux"}
 build=mhj_pkg::BUILD_SMALL
 export TMPDIR=/tmp
 

@@ -281,19 +281,69 @@ flag. A unit drops a beat whose epoch is not live in its slot.
 The key normalizer has no ready from its destinations. The stream kind of a
 beat selects one of three: the run generator takes KIND_SORT, the partitioner
 takes KIND_PART_BUILD and KIND_PART_PROBE, and the hash table takes the rest.
-Each destination receives the normalizer's beats in its own input queue
-(``mhj_key_norm_queue``), and the column reader keeps a credit count for each
-queue. The pick takes a slot's group only while the destination of that
-slot's stream has a credit, and the count drops by one at the pick. A queue
-returns a credit, registered, when a beat leaves it. The normalizer
-therefore never waits, and its ready is constant outside reset. A held
-partitioner or run generator stops only the streams of its own kind, and the
-joins of other slots keep their column beats moving.
+Each destination receives the normalizer's beats in its own input queue, and
+the column reader keeps each destination's credits by slot. The pick takes a
+slot's group only while that slot may take a credit of its stream's
+destination, and the slot's count rises by one at the pick. A queue returns
+the credit of a beat's slot, registered, when the beat leaves it. The
+normalizer therefore never waits, and its ready is constant outside reset. A
+held partitioner or run generator stops only the streams of its own kind, and
+the joins of other slots keep their column beats moving.
+
+The credits of a destination are shared as the read IDs of the memory port
+are (section 7). Each slot has a floor that only it uses, and the credits
+that slots hold above their floors count against a shared part. A slot may
+take a credit while it holds fewer than its floor, or fewer than its cap
+while the shared part has room. The counts and the eligibility of every slot
+are kept at the pick (``mhj_col_reader_credit``). The figures are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 10 10 12 14 14
+
+   * - Destination
+     - Input queue
+     - Floor
+     - Cap
+     - Shared part
+     - Credits, large
+     - Credits, small
+   * - Hash table
+     - ``mhj_ht_in_queue``
+     - 2
+     - 14
+     - 24
+     - 32
+     - 28
+   * - Partitioner
+     - ``mhj_key_norm_queue``
+     - 0
+     - 14
+     - 14
+     - 14
+     - 14
+   * - Run generator
+     - ``mhj_key_norm_queue``
+     - 0
+     - 14
+     - 14
+     - 14
+     - 14
+
+The partitioner and the run generator serve one job at a time, so a single
+count of 14 and a queue of 14 beats in arrival order are enough for them. The
+hash table serves every slot, and it closes a slot whose walks have no place
+left (``o_slot_open``) while it goes on taking the beats of other slots. A
+slot held closed keeps at most its cap of 14 credits, 12 of them from the
+shared part. The other 12 shared credits and the floors then give the other
+slots a whole loop, so they can still send one beat a cycle between them.
+With two or more slots held, each other slot keeps at least its floor and
+moves two beats a loop.
 
 The loop from the pick back to the pick is listed below. A credit taken by
-a pick in cycle 0 can be taken again in cycle 14, so each destination has 14
-credits and a queue of 14 beats, and the column reader can send one beat a
-cycle to any destination.
+a pick in cycle 0 can be taken again in cycle 14, so a cap of 14 lets one
+slot send one beat a cycle to any destination.
 
 .. list-table::
    :header-rows: 1
@@ -331,7 +381,53 @@ Its queue drops it at the head, whatever the destination's ready, and
 returns its credit, so a kill loses no credit. A head that was already
 offered when its job ended stays offered until the destination takes it,
 because a valid is never withdrawn, and the destination drops it by its
-epoch. Every count is full whenever the engine is idle.
+epoch. No slot holds a credit whenever the engine is idle.
+
+The hash table's input queue (``mhj_ht_in_queue``) keeps one list of beats a
+slot, so a closed slot holds back only its own beats. The lanes of every beat
+are written to two single-port RAM banks, and the header, the link to the
+next beat of the same slot and the free bit of each place are kept in flops.
+Each slot also keeps its first and second places with their headers, its
+last place and its count in registers, so the pick reads no table. A write
+goes to the bank that the read of its cycle leaves alone. Each bank has a
+place for every credit, so it always has a free one and the queue needs no
+skid buffer.
+
+The queue offers one beat at a time from an output stage. Each cycle a round
+robin over the slots picks the beat that the stage takes next: the first beat
+of a slot, or its second while its first is in the stage and offered or
+dropped. A slot is picked while it is open or its next beat is dead. The RAM
+is read before the destination's ready is known, and the data is dropped if
+the offered beat stays. A beat that arrives for a slot with nothing else
+waiting goes to the stage in the cycle of its write, so the queue adds no
+cycle to the loop. A beat in the stage is offered only while its slot is
+open. If the slot closes first, the beat stays first in its list and the
+stage takes a beat of another slot in the next cycle. A dead beat leaves the
+stage without being offered and returns its credit, and a beat once offered
+stays offered until the table takes it.
+
+The queue's cost is listed below, beside a queue of 14 beats in flops, as
+Yosys counts it for the module alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Build
+     - Beat lanes
+     - ``mhj_ht_in_queue``
+     - 14 beats in flops
+   * - Large
+     - 776 bits
+     - 2,360 flops and 8 fakeram7_64x256 at half depth (12,448 um2)
+     - 11,093 flops
+   * - Small
+     - 194 bits
+     - 1,668 flops and 2 fakeram7_64x256 at half depth (3,112 um2)
+     - 2,935 flops
+
+The 32 places of a bank fit the 64 words of the macro at half depth. A queue
+of 32 beats in flops would need about 25,300 flops on the large build.
 
 The memory port cannot deadlock because of three rules:
 
@@ -347,7 +443,8 @@ The SRAM macros have one port. A RAM that must take a write and give a read
 in the same cycle at full rate (the reorder buffer, the column buffers, the
 leaf pool, the result writer's burst buffer) is built from at least two
 beat-interleaved banks with a small skid buffer for the cycles when both land
-on one bank.
+on one bank. The hash table's input queue picks the bank of each write
+instead.
 
 7 Memory port
 =============
@@ -876,6 +973,13 @@ longest such run for one cause of one event, in cycles.
      - 0
      - With destination credits (section 6) the output has no ready, so no
        beat waits there and the stage drives no hold vector
+   * - Hash table input queue (``mhj_ht_in_queue``)
+     - Beat of s while the table has closed s
+     - none
+     - 0
+     - The beat waits in the list of s, and the beats of other slots leave
+       past it. The credits s holds come out of its floor and the shared
+       part, which leaves the other slots a whole loop
    * - Dispatch window room (``mhj_ht_window``)
      - Kill of s
      - kill
@@ -1264,6 +1368,9 @@ The large build's RAMs are listed below.
    * - Run writer burst buffer
      - 8 KiB
      - 4 × fakeram7_64x256 in two banks
+   * - Hash table input queue
+     - 64 places of 776 bits
+     - 8 × fakeram7_64x256 at half depth, in two banks
    * - Chain match bits
      - 8,192 nodes a slot
      - Through the RAM wrapper, one word of four bits a node

@@ -250,9 +250,12 @@ findings are listed below.
        loop of at least 10 cycles, capping probes near 2.8 a cycle
      - High
      - Each destination's credits cover the whole loop from the column
-       reader's pick back to the pick (architecture, section 6), 14 credits
-       and a queue of 14 beats a destination. Beats of a killed slot reach
-       their destination, are dropped and return their credits
+       reader's pick back to the pick (architecture, section 6), a cap of 14
+       credits a slot. The partitioner and the run generator have 14 credits
+       and a queue of 14 beats. The hash table's 32 credits (28 on the small
+       build) are kept by slot with a floor and a shared part, and its queue
+       keeps a list a slot. Beats of a killed slot reach their destination,
+       are dropped and return their credits
      - ``probe_rate_k8`` and ``credit_kill``; ``kill_then_each``,
        ``hold_spill`` and ``hold_sort`` in ``make regress``
    * - R4-3

@@ -1688,7 +1688,13 @@ cycles for any event and any other context.
 
 A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep
-moving their column reads and output writes beside it.
+moving their column reads and output writes beside it. A join whose chain
+walks fill the hash table's places for its slot is not an event either. The
+table takes no more of that join's beats until a walk ends, and it keeps
+taking those of other contexts. While one job is held in either way, the jobs of the other
+contexts can still send one beat a cycle into each destination between them
+(architecture, section 6). While several are held, every other job still
+moves.
 
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.

@@ -129,7 +129,9 @@ named in each unit's ``tests.txt``.
        whose run writes, the memory model holds for 40,000 cycles, beside an
        on-chip join of another context. The held destination must run out of
        credits, and the on-chip join's column beats must keep moving and its
-       completion must arrive while the writes are still held
+       completion must arrive while the writes are still held. On the
+       small build the two joins are sized so that their bank groups fit in
+       its four banks together
    * - ``credit_kill``
      - A kill of a partitioned join in mid-stream while its spill writes are
        held and its queue is full, then an on-chip join, a partitioned join
@@ -700,6 +702,13 @@ reach the probe target of 3.0 rows a cycle on the large build (0.95 rows
 on the small build, which reads one row a cycle). A held slot that kept
 every block beyond the reservations would leave the stream two blocks, about
 0.3 rows a cycle.
+
+The column reader's unit test ``rate_slot_held`` closes one slot at the hash
+table, which then holds its cap of 14 table credits, and streams the same
+column on another slot into the table. The stream must never lack a table
+credit, and it must reach the rate of ``rate_held``, which the column pools
+bound. The unit test of the hash table's input queue checks one beat a cycle
+through the 14-cycle loop, alone and beside a closed slot.
 
 The floor check of ``id_floors`` assumes that the reorder buffer has room,
 which the testbench cannot see. A wait below the floor that is caused by a

@@ -10,35 +10,35 @@ module mhj_col_reader
     localparam int     SLOTS  = num_slots(BUILD),
     localparam int     AXI_DW = axi_data_w(BUILD)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // stream commands
-    input  logic                        i_cmd_valid,
-    output logic                        o_cmd_ready,
-    input  col_cmd_t                    i_cmd,
-    output logic                        o_done_valid,
-    output job_tag_t                    o_done_tag,
+    input  logic                                   i_cmd_valid,
+    output logic                                   o_cmd_ready,
+    input  col_cmd_t                               i_cmd,
+    output logic                                   o_done_valid,
+    output job_tag_t                               o_done_tag,
     // read client RD_COL
-    output logic                        o_rd_req_valid,
-    input  logic                        i_rd_req_ready,
-    output mem_req_t                    o_rd_req,
-    input  logic                        i_rd_valid,
-    input  logic        [   AXI_DW-1:0] i_rd_data,
-    input  logic                        i_rd_err,
-    input  logic                        i_rd_last,
-    input  logic        [         15:0] i_rd_user,
+    output logic                                   o_rd_req_valid,
+    input  logic                                   i_rd_req_ready,
+    output mem_req_t                               o_rd_req,
+    input  logic                                   i_rd_valid,
+    input  logic        [   AXI_DW-1:0]            i_rd_data,
+    input  logic                                   i_rd_err,
+    input  logic                                   i_rd_last,
+    input  logic        [         15:0]            i_rd_user,
     // tuples toward the key normalizer
-    output logic                        o_beat_valid,
-    input  logic                        i_beat_ready,
-    output beat_hdr_t                   o_beat_hdr,
-    output tuple_lane_t                 o_beat_lane    [LANES],
+    output logic                                   o_beat_valid,
+    input  logic                                   i_beat_ready,
+    output beat_hdr_t                              o_beat_hdr,
+    output tuple_lane_t                            o_beat_lane    [LANES],
     // credits returned by the destination queues
-    input  logic        [NUM_DESTS-1:0] i_credit_return,
+    input  logic        [NUM_DESTS-1:0][SLOTS-1:0] i_credit_return,
     // slot control
-    input  slot_state_t                 i_slot_state   [SLOTS],
-    input  logic        [    SLOTS-1:0] i_slot_clear,
-    output logic        [    SLOTS-1:0] o_slot_idle,
-    output hold_t                       o_hold         [SLOTS]
+    input  slot_state_t                            i_slot_state   [SLOTS],
+    input  logic        [    SLOTS-1:0]            i_slot_clear,
+    output logic        [    SLOTS-1:0]            o_slot_idle,
+    output hold_t                                  o_hold         [SLOTS]
 );
 
   // ===========================================================================

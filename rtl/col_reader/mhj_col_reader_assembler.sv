@@ -60,7 +60,7 @@ module mhj_col_reader_assembler
     output logic                                                      o_done_valid,
     output job_tag_t                                                  o_done_tag,
     // destination credits
-    input  logic         [ NUM_DESTS-1:0]                             i_credit_return
+    input  logic         [ NUM_DESTS-1:0][     SLOTS-1:0]             i_credit_return
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
@@ -77,50 +77,45 @@ module mhj_col_reader_assembler
   // Slot state
   // ===========================================================================
 
-  logic         [SLOTS-1:0]                                             run_r;
-  job_tag_t     [SLOTS-1:0]                                             tag_r;
-  stream_kind_e [SLOTS-1:0]                                             kind_r;
-  row_t         [SLOTS-1:0]                                             rows_left_r;
-  row_t         [SLOTS-1:0]                                             row_next_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              used_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0]              width_log2_r;
-  logic         [SLOTS-1:0][NUM_DESTS-1:0]                              dest_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              bitmap_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
+  logic         [    SLOTS-1:0]                                             run_r;
+  job_tag_t     [    SLOTS-1:0]                                             tag_r;
+  stream_kind_e [    SLOTS-1:0]                                             kind_r;
+  row_t         [    SLOTS-1:0]                                             rows_left_r;
+  row_t         [    SLOTS-1:0]                                             row_next_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0]                              used_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0][           1:0]              width_log2_r;
+  logic         [    SLOTS-1:0][NUM_DESTS-1:0]                              dest_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0]                              bitmap_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0][ BEAT_LOG2-1:0]              offset_r;
 
   // bitmap chunks, two a column
-  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0][CHUNK_W-1:0] chunk_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0][           1:0]              chunk_count_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0]                              chunk_head_r;
-  logic         [SLOTS-1:0][ KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0][           1:0][CHUNK_W-1:0] chunk_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0][           1:0]              chunk_count_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0]                              chunk_head_r;
+  logic         [    SLOTS-1:0][ KEY_COLS-1:0][CHUNK_LOG2-1:0]              bit_pos_r;
 
   // ===========================================================================
   // Destination credits
   // ===========================================================================
 
-  // A pick takes a credit of its stream's destination, and the destination's
-  // queue gives it back when the beat leaves.
-  typedef logic [DEST_CREDIT_W-1:0] credit_t;
+  // A pick takes a credit of its stream's destination for its slot, and the
+  // destination's queue gives it back when the beat leaves.
+  logic         [NUM_DESTS-1:0][    SLOTS-1:0]                              credit_ok;
+  logic         [NUM_DESTS-1:0][    SLOTS-1:0]                              credit_take;
 
-  localparam credit_t FULL_CREDITS = credit_t'(DEST_CREDITS);
-
-  credit_t [NUM_DESTS-1:0] credit_r;
-  logic    [NUM_DESTS-1:0] credit_ok;
-  logic    [NUM_DESTS-1:0] credit_take;
-
-  always_comb begin
-    for (int dest = 0; dest < NUM_DESTS; dest++) credit_ok[dest] = (credit_r[dest] != '0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int dest = 0; dest < NUM_DESTS; dest++) credit_r[dest] <= FULL_CREDITS;
-    end else begin
-      for (int dest = 0; dest < NUM_DESTS; dest++) begin
-        credit_r[dest] <= credit_r[dest] + credit_t'(i_credit_return[dest]) -
-            credit_t'(credit_take[dest]);
-      end
-    end
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_credit
+    mhj_col_reader_credit #(
+        .BUILD (BUILD),
+        .FLOOR (dest_floor(beat_dest_e'(dest))),
+        .CAP   (DEST_CREDITS),
+        .SHARED(dest_shared(beat_dest_e'(dest)))
+    ) u_credit (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_take  (credit_take[dest]),
+        .i_return(i_credit_return[dest]),
+        .o_ok    (credit_ok[dest])
+    );
   end
 
   // ===========================================================================
@@ -156,8 +151,10 @@ module mhj_col_reader_assembler
           if (bitmap_r[slot][col] && chunk_count_r[slot][col] == '0) need_ok = 1'b0;
         end
       end
-      slot_ready[slot] = run_r[slot] && i_slot_live[slot] && !i_slot_reset[slot] && need_ok &&
-          ((dest_r[slot] & credit_ok) != '0);
+      for (int dest = 0; dest < NUM_DESTS; dest++) begin
+        if (dest_r[slot][dest] && !credit_ok[dest][slot]) need_ok = 1'b0;
+      end
+      slot_ready[slot] = run_r[slot] && i_slot_live[slot] && !i_slot_reset[slot] && need_ok;
     end
   end
 
@@ -330,7 +327,13 @@ module mhj_col_reader_assembler
   logic [SLOTS-1:0] slot_pick;
   logic [SLOTS-1:0] slot_load;
 
-  assign credit_take = pick ? dest_r[pick_slot] : '0;
+  always_comb begin
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        credit_take[dest][slot] = pick && pick_grant[slot] && dest_r[slot][dest];
+      end
+    end
+  end
 
   // A slot finishes when its last group issues, not at the pick, because the
   // buffer must keep the group's blocks until their banks are read.
@@ -534,19 +537,6 @@ module mhj_col_reader_assembler
       read_valid_r && !read_move |=> read_valid_r && $stable(
       read_r
   ));
-
-  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_credit_check
-    a_credit_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[dest] <= FULL_CREDITS);
-
-    a_credit_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_take[dest] |-> credit_r[dest] != '0);
-
-    a_credit_returned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_credit_return[dest] |-> credit_r[dest] != FULL_CREDITS || credit_take[dest]);
-  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     for (genvar col = 0; col < KEY_COLS; col++) begin : g_col_check

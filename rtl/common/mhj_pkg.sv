@@ -162,7 +162,23 @@ package mhj_pkg;
 
   // pick to pick: 14 cycles, so one beat a cycle needs 14 credits
   localparam int DEST_CREDITS = 14;
-  localparam int DEST_CREDIT_W = $clog2(DEST_CREDITS + 1);
+
+  // Table credits are kept by slot. The shared part is twice the cap less the
+  // floor, so a slot held at its cap leaves another slot a whole loop.
+  localparam int TABLE_FLOOR = 2;
+  localparam int TABLE_SHARED = 2 * (DEST_CREDITS - TABLE_FLOOR);
+
+  function automatic int dest_floor(beat_dest_e dest);
+    return (dest == DEST_TABLE) ? TABLE_FLOOR : 0;
+  endfunction
+
+  function automatic int dest_shared(beat_dest_e dest);
+    return (dest == DEST_TABLE) ? TABLE_SHARED : DEST_CREDITS;
+  endfunction
+
+  function automatic int dest_credits(build_e build, beat_dest_e dest);
+    return num_slots(build) * dest_floor(dest) + dest_shared(dest);
+  endfunction
 
   function automatic beat_dest_e beat_dest(stream_kind_e kind);
     if (kind == KIND_SORT) return DEST_SORT;

@@ -22,7 +22,7 @@ module mhj_key_norm_queue
     output beat_hdr_t               o_hdr,
     output norm_lane_t              o_lane      [LANES],
     // credits and slot state
-    output logic                    o_credit,
+    output logic        [SLOTS-1:0] o_credit,
     input  slot_state_t             i_slot_state[SLOTS],
     output logic        [SLOTS-1:0] o_slot_idle
 );
@@ -110,11 +110,16 @@ module mhj_key_norm_queue
   // Credit return
   // ===========================================================================
 
-  logic credit_r;
+  logic [SLOTS-1:0] credit_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) credit_r <= 1'b0;
-    else credit_r <= pop;
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        credit_r[slot] <= pop && int'(slot_index(head_hdr.tag.slot)) == slot;
+      end
+    end
   end
 
   assign o_credit = credit_r;

@@ -242,7 +242,8 @@ module mhj_top
   logic [NUM_DESTS-1:0] dest_ready;
   beat_hdr_t           dest_hdr    [NUM_DESTS];
   norm_lane_t          dest_lane   [NUM_DESTS][LANES];
-  logic [NUM_DESTS-1:0] credit_return;
+  logic [NUM_DESTS-1:0][SLOTS-1:0] credit_return;
+  logic [SLOTS-1:0]    ht_slot_open;
   logic [SLOTS-1:0]    queue_idle  [NUM_DESTS];
   logic [SLOTS-1:0]    key_norm_idle;
 
@@ -680,8 +681,31 @@ module mhj_top
   );
 
   // Each destination takes the normalizer's beats into its own queue and
-  // returns a credit to the column reader as a beat leaves.
-  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest_queue
+  // returns a credit of the beat's slot to the column reader as a beat
+  // leaves. The table's queue keeps a list a slot, so a slot the table has
+  // closed holds only its own beats.
+  mhj_ht_in_queue #(
+      .BUILD(BUILD)
+  ) u_ht_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (norm_valid[DEST_TABLE]),
+      .i_hdr       (norm_hdr),
+      .i_lane      (norm_lane),
+      .o_valid     (dest_valid[DEST_TABLE]),
+      .i_ready     (dest_ready[DEST_TABLE]),
+      .o_hdr       (dest_hdr[DEST_TABLE]),
+      .o_lane      (dest_lane[DEST_TABLE]),
+      .i_slot_open (ht_slot_open),
+      .o_credit    (credit_return[DEST_TABLE]),
+      .i_slot_state(slot_state),
+      .o_slot_idle (queue_idle[DEST_TABLE])
+  );
+
+  // The table takes a beat of any slot until it drives its own vector.
+  assign ht_slot_open = '1;
+
+  for (genvar dest = int'(DEST_PART); dest < NUM_DESTS; dest++) begin : g_dest_queue
     mhj_key_norm_queue #(
         .BUILD(BUILD)
     ) u_queue (
@@ -1240,35 +1264,54 @@ module mhj_top
 
   // destination credits, a return still registered in its queue included
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_idle_dest_credit
-    a_idle_dest_credits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> int'(u_col_reader.u_assembler.credit_r[dest]) +
-        int'(credit_return[dest]) == DEST_CREDITS);
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      a_idle_dest_credits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          engine_idle |-> int'(u_col_reader.u_assembler.g_credit[dest].u_credit.held_r[slot]) ==
+          int'(credit_return[dest][slot]));
+    end
   end
 
-  // A destination credit is either counted at the pick or held by one beat
+  // A slot's credit of a destination is held by exactly one beat of the slot
   // between the pick and its queue's registered return.
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest_credit_loop
-    int beats_held;
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      int beats_held;
+      int queued;
 
-    always_comb begin
-      beats_held = int'(u_col_reader.u_assembler.issue_valid_r &&
-                        beat_dest(u_col_reader.u_assembler.issue_r.hdr.kind) == beat_dest_e'(dest));
-      beats_held += int'(u_col_reader.u_assembler.read_valid_r &&
-                         beat_dest(u_col_reader.u_assembler.read_r.hdr.kind) == beat_dest_e'(dest));
-      beats_held += int'(u_col_reader.u_assembler.group_valid_r &&
-                         beat_dest(u_col_reader.u_assembler.group_r.hdr.kind) == beat_dest_e'(dest));
-      beats_held += int'(tuple_valid && beat_dest(tuple_hdr.kind) == beat_dest_e'(dest));
-      for (int stage = 0; stage < $bits(u_key_norm.stage_valid_r); stage++) begin
-        beats_held += int'(u_key_norm.stage_valid_r[stage] &&
-                           beat_dest(u_key_norm.stage_hdr_r[stage].kind) == beat_dest_e'(dest));
+      if (dest == int'(DEST_TABLE)) begin : g_table
+        assign queued = int'(u_ht_queue.count_r[slot]);
+      end else begin : g_other
+        assign queued = int'(g_dest_queue[dest].u_queue.slot_count_r[slot]);
       end
-      beats_held += int'(g_dest_queue[dest].u_queue.count) + int'(credit_return[dest]);
-    end
 
-    a_dest_credit_loop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(u_col_reader.u_assembler.credit_r[dest]) + beats_held == DEST_CREDITS);
+      function automatic int beat_here(logic valid, stream_kind_e kind, slot_t beat_slot);
+        return int'(valid && beat_dest(kind) == beat_dest_e'(dest) && int'(beat_slot) == slot);
+      endfunction
+
+      always_comb begin
+        beats_held = beat_here(u_col_reader.u_assembler.issue_valid_r,
+                               u_col_reader.u_assembler.issue_r.hdr.kind,
+                               u_col_reader.u_assembler.issue_r.hdr.tag.slot);
+        beats_held += beat_here(u_col_reader.u_assembler.read_valid_r,
+                                u_col_reader.u_assembler.read_r.hdr.kind,
+                                u_col_reader.u_assembler.read_r.hdr.tag.slot);
+        beats_held += beat_here(u_col_reader.u_assembler.group_valid_r,
+                                u_col_reader.u_assembler.group_r.hdr.kind,
+                                u_col_reader.u_assembler.group_r.hdr.tag.slot);
+        beats_held += beat_here(tuple_valid, tuple_hdr.kind, tuple_hdr.tag.slot);
+        for (int stage = 0; stage < $bits(u_key_norm.stage_valid_r); stage++) begin
+          beats_held += beat_here(u_key_norm.stage_valid_r[stage],
+                                  u_key_norm.stage_hdr_r[stage].kind,
+                                  u_key_norm.stage_hdr_r[stage].tag.slot);
+        end
+        beats_held += int'(credit_return[dest][slot]) + queued;
+      end
+
+      a_dest_credit_loop :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          int'(u_col_reader.u_assembler.g_credit[dest].u_credit.held_r[slot]) == beats_held);
+    end
   end
 
   // merge feed buffer places

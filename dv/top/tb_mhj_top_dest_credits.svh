@@ -17,8 +17,22 @@
   int     credit_longest  [CTXS];
   longint credit_dry_cycles = 0;
 
+  function automatic int credit_total(int dest);
+    return SLOTS * mhj_pkg::dest_floor(mhj_pkg::beat_dest_e'(dest)) +
+        mhj_pkg::dest_shared(mhj_pkg::beat_dest_e'(dest));
+  endfunction
+
+  // credits of a destination that no slot holds at the column reader's pick
   function automatic int credit_count(int dest);
-    return int'(u_dut.u_col_reader.u_assembler.credit_r[dest]);
+    int held = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      case (dest)
+        0: held += int'(u_dut.u_col_reader.u_assembler.g_credit[0].u_credit.held_r[slot]);
+        1: held += int'(u_dut.u_col_reader.u_assembler.g_credit[1].u_credit.held_r[slot]);
+        default: held += int'(u_dut.u_col_reader.u_assembler.g_credit[2].u_credit.held_r[slot]);
+      endcase
+    end
+    return credit_total(dest) - held;
   endfunction
 
   task automatic credit_meter_clear();
@@ -121,12 +135,11 @@
 
   task automatic credit_check_whole(string when);
     for (int dest = 0; dest < mhj_pkg::NUM_DESTS; dest++) begin
-      if (credit_count(dest) != mhj_pkg::DEST_CREDITS)
+      if (credit_count(dest) != credit_total(dest))
         $fatal(1, "%s: %s: destination %0d has %0d credits, %0d expected", test_name, when, dest,
-               credit_count(dest), mhj_pkg::DEST_CREDITS);
+               credit_count(dest), credit_total(dest));
     end
-    $display("[%0d] %s: %s: every destination holds its %0d credits", cycle, test_name, when,
-             mhj_pkg::DEST_CREDITS);
+    $display("[%0d] %s: %s: every destination holds all its credits", cycle, test_name, when);
   endtask
 
   // ===========================================================================

@@ -52,7 +52,7 @@
 
         probe_stat_add("col.pick", longint'(u_dut.u_col_reader.u_assembler.pick));
         probe_stat_add("col.credit_none",
-                       longint'(u_dut.u_col_reader.u_assembler.credit_r[mhj_pkg::DEST_TABLE] == '0));
+                       longint'(u_dut.u_col_reader.u_assembler.credit_ok[mhj_pkg::DEST_TABLE] == '0));
 
         // table queue into the hash table
         probe_stat_add("queue.take", longint'(table_take));

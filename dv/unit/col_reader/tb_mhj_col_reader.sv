@@ -79,7 +79,7 @@ module tb_mhj_col_reader
   slot_state_t              slot_state          [SLOTS];
   logic        [ SLOTS-1:0] slot_clear = '0;
   logic        [ SLOTS-1:0] slot_idle;
-  logic    [NUM_DESTS-1:0] credit_return = '0;
+  logic    [NUM_DESTS-1:0][SLOTS-1:0] credit_return = '0;
 
   mhj_col_reader #(
       .BUILD(BUILD)
@@ -302,24 +302,42 @@ module tb_mhj_col_reader
   // Destination queues
   // ===========================================================================
 
-  // Each destination holds the beats it was sent and returns a credit as one
-  // leaves. A beat leaves at the earliest CREDIT_LAG cycles after it left the
-  // reader, the normalizer's seven stages, the queue head and the registered
-  // return, so the loop is the engine's own.
+  // Each destination holds the beats it was sent and returns a credit of the
+  // beat's slot as one leaves. A beat leaves at the earliest CREDIT_LAG cycles
+  // after it left the reader, the normalizer's seven stages, the queue head
+  // and the registered return, so the loop is the engine's own. The
+  // partitioner and the run generator take their beats in order, and the
+  // table takes the oldest beat of a slot it has open.
   localparam int CREDIT_LAG = 9;
 
-  int dest_q  [NUM_DESTS][$];
-  int dest_pct[NUM_DESTS] = '{100, 100, 100};
+  typedef struct {
+    int cycle;
+    int slot;
+  } dest_beat_t;
+
+  dest_beat_t             dest_q    [NUM_DESTS][$];
+  int                     dest_pct  [NUM_DESTS] = '{100, 100, 100};
+  logic       [SLOTS-1:0] table_open = '1;
 
   always @(negedge clk) begin
     for (int dest = 0; dest < NUM_DESTS; dest++) begin
-      credit_return[dest] <= 1'b0;
+      credit_return[dest] <= '0;
       if (!rst_n) begin
         dest_q[dest].delete();
-      end else if (dest_q[dest].size() != 0 && cycle - dest_q[dest][0] >= CREDIT_LAG &&
-                   $urandom_range(99) < dest_pct[dest]) begin
-        void'(dest_q[dest].pop_front());
-        credit_return[dest] <= 1'b1;
+      end else if ($urandom_range(99) < dest_pct[dest]) begin
+        int pick;
+        pick = -1;
+        foreach (dest_q[dest][n]) begin
+          if (cycle - dest_q[dest][n].cycle < CREDIT_LAG) break;
+          if (dest != int'(DEST_TABLE) || table_open[dest_q[dest][n].slot]) begin
+            pick = n;
+            break;
+          end
+        end
+        if (pick >= 0 && (dest == int'(DEST_TABLE) || pick == 0)) begin
+          credit_return[dest][dest_q[dest][pick].slot] <= 1'b1;
+          dest_q[dest].delete(pick);
+        end
       end
     end
   end
@@ -329,6 +347,28 @@ module tb_mhj_col_reader
     for (int dest = 0; dest < NUM_DESTS; dest++) held += dest_q[dest].size();
     return held;
   endfunction
+
+  function automatic int dest_slot_held(int dest, int slot);
+    int held = 0;
+    foreach (dest_q[dest][n]) held += int'(dest_q[dest][n].slot == slot);
+    return held;
+  endfunction
+
+  // A destination's beats of one slot stay within the cap, and those above
+  // the floors within the shared part.
+  task automatic check_dest_credits(int dest);
+    int above = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      int held = dest_slot_held(dest, slot);
+      if (held > DEST_CREDITS)
+        $fatal(1, "destination %0d holds %0d beats of slot %0d, cap %0d", dest, held, slot,
+               DEST_CREDITS);
+      if (held > dest_floor(beat_dest_e'(dest))) above += held - dest_floor(beat_dest_e'(dest));
+    end
+    if (above > dest_shared(beat_dest_e'(dest)))
+      $fatal(1, "destination %0d holds %0d beats above the floors, shared part %0d", dest, above,
+             dest_shared(beat_dest_e'(dest)));
+  endtask
 
   function automatic string lane_text(tuple_lane_t lane);
     return $sformatf(
@@ -406,9 +446,8 @@ module tb_mhj_col_reader
       if (beat_valid && beat_ready) begin
         automatic int slot = int'(beat_hdr.tag.slot);
         automatic int dest = int'(beat_dest(beat_hdr.kind));
-        dest_q[dest].push_back(cycle);
-        if (dest_q[dest].size() > DEST_CREDITS)
-          $fatal(1, "beat sent to destination %0d with no credit", dest);
+        dest_q[dest].push_back('{cycle: cycle, slot: slot});
+        check_dest_credits(dest);
       end
 
       // A beat of a killed job still leaves, to return its credit, and is
@@ -552,11 +591,10 @@ module tb_mhj_col_reader
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (!slot_idle[slot]) $fatal(1, "slot %0d not idle at the end", slot);
     end
-    for (int dest = 0; dest < NUM_DESTS; dest++) begin
-      if (int'(u_dut.u_assembler.credit_r[dest]) != DEST_CREDITS)
-        $fatal(1, "destination %0d has %0d credits at the end, %0d expected", dest,
-               u_dut.u_assembler.credit_r[dest], DEST_CREDITS);
-    end
+    if (u_dut.u_assembler.g_credit[0].u_credit.held_r != '0 ||
+        u_dut.u_assembler.g_credit[1].u_credit.held_r != '0 ||
+        u_dut.u_assembler.g_credit[2].u_credit.held_r != '0)
+      $fatal(1, "credits still held at the end");
   endtask
 
   task automatic init_slots();
@@ -764,6 +802,58 @@ module tb_mhj_col_reader
     end
   endtask
 
+  // The table closes one or more slots and takes the beats of the others.
+  // Those must stream to their end, and the closed slots must hold exactly
+  // what their floors, caps and the shared part allow.
+  task automatic test_credits_slot(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int         closed = 1 + round % (SLOTS - 1);
+      int         expect_held;
+      int         held = 0;
+      int         waited = 0;
+      logic [SLOTS-1:0] closed_set = '0;
+      while ($countones(closed_set) < closed) closed_set[$urandom_range(SLOTS - 1)] = 1'b1;
+      table_open = ~closed_set;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        col_cmd_t command;
+        command = random_cmd(slot, closed_set[slot] ? 4000 : $urandom_range(400, 1500));
+        command.kind = (slot % 2 == 0) ? KIND_PROBE : KIND_BUILD;
+        cmd_q.push_back(command);
+      end
+      forever begin
+        logic others_done = (cmd_q.size() == 0) && !cmd_valid;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (!closed_set[slot] && (view[slot].busy || done_due[slot] != 0)) others_done = 1'b0;
+        end
+        if (others_done) break;
+        @(posedge clk);
+        waited++;
+        if (waited > 400000) $fatal(1, "streams beside %0d closed slots did not finish", closed);
+      end
+      repeat (200) @(posedge clk);
+      expect_held = closed * TABLE_FLOOR + TABLE_SHARED;
+      if (expect_held > closed * DEST_CREDITS) expect_held = closed * DEST_CREDITS;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int slot_held = dest_slot_held(int'(DEST_TABLE), slot);
+        if (closed_set[slot]) begin
+          if (!view[slot].busy) $fatal(1, "closed slot %0d finished", slot);
+          if (slot_held < TABLE_FLOOR)
+            $fatal(1, "closed slot %0d holds %0d beats, below its floor", slot, slot_held);
+          held += slot_held;
+        end else if (slot_held != 0) begin
+          $fatal(1, "open slot %0d still has %0d beats at the table", slot, slot_held);
+        end
+      end
+      if (held != expect_held)
+        $fatal(1, "%0d closed slots hold %0d table beats, %0d expected", closed, held,
+               expect_held);
+      $display("credits_slot: slots %b closed with %0d table beats while the others finished",
+               closed_set, held);
+      table_open = '1;
+      wait_all_done(1000000);
+    end
+  endtask
+
   // One 8-byte column at a fixed 200-cycle latency with no backpressure.
   task automatic test_rate();
     real rate[2];
@@ -845,6 +935,68 @@ module tb_mhj_col_reader
     wait_all_done(1000000);
   endtask
 
+  // A slot that the table has closed holds its cap of table credits, and
+  // one 8-byte column of another slot streams into the table at a fixed
+  // 200-cycle latency. The stream must never lack a table credit, and it
+  // must reach the rate of rate_held, which the column pools bound.
+  int dry_cycles = 0;
+  bit dry_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (dry_watch && u_dut.u_assembler.run_r[SLOTS-1] &&
+        !u_dut.u_assembler.credit_ok[DEST_TABLE][SLOTS-1])
+      dry_cycles++;
+  end
+
+  task automatic test_rate_slot_held();
+    int       held_slot = 0;
+    int       stream_slot = SLOTS - 1;
+    real      min_rate = (LANES > 1) ? 3.0 : 0.95;
+    real      rate;
+    col_cmd_t command;
+    latency_min = 200;
+    latency_max = 200;
+    req_ready_pct = 100;
+    resp_gap_pct = 0;
+    beat_ready_pct = 100;
+    table_open = '1;
+    table_open[held_slot] = 1'b0;
+    command = random_cmd(held_slot, 20000);
+    command.kind = KIND_PROBE;
+    command.num_cols = 3'd1;
+    command.width_log2[0] = 2'd3;
+    cmd_q.push_back(command);
+    repeat (4000) @(posedge clk);
+    if (dest_slot_held(int'(DEST_TABLE), held_slot) != DEST_CREDITS)
+      $fatal(1, "closed slot %0d holds %0d table beats, its cap is %0d", held_slot,
+             dest_slot_held(int'(DEST_TABLE), held_slot), DEST_CREDITS);
+    command = random_cmd(stream_slot, 16384);
+    command.kind = KIND_PROBE;
+    command.num_cols = 3'd1;
+    command.width_log2[0] = 2'd3;
+    command.cols[0].data_addr = 64'h0000_4000_0000 + 64'd13;
+    command.cols[0].valid_addr = '0;
+    first_beat_cycle = -1;
+    dry_watch = 1'b1;
+    cmd_q.push_back(command);
+    while (view[stream_slot].busy || done_due[stream_slot] != 0 || cmd_q.size() != 0 || cmd_valid)
+    begin
+      @(posedge clk);
+      if (cycle > 400000) $fatal(1, "stream beside closed slot %0d did not finish", held_slot);
+    end
+    dry_watch = 1'b0;
+    if (!view[held_slot].busy) $fatal(1, "closed slot %0d finished", held_slot);
+    rate = 16384.0 / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display(
+        "rate_slot_held: slot %0d closed, slot %0d at %.2f rows a cycle (at least %.2f), %0d cycles without a table credit",
+        held_slot, stream_slot, rate, min_rate, dry_cycles);
+    if (dry_cycles != 0)
+      $fatal(1, "stream lacked a table credit for %0d cycles beside a closed slot", dry_cycles);
+    if (rate < min_rate) $fatal(1, "rate %.2f rows a cycle beside a closed slot", rate);
+    table_open = '1;
+    wait_all_done(1000000);
+  endtask
+
   // Key column mixes at a fixed 200-cycle latency with no backpressure. The
   // target is min(LANES, beat bytes / tuple bytes) rows a cycle.
   task automatic test_rate_mix();
@@ -911,11 +1063,13 @@ module tb_mhj_col_reader
       "credits": test_credits(6);
       "credits_late": test_credits_late(3);
       "rate_held": test_rate_held();
+      "credits_slot": test_credits_slot(6);
+      "rate_slot_held": test_rate_slot_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     if (rows_out == 0 || streams_done == 0) $fatal(1, "no tuples came out");
-    if (test_name != "rate" && test_name != "rate_mix" && test_name != "rate_held" && nulls_out == 0)
+    if (!(test_name inside {"rate", "rate_mix", "rate_held", "rate_slot_held"}) && nulls_out == 0)
       $fatal(1, "no null rows seen");
     if (test_name == "kill" && kills < 5) $fatal(1, "only %0d streams were killed", kills);
     if (test_name == "kill" && dead_beats == 0) $fatal(1, "no beat of a killed job left the reader");

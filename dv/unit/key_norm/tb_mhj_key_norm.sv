@@ -81,7 +81,7 @@ module tb_mhj_key_norm
   logic        [NUM_DESTS-1:0] dest_ready = '0;
   beat_hdr_t                   dest_hdr    [NUM_DESTS];
   norm_lane_t                  dest_lane   [NUM_DESTS][LANES];
-  logic        [NUM_DESTS-1:0] credit_return;
+  logic        [    SLOTS-1:0] credit_return[NUM_DESTS];
   logic        [    SLOTS-1:0] queue_idle  [NUM_DESTS];
 
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_queue
@@ -378,7 +378,7 @@ module tb_mhj_key_norm
       beat_valid <= 1'b0;
       for (int dest = 0; dest < NUM_DESTS; dest++) credits[dest] = DEST_CREDITS;
     end else begin
-      for (int dest = 0; dest < NUM_DESTS; dest++) credits[dest] += int'(credit_return[dest]);
+      for (int dest = 0; dest < NUM_DESTS; dest++) credits[dest] += $countones(credit_return[dest]);
       if (send_q.size() != 0 && $urandom_range(99) >= input_gap_pct &&
           credits[beat_dest(send_q[0].hdr.kind)] != 0) begin
         in_beat_t beat;

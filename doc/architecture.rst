@@ -710,19 +710,89 @@ Leaves are fed from a 64 KiB pool of 256 blocks of 256 B. Two blocks a leaf
 are reserved and never lent, so every leaf with data left can refill. The
 other 128 blocks are shared, and a leaf that drains fast may borrow them. A
 leaf asks for its next block whenever it holds fewer blocks, buffered or in
-flight, than its reservation plus its share. The feed chooses the leaf whose
-beat it reads next on the leaf cell's room, which is set when every lane
-queue of that input has a free entry and comes from flops only. A cell's
-ready is not used for the choice, because it follows the cell's compares of
-the same cycle. A beat read for a leaf enters the cell on ready.
+flight, than its reservation plus its share.
 
-The fetch unit offers one block read at a time and chooses the next one only
-in the cycle after the memory port has taken it, so the port's grant, which
-follows the other clients' requests of the same cycle, drives the request
-register alone and never the leaves' fetch state. A block read of 256 B is
-four beats on the large build, so a read every other cycle leaves the merge
-tree twice the read rate it needs. The block's event reaches the feed with
-the request, a cycle after the choice, and its data comes back later still.
+The feed chooses one leaf a cycle among the leaves whose cell input has
+room. Room is set when every lane queue of that input has a free entry and
+comes from flops only. A cell's ready is not used for the choice, because it
+follows the cell's compares of the same cycle. The choice reads registered
+state alone. It updates the leaf's read-ahead position and beats in flight
+as it is made, and it registers the claim with the leaf's two front blocks.
+The pool is read from that register in the next cycle. The next choice can
+take the same leaf, because the leaf's read-ahead state already counts the
+claim, and the claim register counts as one of the feed's six buffer places,
+as the read data register does. The blocks of a claim stay in the leaf's list
+until its records are committed, which is after the read, so a read never
+reaches a block that its leaf has given back. The read data goes straight to
+its leaf cell when the cell is ready and no buffered beat leaves in that
+cycle, and joins the buffer otherwise. A leaf's older beat is never passed,
+because a ready leaf's buffered beat would leave first.
+
+The stages of a leaf beat and of a block read are listed below, counted
+from the choice or the pick. The pool read and the request register are the
+added stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Stage
+     - Cycle
+     - Registered at its end
+   * - Leaf choice
+     - 0
+     - Claim and its two blocks, read-ahead position, beats in flight
+   * - Pool read
+     - 1
+     - Pool RAM output (read data)
+   * - Offer of the read data
+     - 2
+     - Commit of a taken beat, or a buffer place
+   * - Offer of a buffered beat
+     - 3 or later
+     - Commit of the taken beat
+   * - Block pick
+     - 0
+     - Pick register, leaf's pick bit, block event to the feed
+   * - Leaf fetch state update
+     - 1
+     - Run position, page and blocks held of the picked leaf
+   * - Request register
+     - 1 or later
+     - Loaded when empty, cleared by the port's grant
+
+The bypass keeps the loop from a choice to the leaf cell at two cycles, as
+it was when the pool was read in the choice cycle. A leaf that streams
+therefore holds at most three beats between choice and cell, and its
+read-ahead spans at most 12 records beyond its committed position, which the
+two front blocks hold. The pool's fill queue holds six memory beats, and the
+feed pauses its choices while the queue holds three or more, one fewer than
+when the pool was read in the choice cycle, because a claim made before the
+pause still reads the RAM a cycle later and can hold a write back.
+
+The fetch unit picks one block read at a time into its pick register. The
+pick reads flops only, and the picked leaf's fetch state follows a cycle
+later from that leaf's own bit of the registered pick, so the pick reaches
+the 64 leaves through 64 flops rather than one net. The leaf is not picked
+again in that cycle, and a lend picked in the previous cycle counts against
+the shared blocks. The pick moves into the tree's request register, which run
+list reads share, once that register is empty. A request is loaded only into
+an empty register, so the port's grant, which follows the other clients'
+requests of the same cycle, clears the valid flop and drives nothing else.
+The next pick can be made in the cycle its predecessor moves on, so a read
+can still be offered every other cycle. A block read of 256 B is four beats
+on the large build, so that rate leaves the merge tree twice the read rate it
+needs. The block's event reaches the feed a cycle after the pick, and the
+request leaves a cycle after that at the earliest, one cycle later than when
+the pick loaded the request register. A memory port credit is held from the
+port's accept, so the added cycle holds no credit, and the read cap of
+interface specification, section 14.2, is unchanged. The data comes back
+later still.
+
+The tree registers its slot liveness a bit a slot, so it sees a kill one
+cycle after the slot state shows it. A read picked or moved in the kill
+cycle can still be offered, and its data is discarded by the memory port as
+for any read of a killed job.
 
 When the root has passed every record of a group, the tree clears the
 network from the root down, one level a cycle. Each cell registers the clear

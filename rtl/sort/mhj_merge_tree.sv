@@ -93,12 +93,28 @@ module mhj_merge_tree
   logic                        live;
   logic       [SLOT_IDX_W-1:0] job_slot;
   logic                        busy;
+  logic       [     SLOTS-1:0] slot_live_r;
 
   assign busy = state_r != S_IDLE;
   assign last_group = runs_left_r == group_runs_r;
   assign job_slot = SLOT_IDX_W'(cmd_r.tag.slot);
-  assign live = beat_live(i_slot_state[job_slot], cmd_r.tag.epoch) && !i_slot_clear[job_slot];
+  assign live = slot_live_r[job_slot];
   assign o_cmd_ready = state_r == S_IDLE;
+
+  // Liveness is registered a bit a slot, so the slot state reaches no leaf
+  // logic. The command's own epoch is used in the cycle it is taken, and the
+  // tree sees a kill one cycle after the slot state shows it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_live_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        epoch_t epoch;
+        epoch = (state_r == S_IDLE) ? i_cmd.tag.epoch : cmd_r.tag.epoch;
+        slot_live_r[slot] <= beat_live(i_slot_state[slot], epoch) && !i_slot_clear[slot];
+      end
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -114,8 +130,6 @@ module mhj_merge_tree
   logic     [CHUNK_W:0] chunk_r;
   logic     [      6:0] list_beats;
   logic     [      6:0] list_beats_r;
-  logic                 list_req_valid_r;
-  mem_req_t             list_req_r;
   logic                 list_next_busy_r;
   logic                 list_next_sent_r;
 
@@ -163,16 +177,19 @@ module mhj_merge_tree
   // Control
   // ===========================================================================
 
-  logic group_reset;
-  logic run;
-  logic fetch_idle;
-  logic feed_idle;
-  logic out_fifo_valid;
-  logic out_fifo_ready;
-  logic empty_push;
-  logic root_push;
-  logic [2:0] root_count;
-  logic net_clearing;
+  logic           group_reset;
+  logic           run;
+  logic           rd_req_valid_r;
+  mem_req_t       rd_req_r;
+  logic           list_load;
+  logic           fetch_idle;
+  logic           feed_idle;
+  logic           out_fifo_valid;
+  logic           out_fifo_ready;
+  logic           empty_push;
+  logic           root_push;
+  logic     [2:0] root_count;
+  logic           net_clearing;
 
   assign group_reset = state_r == S_CLEAR || state_r == S_FLUSH;
   assign run         = state_r == S_RUN && live;
@@ -182,7 +199,6 @@ module mhj_merge_tree
     if (!i_rst_n) begin
       state_r          <= S_IDLE;
       gen_r            <= '0;
-      list_req_valid_r <= 1'b0;
       list_next_busy_r <= 1'b0;
       list_next_sent_r <= 1'b0;
       o_done_valid     <= 1'b0;
@@ -196,7 +212,6 @@ module mhj_merge_tree
       cmd_r            <= '0;
     end else begin
       o_done_valid <= 1'b0;
-      if (list_req_valid_r && i_rd_req_ready) list_req_valid_r <= 1'b0;
       if (list_next_busy_r && !list_next_sent_r && i_next_ready) list_next_sent_r <= 1'b1;
       if (list_next_busy_r && list_next_sent_r && i_next_resp_valid) begin
         list_next_busy_r <= 1'b0;
@@ -236,27 +251,12 @@ module mhj_merge_tree
           end
 
           S_LIST: begin
-            if (chunk_r != chunks && (!list_req_valid_r || i_rd_req_ready)) begin
-              list_req_valid_r <= 1'b1;
-              list_req_r.addr <= page_addr(
-                  i_scratch_base, list_page_r
-              ) + addr_t'({chunk_pos, 4'd0});
-              list_req_r.len     <= MEM_LEN_W'((((chunk_entries << 4) + unsigned'(BEAT_BYTES - 1))
-                                                >> $clog2(
-                  BEAT_BYTES
-              )) - 32'd1);
-              list_req_r.tag <= cmd_r.tag;
-              list_req_r.ctx <= cmd_r.ctx;
-              list_req_r.host <= 1'b0;
-              list_req_r.scratch <= 1'b1;
-              list_req_r.user <= {gen_r, 1'b1, 1'b0, 8'(chunk_r), 3'd0};
-              chunk_r <= chunk_r + 1'b1;
-            end
+            if (list_load) chunk_r <= chunk_r + 1'b1;
             if (list_beat) begin
               list_beats_r  <= list_beats_r + 7'd1;
               group_total_r <= group_total_r + init_sum;
             end
-            if (list_beats_r == list_beats && !list_req_valid_r && !net_clearing) state_r <= S_RUN;
+            if (list_beats_r == list_beats && !rd_req_valid_r && !net_clearing) state_r <= S_RUN;
           end
 
           S_RUN: begin
@@ -280,14 +280,14 @@ module mhj_merge_tree
           end
 
           S_DRAIN: begin
-            if (!out_fifo_valid && fetch_idle) begin
+            if (!out_fifo_valid && fetch_idle && !rd_req_valid_r) begin
               o_done_valid <= 1'b1;
               state_r      <= S_IDLE;
             end
           end
 
           S_FLUSH: begin
-            if (fetch_idle && !list_next_busy_r && !list_req_valid_r && feed_idle) begin
+            if (fetch_idle && !list_next_busy_r && !rd_req_valid_r && feed_idle) begin
               state_r <= S_IDLE;
             end
           end
@@ -307,6 +307,7 @@ module mhj_merge_tree
   // ===========================================================================
 
   logic                                       fetch_req_valid;
+  logic                                       fetch_free;
   mem_req_t                                   fetch_req;
   logic                                       fetch_next_valid;
   page_idx_t                                  fetch_next_page;
@@ -351,7 +352,7 @@ module mhj_merge_tree
       .i_gen            (gen_r),
       .i_scratch_base   (i_scratch_base),
       .o_req_valid      (fetch_req_valid),
-      .i_req_ready      (i_rd_req_ready && !list_req_valid_r),
+      .i_req_free       (fetch_free),
       .o_req            (fetch_req),
       .o_next_valid     (fetch_next_valid),
       .o_next_page      (fetch_next_page),
@@ -529,8 +530,41 @@ module mhj_merge_tree
   // Memory requests and lookups
   // ===========================================================================
 
-  assign o_rd_req_valid = list_req_valid_r || fetch_req_valid;
-  assign o_rd_req       = list_req_valid_r ? list_req_r : fetch_req;
+  // Run list reads and block reads share one request register. A new
+  // request is loaded only into an empty register, so the port's grant
+  // clears the valid flop and reaches nothing else. Run list reads belong to
+  // S_LIST and block reads to S_RUN, so the two never meet.
+  mem_req_t list_req;
+  logic     fetch_load;
+
+  always_comb begin
+    list_req.addr    = page_addr(i_scratch_base, list_page_r) + addr_t'({chunk_pos, 4'd0});
+    list_req.len     = MEM_LEN_W'((((chunk_entries << 4) + unsigned'(BEAT_BYTES - 1))
+                                   >> $clog2(BEAT_BYTES)) - 32'd1);
+    list_req.tag     = cmd_r.tag;
+    list_req.ctx     = cmd_r.ctx;
+    list_req.host    = 1'b0;
+    list_req.scratch = 1'b1;
+    list_req.user    = {gen_r, 1'b1, 1'b0, 8'(chunk_r), 3'd0};
+  end
+
+  assign list_load  = state_r == S_LIST && live && chunk_r != chunks && !rd_req_valid_r;
+  assign fetch_free = !rd_req_valid_r && state_r == S_RUN;
+  assign fetch_load = fetch_req_valid && fetch_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_req_valid_r <= 1'b0;
+    else if (rd_req_valid_r) rd_req_valid_r <= !i_rd_req_ready;
+    else rd_req_valid_r <= list_load || fetch_load;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (list_load) rd_req_r <= list_req;
+    else if (fetch_load) rd_req_r <= fetch_req;
+  end
+
+  assign o_rd_req_valid = rd_req_valid_r;
+  assign o_rd_req       = rd_req_r;
   assign o_next_valid   = (list_next_busy_r && !list_next_sent_r) || fetch_next_valid;
   assign o_next_page    = list_next_busy_r ? list_page_r : fetch_next_page;
 
@@ -541,7 +575,11 @@ module mhj_merge_tree
 `ifndef SYNTHESIS
   // verilog_format: off
   a_one_requester :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_req_valid_r && fetch_req_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_load && fetch_req_valid));
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_req_valid_r && !i_rd_req_ready |=> rd_req_valid_r && $stable(rd_req_r));
 
   a_one_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(list_next_busy_r && fetch_next_valid));

@@ -61,7 +61,8 @@ module mhj_merge_tree_feed
 
   localparam int BEAT_LOG2 = $clog2(BEAT_RECS);
   localparam int BUF = 6;
-  localparam int FILL_PAUSE = 4;
+  localparam int FILL_PAUSE = 3;
+  localparam int INFLIGHT_MAX = 3;
   localparam int CNT_W = 3;
   localparam int AHEAD_W = 4;
 
@@ -145,11 +146,13 @@ module mhj_merge_tree_feed
 
   // A leaf's first beat in flight always finds a buffer place. Further beats
   // go only to a leaf the net is taking from, and leave one place free. A
-  // leaf past its run end gets first beats only. The choice reads the leaf
-  // cells' registered room, never their ready, because ready comes from the
-  // cells' compares of the same cycle.
+  // leaf past its run end gets first beats only. The choice reads flops
+  // alone: the leaf cells' registered room, never their ready, and the leaf
+  // state, which every claim updates as it is made. The claim register and
+  // the read data register count as buffer places.
   logic   [   BUF-1:0]              buf_valid_r;
   logic   [ CNT_W-1:0]              buf_count;
+  logic                             rd_valid_r;
   logic                             s1_valid_r;
   logic   [ CNT_W-1:0]              buf_free;
   logic                             fill_pause;
@@ -168,7 +171,7 @@ module mhj_merge_tree_feed
     for (int entry = 0; entry < BUF; entry++) buf_count = buf_count + CNT_W'(buf_valid_r[entry]);
   end
 
-  assign buf_free   = CNT_W'(unsigned'(BUF)) - buf_count - CNT_W'(s1_valid_r);
+  assign buf_free   = CNT_W'(unsigned'(BUF)) - buf_count - CNT_W'(rd_valid_r) - CNT_W'(s1_valid_r);
   assign fill_pause = i_fill_count >= FILL_W'(unsigned'(FILL_PAUSE));
 
   always_comb begin
@@ -182,7 +185,7 @@ module mhj_merge_tree_feed
       finish = start[leaf] + 5'(need[leaf]) - 5'd1;
       eligible = (inflight_r[leaf] == '0)
                  || (ahead_left_r[leaf] != '0 && streaming[leaf]
-                     && inflight_r[leaf] < CNT_W'(unsigned'(3)));
+                     && inflight_r[leaf] < CNT_W'(unsigned'(INFLIGHT_MAX)));
       room_ok = (inflight_r[leaf] == '0) ? (buf_free != '0) : (buf_free >= CNT_W'(unsigned'(2)));
       data_ok = (ahead_left_r[leaf] == '0)
                 || (!fill_pause && listed_r[leaf] != '0 && head_filled_r[leaf]
@@ -217,16 +220,42 @@ module mhj_merge_tree_feed
   logic         sentinel_beat;
   logic   [2:0] take;
   logic   [4:0] first_pos;
-  block_t       head;
-  block_t       second;
 
   always_comb begin
-    head          = head_r[claim_leaf];
-    second        = second_r[claim_leaf];
     first_pos     = start[claim_leaf];
     sentinel_beat = ahead_left_r[claim_leaf] == '0;
     take          = need[claim_leaf];
   end
+
+  // The claim is registered with the blocks it reads, so the pool read of the
+  // next cycle starts from flops. The blocks stay in the leaf's list until
+  // the claimed records are committed, which is after the read.
+  leaf_t        rd_leaf_r;
+  block_t       rd_head_r;
+  block_t       rd_second_r;
+  logic   [4:0] rd_pos_r;
+  logic   [2:0] rd_take_r;
+  logic         rd_sentinel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reset) rd_valid_r <= 1'b0;
+    else rd_valid_r <= claim;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim) begin
+      rd_leaf_r     <= claim_leaf;
+      rd_head_r     <= head_r[claim_leaf];
+      rd_second_r   <= second_r[claim_leaf];
+      rd_pos_r      <= first_pos;
+      rd_take_r     <= take;
+      rd_sentinel_r <= sentinel_beat;
+    end
+  end
+
+  // ===========================================================================
+  // Pool read
+  // ===========================================================================
 
   // one row a record slot, from the head block or past its end from the second
   always_comb begin
@@ -236,10 +265,10 @@ module mhj_merge_tree_feed
       logic   [BEAT_LOG2:0] lane;
       logic   [        4:0] place;
       block_t               block;
-      lane  = (BEAT_LOG2 + 1)'(unsigned'(slot) - 32'(first_pos)) & (BEAT_LOG2 + 1)'(unsigned'(BEAT_RECS - 1));
-      place = first_pos + 5'(unsigned'(lane));
-      block = place[4] ? second : head;
-      if (32'(lane) < 32'(take)) begin
+      lane  = (BEAT_LOG2 + 1)'(unsigned'(slot) - 32'(rd_pos_r)) & (BEAT_LOG2 + 1)'(unsigned'(BEAT_RECS - 1));
+      place = rd_pos_r + 5'(unsigned'(lane));
+      block = place[4] ? rd_second_r : rd_head_r;
+      if (32'(lane) < 32'(rd_take_r)) begin
         o_rd_slot_en[slot] = 1'b1;
         o_rd_row[slot] = (POOL_ROW_W'(block) << $clog2(BLOCK_ROWS)) +
             POOL_ROW_W'(place[3:0] >> BEAT_LOG2);
@@ -247,7 +276,7 @@ module mhj_merge_tree_feed
     end
   end
 
-  assign o_rd_en = claim && !sentinel_beat;
+  assign o_rd_en = rd_valid_r && !rd_sentinel_r;
 
   // ===========================================================================
   // Commit of a beat the net took
@@ -428,15 +457,15 @@ module mhj_merge_tree_feed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_reset) s1_valid_r <= 1'b0;
-    else s1_valid_r <= claim;
+    else s1_valid_r <= rd_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (claim) begin
-      s1_sentinel_r <= sentinel_beat;
-      s1_leaf_r     <= claim_leaf;
-      s1_take_r     <= take;
-      s1_pos_r      <= first_pos[3:0];
+    if (rd_valid_r) begin
+      s1_sentinel_r <= rd_sentinel_r;
+      s1_leaf_r     <= rd_leaf_r;
+      s1_take_r     <= rd_take_r;
+      s1_pos_r      <= rd_pos_r[3:0];
     end
   end
 
@@ -452,13 +481,20 @@ module mhj_merge_tree_feed
     end
   end
 
-  // Entry 0 is the oldest. The oldest entry whose leaf is ready leaves.
+  // Entry 0 is the oldest. The oldest entry whose leaf is ready leaves, and
+  // the read data goes straight to its leaf when no buffered beat leaves. A
+  // leaf's older beat is never passed, because a ready leaf's buffered beat
+  // would have left first. The bypass keeps the loop from choice to leaf
+  // cell as long as it was with the pool read in the choice cycle.
   leaf_t      [BUF-1:0]        buf_leaf_r;
   logic       [BUF-1:0][  2:0] buf_take_r;
   merge_rec_t [BUF-1:0][W-1:0] buf_rec_r;
   logic                        out_valid;
   logic       [    2:0]        out_entry;
+  logic                        s1_take;
   logic                        out_take;
+  leaf_t                       out_leaf;
+  logic       [    2:0]        out_count;
 
   always_comb begin
     out_valid = 1'b0;
@@ -471,12 +507,15 @@ module mhj_merge_tree_feed
     end
   end
 
-  assign out_take   = out_valid;
-  assign o_leaf_rec = buf_rec_r[out_entry];
+  assign s1_take    = !out_valid && s1_valid_r && i_leaf_ready[s1_leaf_r];
+  assign out_take   = out_valid || s1_take;
+  assign out_leaf   = out_valid ? buf_leaf_r[out_entry] : s1_leaf_r;
+  assign out_count  = out_valid ? buf_take_r[out_entry] : (s1_sentinel_r ? 3'd0 : s1_take_r);
+  assign o_leaf_rec = out_valid ? buf_rec_r[out_entry] : s1_rec;
 
   always_comb begin
     o_leaf_valid = '0;
-    if (out_valid) o_leaf_valid[buf_leaf_r[out_entry]] = 1'b1;
+    if (out_take) o_leaf_valid[out_leaf] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -486,15 +525,17 @@ module mhj_merge_tree_feed
 
   always_ff @(posedge i_clk) begin
     if (out_take) begin
-      commit_leaf_r <= buf_leaf_r[out_entry];
-      commit_take_r <= buf_take_r[out_entry];
+      commit_leaf_r <= out_leaf;
+      commit_take_r <= out_count;
     end
   end
 
   // Beats of a leaf whose net input stays full would hold buffer places the
   // streaming leaf needs. When a leaf waits only for room, the leaf of the oldest
   // blocked entry is picked, and a cycle later all its beats are dropped if
-  // it is still blocked. Its claims and drop never meet in one cycle.
+  // it is still blocked. A blocked leaf has no room, so it is claimed neither
+  // in the drop cycle nor in the cycle before, and the claim register never
+  // holds one of its beats. The read data register can.
   logic            victim_valid;
   leaf_t           victim_leaf;
   logic            drop_pending_r;
@@ -539,7 +580,7 @@ module mhj_merge_tree_feed
   always_comb begin
     logic [2:0] fill;
     keep = buf_valid_r & ~drop_mask;
-    if (out_take) keep[out_entry] = 1'b0;
+    if (out_valid) keep[out_entry] = 1'b0;
     valid_nxt = '0;
     leaf_nxt  = buf_leaf_r;
     take_nxt  = buf_take_r;
@@ -554,7 +595,7 @@ module mhj_merge_tree_feed
         fill            = fill + 3'd1;
       end
     end
-    if (s1_valid_r && !s1_drop) begin
+    if (s1_valid_r && !s1_drop && !s1_take) begin
       valid_nxt[fill] = 1'b1;
       leaf_nxt[fill]  = s1_leaf_r;
       take_nxt[fill]  = s1_sentinel_r ? 3'd0 : s1_take_r;
@@ -580,7 +621,7 @@ module mhj_merge_tree_feed
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_take) taken_leaf_r <= buf_leaf_r[out_entry];
+    if (out_take) taken_leaf_r <= out_leaf;
   end
 
   // The oldest entry whose leaf has room stands in for this cycle's take.
@@ -598,10 +639,13 @@ module mhj_merge_tree_feed
     end
   end
 
+  // Read data whose leaf has room stands in as well, because it may go
+  // straight to the leaf without a buffer place.
   always_comb begin
     streaming = '0;
     if (taken_r) streaming[taken_leaf_r] = 1'b1;
     if (room_valid) streaming[buf_leaf_r[room_entry]] = 1'b1;
+    if (s1_valid_r && i_leaf_room[s1_leaf_r]) streaming[s1_leaf_r] = 1'b1;
   end
 
   // beats of a leaf between claim and net
@@ -615,36 +659,117 @@ module mhj_merge_tree_feed
         end else begin
           inflight_r[leaf] <= inflight_r[leaf]
                               + CNT_W'(claim && claim_leaf == leaf_t'(leaf))
-                              - CNT_W'(out_take && buf_leaf_r[out_entry] == leaf_t'(leaf));
+                              - CNT_W'(out_take && out_leaf == leaf_t'(leaf));
         end
       end
     end
   end
 
-  assign o_idle = !s1_valid_r && buf_valid_r == '0;
+  assign o_idle = !rd_valid_r && !s1_valid_r && buf_valid_r == '0;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Blocks held as the fetch and the commits see them, and the last record
+  // each leaf handed to the net. Records of a run are unique and sorted, so
+  // a record handed twice shows up as one that does not increase.
+  logic      [BLOCKS-1:0] held_blocks_r;
+  sort_rec_t [  WAYS-1:0] handed_rec_r;
+  logic      [  WAYS-1:0] handed_any_r;
+  logic      [  WAYS-1:0] handed_end_r;
+  logic                   read_owned;
+  logic                   handout_ok;
+  merge_rec_t [W-1:0]     out_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reset) begin
+      held_blocks_r <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (o_free_valid[port]) held_blocks_r[o_free_block[port]] <= 1'b0;
+      end
+      if (i_issue_valid) held_blocks_r[i_issue_block] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_owned = 1'b1;
+    for (int slot = 0; slot < BEAT_RECS; slot++) begin
+      block_t block;
+      block = block_t'(o_rd_row[slot] >> $clog2(BLOCK_ROWS));
+      if (o_rd_slot_en[slot] && !(held_blocks_r[block] && owner_r[block] == rd_leaf_r
+                                  && filled_r[block])) begin
+        read_owned = 1'b0;
+      end
+    end
+  end
+
+  assign out_beat = o_leaf_rec;
+
+  always_comb begin
+    logic      seen_any;
+    logic      seen_end;
+    sort_rec_t last;
+    handout_ok = 1'b1;
+    seen_any   = handed_any_r[out_leaf];
+    seen_end   = handed_end_r[out_leaf];
+    last       = handed_rec_r[out_leaf];
+    for (int lane = 0; lane < W; lane++) begin
+      if (out_beat[lane].sentinel) begin
+        seen_end = 1'b1;
+      end else begin
+        if (seen_end || (seen_any && out_beat[lane].rec <= last)) handout_ok = 1'b0;
+        seen_any = 1'b1;
+        last     = out_beat[lane].rec;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reset) begin
+      handed_any_r <= '0;
+      handed_end_r <= '0;
+    end else if (out_take) begin
+      for (int lane = 0; lane < W; lane++) begin
+        if (out_beat[lane].sentinel) begin
+          handed_end_r[out_leaf] <= 1'b1;
+        end else begin
+          handed_any_r[out_leaf] <= 1'b1;
+          handed_rec_r[out_leaf] <= out_beat[lane].rec;
+        end
+      end
+    end
+  end
+
   // verilog_format: off
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> read_owned);
+
+  a_handout_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_take |-> handout_ok);
+
+  a_drop_not_in_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_valid |-> !(rd_valid_r && rd_leaf_r == drop_leaf_r));
+
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claim |-> buf_free != '0);
 
   a_claim_head_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim && !sentinel_beat |-> head_filled_r[claim_leaf] && filled_r[head]);
+      claim && !sentinel_beat |-> head_filled_r[claim_leaf] && filled_r[head_r[claim_leaf]]);
 
   a_claim_second_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim && !sentinel_beat && first_pos + 5'(take) > 5'(head_last_r[claim_leaf]) + 5'd1
-      |-> filled_r[second] && head_last_r[claim_leaf] == 4'hF);
+      |-> filled_r[second_r[claim_leaf]] && head_last_r[claim_leaf] == 4'hF);
 
   a_claim_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim |-> 6'(first_pos) + 6'(take) <= 6'd32
-                && ahead_r[claim_leaf] <= AHEAD_W'(unsigned'(12)));
+                && ahead_r[claim_leaf] <= AHEAD_W'(unsigned'(W * INFLIGHT_MAX)));
 
   a_commit_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -653,7 +778,7 @@ module mhj_merge_tree_feed
   a_drop_not_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drop_valid |-> !(claim && claim_leaf == drop_leaf_r)
-                     && !(out_take && buf_leaf_r[out_entry] == drop_leaf_r));
+                     && !(out_take && out_leaf == drop_leaf_r));
 
   a_complete_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

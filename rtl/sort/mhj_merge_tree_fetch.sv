@@ -27,9 +27,9 @@ module mhj_merge_tree_fetch
     input  ctx_t                                     i_ctx,
     input  logic       [           2:0]              i_gen,
     input  page_t                                    i_scratch_base,
-    // block reads
+    // block reads into the tree's request register
     output logic                                     o_req_valid,
-    input  logic                                     i_req_ready,
+    input  logic                                     i_req_free,
     output mem_req_t                                 o_req,
     // next-page lookups
     output logic                                     o_next_valid,
@@ -81,22 +81,28 @@ module mhj_merge_tree_fetch
   logic      [  WAYS-1:0]       needs_next;
   logic      [  WAYS-1:0]       needs_own;
   logic      [  WAYS-1:0]       lend_ok;
+  logic      [  WAYS-1:0][ 4:0] block_take;
   logic                         shared_free;
+  logic      [  WAYS-1:0]       pick_hit_r;
+  logic                         pick_lend_r;
 
-  assign shared_free = shared_used_r < HELD_W'(unsigned'(SHARED));
+  // A lend picked in the last cycle is not yet in the shared count.
+  assign shared_free = shared_used_r + HELD_W'(pick_lend_r) < HELD_W'(unsigned'(SHARED));
 
   always_comb begin
     for (int leaf = 0; leaf < WAYS; leaf++) begin
       logic [4:0] to_window_end;
       to_window_end = 5'd16 - {1'b0, pos_r[leaf][3:0]};
+      block_take[leaf] = (left_r[leaf] < 32'(to_window_end)) ? left_r[leaf][4:0] : to_window_end;
       has_more[leaf] = left_r[leaf] != '0;
       page_blocked[leaf]  = (pos_r[leaf][7:4] == 4'hF) && (left_r[leaf] > 32'(to_window_end))
                             && !next_known_r[leaf];
       needs_next[leaf]    = has_more[leaf] && !next_known_r[leaf] && !lookup_wait_r[leaf]
                             && (left_r[leaf] > 32'(9'd256 - {1'b0, pos_r[leaf]}));
-      needs_own[leaf]     = has_more[leaf] && !page_blocked[leaf] && (held_r[leaf] < HELD_W'(unsigned'(2)));
-      lend_ok[leaf]       = has_more[leaf] && !page_blocked[leaf] && key_known_r[leaf]
-                            && (held_r[leaf] >= HELD_W'(unsigned'(2)));
+      needs_own[leaf]     = has_more[leaf] && !page_blocked[leaf] && !pick_hit_r[leaf]
+                            && (held_r[leaf] < HELD_W'(unsigned'(2)));
+      lend_ok[leaf]       = has_more[leaf] && !page_blocked[leaf] && !pick_hit_r[leaf]
+                            && key_known_r[leaf] && (held_r[leaf] >= HELD_W'(unsigned'(2)));
     end
   end
 
@@ -153,23 +159,37 @@ module mhj_merge_tree_fetch
   assign winner = g_stage[STAGES-1].level_r[0];
 
   // ===========================================================================
-  // Issue choice
+  // Block pick
   // ===========================================================================
 
   // Leaves short of their two own blocks go first, in turn; a shared block
-  // goes to the forecast winner.
+  // goes to the forecast winner. A pick waits in the pick register until the
+  // tree's request register is empty, and the next pick may be made in the
+  // cycle the register moves on. The leaf's fetch state follows a cycle
+  // later from its own bit of the pick, and the leaf is not picked again in
+  // that cycle.
   logic                 own_any;
   leaf_t                own_leaf;
   logic                 own_take;
   logic                 lend_take;
   logic                 issue;
   leaf_t                issue_leaf;
-  logic                 req_free;
-  /* verilator lint_off UNUSEDSIGNAL */  // grant indices suffice, the key is not needed
-  logic      [WAYS-1:0] own_grant;
+  logic                 pick_ok;
+  logic                 pick_valid_r;
+  logic                 pick_move;
+  logic      [WAYS-1:0] issue_hit;
+  /* verilator lint_off UNUSEDSIGNAL */  // the key is not needed past the tournament
   logic      [WAYS-1:0] lookup_grant;
   sort_rec_t            winner_key;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [WAYS-1:0] own_grant;
+  logic      [     4:0] pick_take_r;
+  logic      [     8:0] pick_pos_after_r;
+  page_idx_t            pick_page_r;
+  logic      [     3:0] pick_window_r;
+  logic      [     2:0] pick_first_beat_r;
+  logic      [     2:0] pick_last_beat_r;
+  block_t               pick_block_r;
 
   assign winner_key = winner.key;
 
@@ -185,18 +205,21 @@ module mhj_merge_tree_fetch
       .o_valid    (own_any)
   );
 
-  // A new request waits for the cycle after the port takes the last one, so
-  // the port's ready drives only the request flop and never the leaf state.
-  assign req_free = !o_req_valid;
-  assign own_take = i_run && req_free && own_any;
-  assign lend_take  = i_run && req_free && !own_any && winner.valid && shared_free
-                      && lend_ok[winner.leaf];
-  assign issue = own_take || lend_take;
+  assign pick_move  = pick_valid_r && i_run && i_req_free;
+  assign pick_ok    = i_run && (!pick_valid_r || i_req_free);
+  assign own_take   = pick_ok && own_any;
+  assign lend_take  = pick_ok && !own_any && winner.valid && shared_free && lend_ok[winner.leaf];
+  assign issue      = own_take || lend_take;
   assign issue_leaf = own_take ? own_leaf : winner.leaf;
+
+  always_comb begin
+    issue_hit = '0;
+    if (own_take) issue_hit = own_grant;
+    else if (lend_take) issue_hit[winner.leaf] = 1'b1;
+  end
 
   // block extent of the chosen leaf
   logic [3:0] first_pos;
-  logic [4:0] room;
   logic [4:0] take;
   logic [3:0] last_pos;
   logic [8:0] pos_after;
@@ -205,8 +228,7 @@ module mhj_merge_tree_fetch
 
   always_comb begin
     first_pos  = pos_r[issue_leaf][3:0];
-    room       = 5'd16 - {1'b0, first_pos};
-    take       = (left_r[issue_leaf] < 32'(room)) ? left_r[issue_leaf][4:0] : room;
+    take       = block_take[issue_leaf];
     last_pos   = 4'(5'(first_pos) + take - 5'd1);
     pos_after  = {1'b0, pos_r[issue_leaf]} + 9'(take);
     first_beat = 3'(first_pos >> BEAT_LOG2);
@@ -261,6 +283,9 @@ module mhj_merge_tree_fetch
     return (held > HELD_W'(unsigned'(2))) ? held - HELD_W'(unsigned'(2)) : '0;
   endfunction
 
+  // A pick is counted in the cycle after it, with the frees of that cycle.
+  logic  pick_update_r;
+  leaf_t pick_leaf_r;
   held_t issue_old;
   held_t issue_new;
   held_t free_old;
@@ -268,19 +293,19 @@ module mhj_merge_tree_fetch
   held_t shared_nxt;
 
   always_comb begin
-    issue_old = held_r[issue_leaf];
+    issue_old = held_r[pick_leaf_r];
     free_old  = held_r[i_free_leaf];
-    issue_new = issue_old + HELD_W'(issue);
+    issue_new = issue_old + HELD_W'(pick_update_r);
     free_new  = free_old - HELD_W'(push_count);
-    if (issue && push_count != '0 && issue_leaf == i_free_leaf) begin
+    if (pick_update_r && push_count != '0 && pick_leaf_r == i_free_leaf) begin
       issue_new = issue_old + 1'b1 - HELD_W'(push_count);
       free_new  = issue_new;
     end
     shared_nxt = shared_used_r;
-    if (issue && push_count != '0 && issue_leaf == i_free_leaf) begin
+    if (pick_update_r && push_count != '0 && pick_leaf_r == i_free_leaf) begin
       shared_nxt = shared_used_r + over_two(issue_new) - over_two(issue_old);
     end else begin
-      if (issue) shared_nxt = shared_nxt + over_two(issue_new) - over_two(issue_old);
+      if (pick_update_r) shared_nxt = shared_nxt + over_two(issue_new) - over_two(issue_old);
       if (push_count != '0) shared_nxt = shared_nxt + over_two(free_new) - over_two(free_old);
     end
   end
@@ -365,18 +390,20 @@ module mhj_merge_tree_fetch
         next_page_r[lookup_leaf_r]   <= i_next_resp_page;
       end
 
-      if (issue) begin
-        left_r[issue_leaf] <= left_r[issue_leaf] - 32'(take);
-        if (pos_after[8]) begin
-          page_r[issue_leaf]       <= next_page_r[issue_leaf];
-          pos_r[issue_leaf]        <= '0;
-          next_known_r[issue_leaf] <= 1'b0;
-        end else begin
-          pos_r[issue_leaf] <= pos_after[7:0];
+      for (int leaf = 0; leaf < WAYS; leaf++) begin
+        if (pick_hit_r[leaf]) begin
+          left_r[leaf] <= left_r[leaf] - 32'(pick_take_r);
+          if (pick_pos_after_r[8]) begin
+            page_r[leaf]       <= next_page_r[leaf];
+            pos_r[leaf]        <= '0;
+            next_known_r[leaf] <= 1'b0;
+          end else begin
+            pos_r[leaf] <= pick_pos_after_r[7:0];
+          end
         end
       end
 
-      if (issue) held_r[issue_leaf] <= issue_new;
+      if (pick_update_r) held_r[pick_leaf_r] <= issue_new;
       if (push_count != '0) held_r[i_free_leaf] <= free_new;
       shared_used_r <= shared_nxt;
 
@@ -393,38 +420,54 @@ module mhj_merge_tree_fetch
   end
 
   // ===========================================================================
-  // Read request and block event
+  // Pick register, request and block event
   // ===========================================================================
 
-  // A request already offered stays until the port takes it, even after a
-  // kill, because the port's handshake does not allow it to be withdrawn.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_req_valid <= 1'b0;
-    end else if (issue) begin
-      o_req_valid <= 1'b1;
-    end else if (i_req_ready) begin
-      o_req_valid <= 1'b0;
+    if (!i_rst_n || i_reset) begin
+      pick_valid_r  <= 1'b0;
+      pick_update_r <= 1'b0;
+      pick_hit_r    <= '0;
+      pick_lend_r   <= 1'b0;
+    end else begin
+      if (issue) pick_valid_r <= 1'b1;
+      else if (pick_move) pick_valid_r <= 1'b0;
+      pick_update_r <= issue;
+      pick_hit_r    <= issue_hit;
+      pick_lend_r   <= lend_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      o_req.addr <= page_addr(
-          i_scratch_base, page_r[issue_leaf]
-      ) + addr_t'({pos_r[issue_leaf][7:4], 8'd0}) +
-          addr_t'(32'(first_beat) * unsigned'(BEAT_BYTES));
-      o_req.len <= MEM_LEN_W'(last_beat - first_beat);
-      o_req.tag <= i_tag;
-      o_req.ctx <= i_ctx;
-      o_req.host <= 1'b0;
-      o_req.scratch <= 1'b1;
-      o_req.user <= {i_gen, 1'b0, 1'b0, 8'(alloc_block), first_beat};
+      pick_leaf_r       <= issue_leaf;
+      pick_take_r       <= take;
+      pick_pos_after_r  <= pos_after;
+      pick_page_r       <= page_r[issue_leaf];
+      pick_window_r     <= pos_r[issue_leaf][7:4];
+      pick_first_beat_r <= first_beat;
+      pick_last_beat_r  <= last_beat;
+      pick_block_r      <= alloc_block;
     end
   end
 
-  // The block event leaves with the request, a cycle after the issue, so the
-  // feed's list update starts from flops. Its data comes back later still.
+  // The request is built from the pick register as the tree's request
+  // register takes it.
+  assign o_req_valid = pick_valid_r && i_run;
+
+  always_comb begin
+    o_req.addr = page_addr(i_scratch_base, pick_page_r) + addr_t'({pick_window_r, 8'd0})
+                 + addr_t'(32'(pick_first_beat_r) * unsigned'(BEAT_BYTES));
+    o_req.len = MEM_LEN_W'(pick_last_beat_r - pick_first_beat_r);
+    o_req.tag = i_tag;
+    o_req.ctx = i_ctx;
+    o_req.host = 1'b0;
+    o_req.scratch = 1'b1;
+    o_req.user = {i_gen, 1'b0, 1'b0, 8'(pick_block_r), pick_first_beat_r};
+  end
+
+  // The block event leaves in the cycle after the pick, so the feed's list
+  // update starts from flops. Its data comes back later still.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_reset) o_issue_valid <= 1'b0;
     else o_issue_valid <= issue;
@@ -439,7 +482,7 @@ module mhj_merge_tree_fetch
     end
   end
 
-  assign o_idle           = !lookup_busy_r && !o_req_valid;
+  assign o_idle = !lookup_busy_r && !pick_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -450,6 +493,14 @@ module mhj_merge_tree_fetch
   a_alloc_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> o_free_count != '0);
 
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pick_hit_r) && (pick_update_r == (pick_hit_r != '0))
+      && (!pick_update_r || pick_hit_r[pick_leaf_r]));
+
+  a_pick_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !pick_hit_r[issue_leaf]);
+
   a_shared_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_used_r <= HELD_W'(unsigned'(SHARED)));
 
@@ -459,15 +510,15 @@ module mhj_merge_tree_fetch
 
   a_free_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push_count != '0 |-> held_r[i_free_leaf] + HELD_W'(issue && issue_leaf == i_free_leaf)
+      push_count != '0 |-> held_r[i_free_leaf] + HELD_W'(pick_update_r && pick_leaf_r == i_free_leaf)
                             >= HELD_W'(push_count));
 
   a_ring_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count <= (BLOCK_W + 1)'(unsigned'(BLOCKS)));
 
-  a_req_stable :
+  a_pick_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_reset)
-      o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
+      pick_valid_r && !pick_move |=> pick_valid_r && $stable(pick_page_r) && $stable(pick_block_r));
   // verilog_format: on
 `endif
 

@@ -1274,8 +1274,8 @@ module mhj_top
   // merge feed buffer places
   a_idle_feed_places :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      engine_idle |-> u_merge_tree.u_feed.buf_valid_r == '0 && !u_merge_tree.u_feed.s1_valid_r &&
-      u_merge_tree.u_feed.inflight_r == '0);
+      engine_idle |-> u_merge_tree.u_feed.buf_valid_r == '0 && !u_merge_tree.u_feed.rd_valid_r &&
+      !u_merge_tree.u_feed.s1_valid_r && u_merge_tree.u_feed.inflight_r == '0);
 
   // Every job the scheduler holds has an entry of its context still waiting
   // for its completion, except in the few cycles a shadow whose fetch failed

@@ -431,6 +431,7 @@ module tb_mhj_merge_tree
   end
 
   int out_ready_percent = 100;
+  int stage_ready[] = '{30, 50, 70, 90};
 
   // ===========================================================================
   // Rate monitors
@@ -448,6 +449,13 @@ module tb_mhj_merge_tree
   int mon_dropped;
   int mon_pending_sum;
   int mon_cycles;
+  // cases around the claim register: the same leaf claimed in consecutive
+  // cycles, a drop of read data, a block given back while its leaf's claim
+  // waits to be read, and read data taken straight from the pool
+  int mon_claim_again;
+  int mon_read_drops;
+  int mon_free_under_read;
+  int mon_bypass;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.run) begin
@@ -461,6 +469,13 @@ module tb_mhj_merge_tree
       if (!u_dut.u_feed.claim && u_dut.leaf_ready != '0) mon_ready_idle++;
       if (u_dut.u_fetch.issue) mon_issues++;
       if (u_dut.u_fetch.lend_take) mon_lends++;
+      if (u_dut.u_feed.claim && u_dut.u_feed.rd_valid_r
+          && u_dut.u_feed.claim_leaf == u_dut.u_feed.rd_leaf_r)
+        mon_claim_again++;
+      if (u_dut.u_feed.s1_drop) mon_read_drops++;
+      if (u_dut.u_feed.o_rd_en && u_dut.free_valid[0] && u_dut.free_leaf == u_dut.u_feed.rd_leaf_r)
+        mon_free_under_read++;
+      if (u_dut.u_feed.s1_take) mon_bypass++;
       if (u_dut.u_feed.drop_valid) begin
         mon_drops++;
         mon_dropped += $countones(u_dut.u_feed.drop_mask) + int'(u_dut.u_feed.s1_drop);
@@ -557,7 +572,7 @@ module tb_mhj_merge_tree
     end else begin
       if (u_dut.group_reset) clear_cycle <= cycle;
       if (int'(u_dut.state_r) == 2 && u_dut.list_beats_r == u_dut.list_beats
-          && !u_dut.list_req_valid_r && u_dut.net_clearing)
+          && !u_dut.rd_req_valid_r && u_dut.net_clearing)
         clear_waits++;
       if (clear_cycle >= 0 && cycle > clear_cycle && cycle <= clear_cycle + LEVELS
           && (u_dut.leaf_valid & u_dut.leaf_ready) != '0) begin
@@ -582,6 +597,8 @@ module tb_mhj_merge_tree
         mon_fill_pause, mon_ready_idle, mon_issues, mon_lends,
         real'(mon_pending_sum) / real'(mon_cycles + 1));
     $display("drops %0d, beats dropped %0d", mon_drops, mon_dropped);
+    $display("claims again %0d, read data dropped %0d, frees under a read %0d, bypassed beats %0d",
+             mon_claim_again, mon_read_drops, mon_free_under_read, mon_bypass);
   endfunction
 
   // ===========================================================================
@@ -751,6 +768,28 @@ module tb_mhj_merge_tree
         ready_percent     = 50;
         run_job(WAYS + 7, 0, 400, KEYS_FEW);
         run_job(WAYS, 0, 400, KEYS_EQUAL);
+      end
+      "claim_stage": begin
+        // Output and port backpressure make leaves block with beats in
+        // flight and claim the same leaf in consecutive cycles, and commits
+        // give blocks back while a claim waits to be read. The checker and
+        // the feed's assertions catch a record handed twice or a read of a
+        // block given back. A drop of read data needs a leaf that streams
+        // with a buffered beat and is passed over twice, and is only
+        // reported.
+        ready_percent = 50;
+        foreach (stage_ready[index]) begin
+          out_ready_percent = stage_ready[index];
+          run_job(WAYS + 5, 0, 300, KEYS_FEW);
+          run_job(WAYS, 0, 400, KEYS_EQUAL);
+          run_job(WAYS, 20, 200, KEYS_RANDOM);
+          run_job(WAYS, 0, 60, KEYS_SKEW_LOW);
+        end
+        print_monitors();
+        if (mon_claim_again == 0 || mon_free_under_read == 0 || mon_bypass == 0) begin
+          $display("a case around the claim register was not reached");
+          errors++;
+        end
       end
       "kill":      kill_test();
       "two_groups": begin

@@ -154,14 +154,13 @@ module mhj_merge_tree
   logic       [ENTRY_BEAT-1:0]             init_valid;
   logic       [ENTRY_BEAT-1:0][LEAF_W-1:0] init_leaf;
   run_entry_t [ENTRY_BEAT-1:0]             init_entry;
-  logic       [          31:0]             init_sum;
+  logic       [ENTRY_BEAT-1:0][      31:0] init_count;
 
   assign beat_ours = i_rd_valid && i_rd_user[15:13] == gen_r && busy && state_r != S_FLUSH;
   assign list_beat = beat_ours && i_rd_user[12];
   assign data_beat = beat_ours && !i_rd_user[12];
 
   always_comb begin
-    init_sum = '0;
     for (int entry = 0; entry < ENTRY_BEAT; entry++) begin
       logic [31:0] index;
       index = 32'(i_rd_user[3+:CHUNK_W]) * unsigned'(CHUNK_ENTRIES) + 32'(i_rd_beat) * unsigned'(ENTRY_BEAT)
@@ -169,8 +168,44 @@ module mhj_merge_tree
       init_leaf[entry] = LEAF_W'(index);
       init_entry[entry] = run_entry_unpack(i_rd_data[entry*8*RUN_ENTRY_BYTES+:8*RUN_ENTRY_BYTES]);
       init_valid[entry] = list_beat && state_r == S_LIST && index < group_runs_r;
-      if (init_valid[entry]) init_sum = init_sum + init_entry[entry].count;
+      init_count[entry] = init_valid[entry] ? init_entry[entry].count : '0;
     end
+  end
+
+  // The record counts of a list beat are summed over two registered stages
+  // and then added to the group total, so a memory beat reaches no adder
+  // chain. The group runs only after the last sum has landed.
+  logic                                  count_valid_r;
+  logic [  ENTRY_BEAT-1:0][31:0]         count_r;
+  logic [ENTRY_BEAT/2-1:0][31:0]         pair_sum;
+  logic [            31:0]               beat_sum;
+  logic                                  sum_valid_r;
+  logic [            31:0]               sum_r;
+  logic                                  count_busy;
+
+  assign count_busy = count_valid_r || sum_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= 1'b0;
+      sum_valid_r   <= 1'b0;
+    end else begin
+      count_valid_r <= list_beat && state_r == S_LIST;
+      sum_valid_r   <= count_valid_r;
+    end
+  end
+
+  always_comb begin
+    beat_sum = '0;
+    for (int pair = 0; pair < ENTRY_BEAT / 2; pair++) begin
+      pair_sum[pair] = count_r[2*pair] + count_r[2*pair+1];
+      beat_sum       = beat_sum + pair_sum[pair];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    count_r <= init_count;
+    sum_r   <= beat_sum;
   end
 
   // ===========================================================================
@@ -254,9 +289,10 @@ module mhj_merge_tree
             if (list_load) chunk_r <= chunk_r + 1'b1;
             if (list_beat) begin
               list_beats_r  <= list_beats_r + 7'd1;
-              group_total_r <= group_total_r + init_sum;
             end
-            if (list_beats_r == list_beats && !rd_req_valid_r && !net_clearing) state_r <= S_RUN;
+            if (list_beats_r == list_beats && !rd_req_valid_r && !net_clearing && !count_busy) begin
+              state_r <= S_RUN;
+            end
           end
 
           S_RUN: begin
@@ -297,6 +333,7 @@ module mhj_merge_tree
       end
 
       if (root_push) out_count_r <= out_count_r + 32'(root_count);
+      if (sum_valid_r && state_r == S_LIST) group_total_r <= group_total_r + sum_r;
     end
   end
 

@@ -195,11 +195,9 @@ module mhj_merge_tree_feed
     end
   end
 
-  logic claim;
-  leaf_t claim_leaf;
-  /* verilator lint_off UNUSEDSIGNAL */  // the grant index names the leaf
+  logic            claim;
+  leaf_t           claim_leaf;
   logic [WAYS-1:0] claim_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mhj_rr_arb #(
       .N(WAYS)
@@ -217,14 +215,27 @@ module mhj_merge_tree_feed
   // Claim of the chosen leaf
   // ===========================================================================
 
+  // The claimed leaf's fields are picked with the one-hot grant, an AND-OR a
+  // field bit, because the grant index would drive every bit of a 64-way mux.
   logic         sentinel_beat;
   logic   [2:0] take;
   logic   [4:0] first_pos;
+  block_t       claim_head;
+  block_t       claim_second;
 
   always_comb begin
-    first_pos     = start[claim_leaf];
-    sentinel_beat = ahead_left_r[claim_leaf] == '0;
-    take          = need[claim_leaf];
+    first_pos     = '0;
+    sentinel_beat = 1'b0;
+    take          = '0;
+    claim_head    = '0;
+    claim_second  = '0;
+    for (int leaf = 0; leaf < WAYS; leaf++) begin
+      first_pos     = first_pos | (start[leaf] & {5{claim_grant[leaf]}});
+      sentinel_beat = sentinel_beat | (ahead_left_r[leaf] == '0 && claim_grant[leaf]);
+      take          = take | (need[leaf] & {3{claim_grant[leaf]}});
+      claim_head    = claim_head | (head_r[leaf] & {BLOCK_W{claim_grant[leaf]}});
+      claim_second  = claim_second | (second_r[leaf] & {BLOCK_W{claim_grant[leaf]}});
+    end
   end
 
   // The claim is registered with the blocks it reads, so the pool read of the
@@ -245,8 +256,8 @@ module mhj_merge_tree_feed
   always_ff @(posedge i_clk) begin
     if (claim) begin
       rd_leaf_r     <= claim_leaf;
-      rd_head_r     <= head_r[claim_leaf];
-      rd_second_r   <= second_r[claim_leaf];
+      rd_head_r     <= claim_head;
+      rd_second_r   <= claim_second;
       rd_pos_r      <= first_pos;
       rd_take_r     <= take;
       rd_sentinel_r <= sentinel_beat;
@@ -380,12 +391,14 @@ module mhj_merge_tree_feed
           ahead_r[leaf] <= '0;
         end else begin
           ahead_r[leaf] <= ahead_r[leaf]
-              + ((claim && claim_leaf == leaf_t'(leaf)) ? AHEAD_W'(take) : '0)
+              + (claim_grant[leaf] ? AHEAD_W'(need[leaf]) : '0)
               - ((commit && commit_leaf_r == leaf_t'(leaf)) ? AHEAD_W'(commit_take_r) : '0);
         end
       end
 
-      if (claim) ahead_left_r[claim_leaf] <= ahead_left_r[claim_leaf] - 32'(take);
+      for (int leaf = 0; leaf < WAYS; leaf++) begin
+        if (claim_grant[leaf]) ahead_left_r[leaf] <= ahead_left_r[leaf] - 32'(need[leaf]);
+      end
       if (drop_valid) ahead_left_r[drop_leaf_r] <= drop_left;
 
       // commit first, then the append sees the shortened list
@@ -658,7 +671,7 @@ module mhj_merge_tree_feed
           inflight_r[leaf] <= '0;
         end else begin
           inflight_r[leaf] <= inflight_r[leaf]
-                              + CNT_W'(claim && claim_leaf == leaf_t'(leaf))
+                              + CNT_W'(claim_grant[leaf])
                               - CNT_W'(out_take && out_leaf == leaf_t'(leaf));
         end
       end

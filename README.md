@@ -90,6 +90,7 @@ Yosys 0.69 with `read_slang` on the path.
 | `make synth` | Synthesizes the large build with the ASAP7 flow (`syn/`), a run a unit, and times the joined netlist at the slow corner |
 | `make pnr` | Lays out units of the small build one at a time with the ASAP7 flow and checks each routed result (`UNIT=<module>` for one), outside CI |
 | `make gate` | Runs a routed unit netlist from unknown state in Icarus (`UNIT=`, the result multiplexer by default), outside CI |
+| `make gate_top` | Runs a small-build top-level test with unit netlists in place of their RTL (`GATE_UNITS=`, `GATE_TEST=`), outside CI |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |
 
 The test lists and the tests only in `make regress` are given in the test
@@ -511,8 +512,8 @@ from the flow's synthesis of the unit alone at the small build.
 | Host interface (`mhj_host_if`) | 27,156 | Queued |
 | Run writer (`mhj_run_writer`) | 22,816 | Queued |
 | Result writer (`mhj_result_writer`) | 31,662 | Queued |
-| Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
-| Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. Its submodules are to be laid out one by one, not started |
+| Scheduler (`mhj_sched`) | 43,040 | Past 40,000 cells. Its grant, issue, loader, sequencer, partition and sort stages and partition lock are queued, each alone with the parameters the scheduler gives it (sequencer and partition stage of slot 0) |
+| Partitioner (`mhj_partitioner`) | 62,466 | Past 40,000 cells. Its page and buffer stages are queued, each alone. Its two input and write queues and its own logic are not laid out |
 | Run generator (`mhj_run_gen`) | 131,967 | Past 40,000 cells and has no submodule. Its other parameter sets the compare levels a pipeline stage, which would change the design the top uses |
 | Memory port (`mhj_mem_port`) | not synthesized | 184,530 cells at the large build (`syn/run_synth.sh`) |
 | Column reader (`mhj_col_reader`) | not synthesized | 174,289 cells at the large build (`syn/run_synth.sh`) |
@@ -539,8 +540,26 @@ The gate-level runs are listed in the following table.
 | Hash table beat arbiter | 50 idle cycles, then 600 cycles of random inputs | control outputs known | passed | `make gate UNIT=mhj_ht_beat_arb` |
 | Page allocator (netlist of the run above with one hold failure) | 50 idle cycles, then 600 cycles of random inputs | control outputs known | passed | `make gate UNIT=mhj_page_alloc` |
 
-The top-level test on a synthesized netlist, which sign-off also asks for,
-is not run yet.
+`make gate_top` (`dv/gate/run_gate_top.sh`) runs one top-level test of the
+small build (`smoke` by default, `GATE_TEST=` for another of
+`dv/top/tests_small.txt`) in Verilator with unit netlists in place of their
+RTL. A unit takes its routed netlist from `make pnr` where there is one, or
+else one synthesized at the small build by `syn/run_synth.sh`. The netlist is
+flattened by Yosys, and the unit's RTL header is wrapped around it
+(`dv/gate/netlist_wrapper.py`), packing each unpacked array port into the
+vector synthesis made of it, element 0 in the top bits. Cell models are
+written from the functions in the ASAP7 Liberty files, because Verilator does
+not read the PDK's primitive tables. Flip-flops start from random values.
+
+The whole small build's netlist is not used. The testbench's checks and the
+engine's own assertions read signals inside the memory port, scheduler,
+column reader, key normalizer and its queues, hash table, partitioner,
+partition reader, run writer, merge tree, result writer and host interface
+by hierarchical name, and a netlist no longer has them. The test therefore
+replaces the units that nothing reaches into: the run generator (131,967
+cells, synthesized), the page allocator, the reconfiguration and abort
+controller, the beat arbiter and the result multiplexer (routed). Its build
+was started but has not finished at this revision, so no result is given.
 
 ## Known issues
 
@@ -831,10 +850,12 @@ test runner reports without failing the run.
   listed in `dv/known_failures.txt`. The first is written on a run of zero
   records, which a sort of zero records never makes, and must be rewritten on
   the job's end.
-- The layout (`make pnr`) is finished for three units (see Layout), and the
+- The layout (`make pnr`) is finished for four units (see Layout), and the
+  page allocator fails hold by 0.8 ps at the fast corner on one path. The
   other units of the small build are queued or not laid out, each with its
-  reason in the Layout section. The top-level test on a synthesized netlist
-  is not run.
+  reason in the Layout section. The top-level test on netlists (`make
+  gate_top`) has not finished, and it replaces only the five units that no
+  testbench check or engine assertion reaches into by hierarchical name.
 - The fakeram Liberty files have one corner, so macro paths are timed alike
   at both corners.
 - Verilator 5.052 counts 0 for a case item ending in `return` inside a

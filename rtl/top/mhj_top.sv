@@ -257,7 +257,6 @@ module mhj_top
 
   logic                ht_in_valid;
   logic                ht_in_ready;
-  logic [SLOTS-1:0]    ht_slot_open;
   beat_hdr_t           ht_in_hdr;
   norm_lane_t          ht_in_lane  [LANES];
 
@@ -706,9 +705,6 @@ module mhj_top
       .i_slot_state(slot_state),
       .o_slot_idle (queue_idle[DEST_TABLE])
   );
-
-  // The table takes a beat of any slot until it drives its own vector.
-  assign ht_slot_open = '1;
 
   for (genvar dest = int'(DEST_PART); dest < NUM_DESTS; dest++) begin : g_dest_queue
     mhj_key_norm_queue #(

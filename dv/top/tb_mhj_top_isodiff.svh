@@ -121,14 +121,14 @@
 
   function automatic string isodiff_trace_line();
     string line;
-    line = $sformatf("%0d pk=%0d/%0d sr=%h is=%0d%0d cr=%0d,%0d,%0d ht=%0d%0d/%0d rm=%0d dv=%b",
+    line = $sformatf("%0d pk=%0d/%0d sr=%h is=%0d%0d cr=%h,%h,%h ht=%0d%0d/%0d rm=%0d dv=%b",
                      isodiff_now(), u_dut.u_col_reader.pick, u_dut.u_col_reader.pick_slot,
                      u_dut.u_col_reader.u_assembler.slot_ready,
                      u_dut.u_col_reader.u_assembler.issue_valid_r,
                      u_dut.u_col_reader.issue_stall,
-                     u_dut.u_col_reader.u_assembler.credit_r[0],
-                     u_dut.u_col_reader.u_assembler.credit_r[1],
-                     u_dut.u_col_reader.u_assembler.credit_r[2], u_dut.ht_in_valid,
+                     u_dut.u_col_reader.u_assembler.credit_ok[0],
+                     u_dut.u_col_reader.u_assembler.credit_ok[1],
+                     u_dut.u_col_reader.u_assembler.credit_ok[2], u_dut.ht_in_valid,
                      u_dut.ht_in_ready, u_dut.ht_in_hdr.tag.slot, u_dut.u_hash_table.room,
                      u_dut.dest_valid);
     line = {line, $sformatf(" rq=%b/%b wq=%b/%b wd=%b/%b", u_dut.rd_req_valid, u_dut.rd_req_ready,

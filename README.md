@@ -859,11 +859,15 @@ test runner reports without failing the run.
   job-end controller unit suites on both builds, with the hash table tests
   `iso_sweep` (another slot waits at most 3 cycles through a wrapping sweep,
   228 without the wait) and `iso_walks`. In the CI list of the top level it
-  broke `ring_fault` on the large build. After the completion-outside-window
-  fault and the context's restart, an unexpected completion (cookie 0,
-  status OK, 0 rows, index 0) arrived about 267,000 cycles later. The cause
-  was not found, so the change is not in this revision, and the sweep and
-  walk faults below remain.
+  broke `ring_fault` on the large build with an unexpected completion
+  (cookie 0, status OK, 0 rows, index 0) after the completion-outside-window
+  fault. The stop came at cycle 29,630, within three cycles of the test writing
+  RING_LOG2 to restart the context (the 296,295 in the message is simulation
+  time, 10 units a cycle), and no completion write was issued. The
+  testbench's collector had read CQ_TAIL of the old ring and compared it with
+  its own count, already set back to 0. The collectors now read CQ_TAIL again
+  when the ring was reset during the read. The change itself is not in this
+  revision, so the sweep and walk faults below remain.
 - One context's chain walks can close the hash table's input to every slot.
   A walk of 64 probes down a chain of 2,000 equal keys fills the chain
   engine's 64 entries, and its later walks wait in the table's walk queues,

@@ -4,11 +4,12 @@
 # =============================================================================
 # usage: [MUTANTS="M01 M02"] run_mutants.sh [--suite | --find]
 # Each row names one test, variant/test, that kills it. Only that variant is
-# built, with FAST_BUILD=1, and only that test is run; the test must pass on
-# the unmodified tree, and a missing result is made first. Without any C++
-# optimization a fault that hangs a test reaches the wall-clock limit, which
-# is no kill, before the cycle watchdog. A row whose test no longer kills it,
-# or that names none, fails the run. A row named "-" survives and must be
+# built and only that test is run; the test must pass on the unmodified tree,
+# and a missing result is made first. A copy is built with the FAST_BUILD and
+# COVERAGE settings of the run, FAST_BUILD=1 by default. Under CI these are
+# the test phase's, so the compiler cache holds every object of the copy but
+# the few its fault changes. A row whose test no longer kills it, or that
+# names none, fails the run. A row named "-" survives and must be
 # waived in waivers.tsv (two rows at most) or proved equivalent: a proof
 # recorded in proved.tsv for the same file and row hashes stands, otherwise
 # equiv.sh proves it again. --suite runs every row against its whole suite,
@@ -79,7 +80,7 @@ PY
 
 # the test runner's output in the copy
 tests_in_copy() {
-  (cd "$1" && VARIANTS="$2" TESTS="$3" JOBS=2 FAST_BUILD=1 COVERAGE=0 \
+  (cd "$1" && VARIANTS="$2" TESTS="$3" JOBS=2 FAST_BUILD=${FAST_BUILD:-1} COVERAGE=${COVERAGE:-0} \
     BUILD_DIR=build/test dv/run_tests.sh 2>&1)
 }
 

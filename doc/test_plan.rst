@@ -569,9 +569,9 @@ on either build.
    * - ``c_status_quota``, ``c_status_scratch_size``
      - ``sort_sizes``
    * - ``c_commit_doorbell_race``
-     - None. ``commit_race_mixed`` rings context 0's doorbells at random
-       gaps that are not aimed at its commits, and its run on the small
-       build with coverage hit the point 0 times (known issues)
+     - ``iso_commit`` (small build). ``commit_race_mixed`` rings context 0's
+       doorbells at random gaps that are not aimed at its commits, and hit
+       the point in no run so far
 
 The table is drawn from what each test drives, not from a run of this list.
 The line and branch figures rest on the unit suites, which all run in CI and

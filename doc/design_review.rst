@@ -291,11 +291,14 @@ findings are listed below.
        with 2 jobs. Longer variants are marked for ``make regress`` (test
        plan, section 4). Each build variant's tests start when its own build
        ends, and unit testbenches with short tests are built without C++
-       optimization. A
-       mutant runs against the tests that kill it, and a recorded
-       equivalence proof is run again only when its file or row changes
-     - ``.ci/run`` timed on a clean clone with 8 jobs and with 2 jobs, not
-       yet timed on the present CI list (README, Continuous integration)
+       optimization. A mutant row builds one unit variant and runs the one
+       test that kills it, and copies of the same variant share their
+       unchanged objects through the compiler cache. A recorded equivalence
+       proof is run again only when its file or row changes
+     - ``.ci/run`` timed on a clean clone with 8 jobs and with 2 jobs. Not
+       yet timed on the present CI list. The estimate from the CPU seconds
+       that the test runner and mutant runner record is in the README
+       (Continuous integration)
    * - R4-6
      - A generation bump that wraps a bank starts a sweep of 256 cycles
        while the owner's lookups still enter the dispatch window. They fill

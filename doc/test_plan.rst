@@ -276,6 +276,15 @@ fails it when one bit of one stage stays raised for more than 32 cycles in a
 row. Both are on in every top-level test, so every test that runs two
 contexts checks isolation too.
 
+The page allocator's unit testbench checks its ``pages`` and ``list`` bits
+in every test. A release holds for its pick, three splices and its finish,
+and a list return for its pick, one splice and its finish (architecture,
+section 13.2), each span ending with the operation's done pulse. In those
+cycles the bit must be raised exactly while a draw of another slot or a
+next-page lookup waits, and outside them it must stay low. The unit test
+``holds`` drives each operation with another slot's draw waiting through all
+of it, with only the slot's own draw waiting, and alone.
+
 The results printed by each isolation test are listed in the following
 table.
 

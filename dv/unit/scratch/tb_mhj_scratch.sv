@@ -564,11 +564,11 @@ module tb_mhj_scratch
     bit waits;
   } hold_sample_t;
 
-  hold_sample_t hold_history  [SLOTS][$];
-  int           pages_raised  [SLOTS];
-  int           list_raised   [SLOTS];
-  int           last_pages_run[SLOTS];
-  int           last_list_run [SLOTS];
+  hold_sample_t hold_history      [SLOTS] [$];
+  int           pages_raised      [SLOTS];
+  int           list_raised       [SLOTS];
+  int           last_pages_run    [SLOTS];
+  int           last_list_run     [SLOTS];
   int           longest_pages = 0;
   int           longest_list = 0;
   longint       hold_cycles = 0;
@@ -620,17 +620,27 @@ module tb_mhj_scratch
     end
     if (is_release) begin
       if (pages_raised[slot] != raised)
-        $fatal(1, "slot %0d pages hold raised %0d cycles, %0d of them before its release ran",
-               slot, pages_raised[slot], pages_raised[slot] - raised);
+        $fatal(
+            1,
+            "slot %0d pages hold raised %0d cycles, %0d of them before its release ran",
+            slot,
+            pages_raised[slot],
+            pages_raised[slot] - raised
+        );
       last_pages_run[slot] = raised;
-      pages_raised[slot] = 0;
+      pages_raised[slot]   = 0;
       if (raised > longest_pages) longest_pages = raised;
     end else begin
       if (list_raised[slot] != raised)
-        $fatal(1, "slot %0d list hold raised %0d cycles, %0d of them before its list return ran",
-               slot, list_raised[slot], list_raised[slot] - raised);
+        $fatal(
+            1,
+            "slot %0d list hold raised %0d cycles, %0d of them before its list return ran",
+            slot,
+            list_raised[slot],
+            list_raised[slot] - raised
+        );
       last_list_run[slot] = raised;
-      list_raised[slot] = 0;
+      list_raised[slot]   = 0;
       if (raised > longest_list) longest_list = raised;
     end
   endtask
@@ -642,7 +652,8 @@ module tb_mhj_scratch
       others       = hold[slot];
       others.pages = 1'b0;
       others.list  = 1'b0;
-      if (others != '0) $fatal(1, "slot %0d hold bits %b that the allocator never drives", slot, hold[slot]);
+      if (others != '0)
+        $fatal(1, "slot %0d hold bits %b that the allocator never drives", slot, hold[slot]);
       if (hold[slot].pages && !releasing[slot])
         $fatal(1, "slot %0d pages hold raised without a release", slot);
       if (hold[slot].list && !freeing[slot])
@@ -1038,8 +1049,12 @@ module tb_mhj_scratch
     draw_behind(2, 1, 0);
     wait_idle();
     if (last_list_run[0] != LIST_SPAN)
-      $fatal(1, "list hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
-             last_list_run[0], LIST_SPAN);
+      $fatal(
+          1,
+          "list hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
+          last_list_run[0],
+          LIST_SPAN
+      );
 
     // list return of slot 0 with only its own draw waiting
     list_free_one(0, 2);
@@ -1059,8 +1074,12 @@ module tb_mhj_scratch
     draw_behind(1, 1, 2);
     wait_idle();
     if (last_pages_run[0] != RELEASE_SPAN)
-      $fatal(1, "pages hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
-             last_pages_run[0], RELEASE_SPAN);
+      $fatal(
+          1,
+          "pages hold of slot 0 raised %0d cycles with slot 1 waiting, expected %0d",
+          last_pages_run[0],
+          RELEASE_SPAN
+      );
 
     // release of slot 1 alone
     release_one(1);
@@ -1141,8 +1160,14 @@ module tb_mhj_scratch
         test_holds();
         test_random(20000);
         if (longest_pages != RELEASE_SPAN || longest_list != LIST_SPAN)
-          $fatal(1, "longest holds %0d and %0d cycles, bounds %0d and %0d", longest_pages,
-                 longest_list, RELEASE_SPAN, LIST_SPAN);
+          $fatal(
+              1,
+              "longest holds %0d and %0d cycles, bounds %0d and %0d",
+              longest_pages,
+              longest_list,
+              RELEASE_SPAN,
+              LIST_SPAN
+          );
       end
       "reset": begin
         for (int round = 0; round < 5; round++) begin

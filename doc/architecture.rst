@@ -202,7 +202,18 @@ resources while its context's completion ring is full. The entries of a
 context form a queue in grant order, which is ring order, and the completion
 writer serves only its head. A job whose descriptor fetch fails gives its entry
 back when the fetch ends. It is always the youngest entry of its context,
-because a context has at most one job being fetched.
+because a context has at most one job being fetched. STATUS.BUSY is taken
+from the entries alone, so it falls in the cycle after a failed fetch gives
+its entry back, although the job still leaves its shadow over the next
+cycles.
+
+A ring fault frees no entry by itself. A granted job whose fetch is checked
+after the fault gets an error descriptor without a read and gives its entry
+back, and a job already loaded runs and fills its entry. The writer selects
+no entry of a faulted context, and a selection made before the fault is
+withdrawn unless its write has already been requested from the memory port.
+Filled entries are therefore held until the host enables the context again
+and are then written in ring order to the ring as configured at that time.
 
 The host writes a window in four registers that are staged in the host
 interface. A write of the last one moves all four to the live window in one
@@ -333,6 +344,58 @@ offered when its job ended stays offered until the destination takes it,
 because a valid is never withdrawn, and the destination drops it by its
 epoch. Every count is full whenever the engine is idle.
 
+The hash table takes the beats of every slot through one input, fed by the
+beat arbiter (``mhj_ht_beat_arb``) from the key normalizer's queue and the
+partition reader. A probe that enters the table must hold a walk place of its
+slot (section 8.3), so the table tells its upstream which slots it can take a
+beat of. The signals of the table's input are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 54
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_beat_valid``
+     - in
+     - 1
+     - A beat is offered
+   * - ``i_beat_hdr``, ``i_beat_lane``
+     - in
+     - beat
+     - Header and LANES rows of the offered beat
+   * - ``o_beat_ready``
+     - out
+     - 1
+     - The table takes the offered beat in this cycle
+   * - ``o_slot_open``
+     - out
+     - SLOTS
+     - Registered. Bit s is set while slot s holds walk places for two more
+       beats
+
+The table takes a beat when its window has room and the beat's slot holds
+walk places for one beat, or when the beat's epoch is no longer live, in
+which case it drops the beat. Its ready therefore depends on the slot of the
+offered beat. The upstream keeps to the rules below.
+
+* It chooses a beat only of a slot whose ``o_slot_open`` bit is set, or a
+  beat whose epoch is dead.
+* Once it offers a beat, it keeps offering the same beat until the table
+  takes it. The valid is never withdrawn.
+
+Only the table takes places from a slot, and it takes at most one beat a
+cycle, so a beat chosen in cycle t while its slot's bit is set still finds
+places for one beat in cycle t + 1, even if a beat of the same slot was taken
+in cycle t. An upstream that registers its choice, as the beat arbiter does,
+therefore has its beat taken as soon as the window has room. A slot without
+places stops only its own beats. The beat arbiter applies the rule to the
+beats of both its sources. The key normalizer's queue for the table offers
+its beats in arrival order, so a head beat of a slot without places waits
+there, and the beats behind it wait with it.
+
 The memory port cannot deadlock because of three rules:
 
 * A client issues a read only against buffer space it has reserved, so read
@@ -457,7 +520,10 @@ its sweep of 256 cycles, at a group grant or at a partition restart. The
 owning job's sequencer therefore sends its build command, or the partition's
 read commands, only once every bank of its group reports swept. Its lookups
 then never wait in the dispatch window on a sweep, where they would take the
-places that the lookups of other slots need (section 13.5).
+places that the lookups of other slots need (section 13). The job-end
+controller reports a group swept from the cycle after its last bump shows in
+the banks' ready flags, so a sequencer never starts on a group whose sweep is
+still to begin.
 
 8.2 Dispatch window
 -------------------
@@ -524,6 +590,66 @@ acknowledged. Right and full outer joins record chain matches. The first
 a later node sets the node's match bytes with one strobed write. Semi joins
 stop at the first match, and anti joins decide after the whole chain. The
 scan of section 8.4 reads the log through the same engine.
+
+A probe holds a walk place of its slot from the cycle it enters the dispatch
+window until its bank result shows that it does not walk, or until its walk
+enters the chain engine. A dead probe gives its place back when it leaves the
+window or its result leaves the bank. Inserts, scan lookups and never-match
+rows hold no place. Walks wait in a walk store with one entry for every
+place, so a walk always finds an entry and the window never issues against a
+credit. The store is not kept in order. Each cycle it offers the chain engine
+one waiting walk whose slot the engine accepts, round robin over the entries,
+because the walks of one probe stream are independent and their results form
+a multiset. The offer is registered, and the engine takes it only while its
+slot is still accepted.
+
+Walk places and chain engine entries are shared among the slots in the way
+the memory port shares its IDs (section 7). Each slot has a floor that no
+other slot uses and a cap on all it holds, and the shared part is what the
+floors leave. A slot may take a place or an entry while it holds fewer than
+its floor, or fewer than its cap while the shared part has room. The
+counts are registered from the next counts, so a take is counted before the
+next cycle's decision. The table takes a beat of slot s only while s may take
+LANES more places, and it sets ``o_slot_open[s]`` while s may take twice as
+many (section 6). The chain engine takes a walk only while its slot may take
+one more entry. A log scan burst counts its nodes against its slot and is
+granted only while the slot may take eight more. The floors and caps are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Limit
+     - Large
+     - Small
+   * - Walk places, one walk store entry each
+     - 64
+     - 16
+   * - Walk place floor of each slot
+     - 8
+     - 4
+   * - Walk place cap of each slot
+     - 40
+     - 12
+   * - Chain engine entries
+     - 64
+     - 32
+   * - Chain engine entry floor of each slot
+     - 2
+     - 4
+   * - Chain engine entry cap of each slot
+     - 58
+     - 28
+
+A slot whose walks hold all the engine entries it may take keeps its further
+walks in the store. Once those hold its places, its lookups no longer enter
+the window, and its beats wait upstream. The other slots keep at least their
+floors of both, so their lookups still enter the window and their walks
+still enter the engine. A slot alone reaches its caps, which cover the
+probe target's walks (section 14). A floor of places covers two beats on the
+large build and four on the small build, so a slot held to its floor still
+keeps more than one beat in flight.
 
 8.4 Outer scan
 --------------
@@ -777,8 +903,8 @@ into the pending entry its context reserved at the grant (section 5). Every
 step after the quiet slot takes a fixed number of cycles, so all resources
 are free within 512 cycles of the job's last AXI response, and no step stalls
 another slot's beats. The top level asserts that every pool (pages, reorder
-blocks, AXI IDs, credits, chain engine entries, leaf blocks and burst
-segments) is full whenever the engine is idle.
+blocks, AXI IDs, credits, walk places, chain engine entries, leaf blocks and
+burst segments) is full whenever the engine is idle.
 
 Quiet is exact, so the fence is passed in the cycle after the end request is
 taken. Every unit counts a beat of the slot in its idle flag from the cycle it
@@ -886,8 +1012,7 @@ longest such run for one cause of one event, in cycles.
      - Sweep of a bank of s
      - sweep
      - 0
-     - The owner sends no lookup before its banks are swept (section 8.1).
-       The RTL as built holds up to 256 cycles (section 13.5)
+     - The owner sends no lookup before its banks are swept (section 8.1)
    * - Page allocator list sequencer (``mhj_page_alloc``)
      - Page release of s
      - pages
@@ -970,7 +1095,7 @@ stream's path are listed below.
      - cmd, kill (issue, window), sweep, pages, list (own chain log draws,
        and draws of a slot whose inserts fill the window), flush, cpl
      - 21
-     - Unbounded (dest), about 180 at a wrapping grant bump (sweep)
+     - Unbounded (dest)
    * - Partitioned join, sides
      - cmd, kill (issue), pages and list (partitioner draws), cpl
      - 19
@@ -978,7 +1103,7 @@ stream's path are listed below.
    * - Partitioned join, read-back
      - kill (window), sweep, pages and list (chain log draws), flush, cpl
      - 16
-     - About 125 at a wrapping restart bump (sweep)
+     - 16
    * - Sort, run generation
      - cmd, kill (issue), pages and list (run writer draws), cpl
      - 19
@@ -991,8 +1116,8 @@ stream's path are listed below.
    * - Chain walk
      - kill (window), cpl
      - 6
-     - Unbounded (dest), about 180 (sweep), both through the window once
-       the walks in flight have ended
+     - Unbounded (dest), through the window once the walks in flight have
+       ended
 
 13.4 Waits before a job starts
 ------------------------------
@@ -1011,11 +1136,19 @@ The read and write IDs are shared by the traffic of every job, which is not a
 hold either. The floors of section 7 bound the wait of a client below its
 floor to 8 cycles.
 
+Walk places and chain engine entries are shared in the same way, and a walk
+is not an event. The floors of section 8.3 keep places and entries for every
+slot, so the long walks of one slot stop only its own lookups. A log scan
+burst needs an aligned group of eight free entries, which the floors do not
+keep free. While another slot's long walks hold the engine, an outer join's
+log scan can therefore wait for a free group, though its bucket scan goes on.
+
 13.5 Faults of the RTL as built
 -------------------------------
 
-The cases below exceed the bound of 32 cycles. Each is fixed by a change the
-specification already describes or by the change named.
+The cases below exceed the bound of 32 cycles or a stage's bound in section
+13.2. Each is fixed by a change the specification already describes or by
+the change named.
 
 .. list-table::
    :header-rows: 1
@@ -1024,21 +1157,6 @@ specification already describes or by the change named.
    * - Fault
      - Case
      - Change
-   * - Sweep hold
-     - A bank sweeps for 256 cycles from a bump at its last generation
-       (``mhj_ht_bank``, ``sweeping_r``), and the held bank blocks the
-       owner's lookups in the window (``bank_block``). They collect until
-       they fill its 12 places, and room then stops the input of every
-       slot. A partitioned join of fan-out 256 with no empty partition bumps
-       its group 256 times, so one restart always wraps. At 50 cycles of
-       memory latency its index and record page reads bring the first
-       read-back beat about 130 cycles after the bump, and another slot's
-       probe stream moves no lookup for about 125 cycles. The 255th bump of
-       one bank can also be a grant. At 50 cycles of latency the build's
-       first column beat reaches the window about 78 cycles after it, and
-       the hold is about 180 cycles. At a fixed 200-cycle latency the grant
-       case holds about 30 cycles and the restart case none
-     - The sequencer waits for its group to be swept (section 8.1)
    * - Destination hold
      - The normalizer's ready is its head beat's destination ready, so a
        held partitioner or run generator stops the column streams of every
@@ -1049,6 +1167,17 @@ specification already describes or by the change named.
        slot
      - Destination credits (section 6), and the reservations and cap of
        the column block pools (section 4)
+   * - Kill hold at the issue stage
+     - The column buffer stalls an issue while a forced write of its full
+       arrival queue needs a bank that the group in the issue stage reads
+       (``mhj_col_reader_buffer``, ``issue_stall``). The stall does not
+       look at the group's slot, so the group picked in the kill cycle can
+       wait there, and the column reader's unit tests show runs of two
+       stalls in a row. The kill hold then lasts one cycle more for each
+       stall (two cycles in ``iso_abort`` on the large build)
+     - A group of a slot that is no longer live reads no bank and does not
+       wait for a forced write, so it leaves the issue stage in the cycle
+       after the kill. Not yet built
 
 13.6 Hold signals and checker
 -----------------------------
@@ -1134,43 +1263,71 @@ that the top level sees.
      - List return of s outside a job end or partition restart
      - The allocator's done pulse for the list
 
-A slot t waits at a place when a beat of t is valid there, or at the
-column reader's pick when it holds rows of t that the pick could take. The
-places and what passes them are listed below.
+For each event of s and each other slot t the checker counts, from the
+start of the event to 16 cycles after its end, the cycles in which a stage
+raises a bit of ``o_hold[s]`` while work of t waits at the place that the bit
+holds. The places are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage and bit
+     - Work of t that waits
+   * - ``mhj_sched`` cmd
+     - The sequencer of t requests the column command port
+   * - ``mhj_col_reader`` cmd
+     - A column command of t is offered to the column reader
+   * - ``mhj_col_reader`` kill
+     - The pick could take rows of t
+   * - ``mhj_hash_table`` kill, sweep
+     - A beat of t at the table input, in the beat arbiter or at either of
+       its sources
+   * - ``mhj_page_alloc`` pages, list
+     - A page draw of t, or a next-page lookup of the log scan or merge pass
+       of t, is not taken
+   * - ``mhj_result_writer`` flush
+     - A piece of t waits in the output stage
+   * - ``mhj_mem_port`` load
+     - A column, chain, merge or partition read request of t is not taken
+   * - ``mhj_mem_port`` cpl
+     - A write request of t is not taken, or the burst next in the W order
+       is of t and its data is ready
+
+A cycle counts once, whatever number of stages hold t in it. A hold reaches
+the end of the path of t one transit later as a gap no longer than itself,
+so the count bounds the stall of section 13.3 with no window for the
+transit. A wait of t for its own credits, reads or destination raises no bit
+of s and is not counted. The count starts again at every event of s, and the
+assertion ``a_iso_hold`` fails the run when a count exceeds 32. The
+assertion ``a_hold_bound`` fails it when one bit of one stage stays raised
+for more than 32 cycles in a row.
+
+An event meets another stream when it starts while another slot waits at
+one of the places below, which are where a stream's beats queue.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
    * - Place
-     - Passes a beat when
+     - A slot waits there when
    * - Column reader pick
-     - The pick takes a group
-   * - Hash table input (beat arbiter and its two sources)
-     - The table takes a beat
+     - The pick could take rows of the slot
+   * - Hash table input
+     - A beat of the slot is at the beat arbiter or either of its sources
    * - Hash table results
-     - The result mux takes a result from the table
+     - A result of the slot is offered to the result mux
    * - Partitioner input
-     - The partitioner takes a beat from its queue
+     - A beat of the slot heads the partitioner's queue
    * - Run generator input
-     - The run generator takes a beat from its queue
+     - A beat of the slot heads the run generator's queue
    * - Merge tree output
-     - A record beat leaves the merge tree
-
-For each event of s and each other slot t the checker counts, from the
-start of the event to 16 cycles after its end, the cycles in which a bit of
-any ``o_hold[s]`` has been raised in the last 16 cycles, t moves no beat at
-the end of its path, and t waits at a place that passes no beat of a slot
-other than s. A place that passes beats of a third slot shares its time and
-holds nothing. The 16 cycles cover the transit of the longest path from its
-first shared stage to its end. The count starts again at every event of s,
-and the assertion ``a_iso_hold`` fails the run when a count exceeds 32. The
-assertion ``a_hold_bound`` fails it when one bit of one stage stays raised
-for more than 32 cycles in a row.
+     - A record beat of the slot is offered at the merge tree output
 
 The checker keeps, for every event type and context, the largest count, the
-number of events of each type and of those that started while another slot
-waited, and the longest run of each stage and bit. The isolation tests print
+number of events of each type and of those that met another stream, and the
+longest run of each stage and bit. The isolation tests print
 them and fail when a stage holds longer than its bound in section 13.2.
 
 14 Budgets

@@ -254,7 +254,8 @@ findings are listed below.
        and a queue of 14 beats a destination. Beats of a killed slot reach
        their destination, are dropped and return their credits
      - ``probe_rate_k8`` and ``credit_kill``; ``kill_then_each``,
-       ``hold_spill`` and ``hold_sort`` in ``make regress``
+       ``kill_full_rate``, ``hold_spill`` and ``hold_sort`` in ``make
+       regress``
    * - R4-3
      - The clear copied a level a cycle lets a sentinel from a level still
        clearing enter a cleared cell, and the next group loses the runs
@@ -307,8 +308,9 @@ findings are listed below.
      - High
      - A job's sequencer waits for its bank group to finish sweeping before
        it sends the build or the partition read commands (architecture,
-       sections 8.1 and 13). Not yet built
-     - ``iso_sweep`` (not yet written)
+       sections 8.1 and 13)
+     - Hash table unit ``iso_sweep``, top-level ``iso_sweep`` (``make
+       regress``)
    * - R4-7
      - One context's walk of 64 probes down a chain of 2,000 equal keys
        fills the chain engine's 64 entries, and its later walks wait in the
@@ -317,6 +319,34 @@ findings are listed below.
        147,600 cycles), the key normalizer's output stalls, and the other
        contexts' column reads and merge passes stop
      - High
-     - None yet. The walk queues need a credit a slot, or a bound on the
-       queued walks of one slot, so that another slot's lookups still enter
-     - ``id_floors`` (``make regress``, failing and listed)
+     - A probe holds a walk place of its slot from window entry until it is
+       known not to walk or its walk enters the chain engine, and walk
+       places and engine entries have a floor and a cap a slot. The table
+       takes a beat only while its slot has places, and its upstream
+       chooses only beats of slots the table is open to (architecture,
+       sections 6 and 8.3). The key normalizer's queue still offers its
+       beats in order, so a head beat of a slot without places holds the
+       beats behind it
+     - Hash table unit ``walk_floors`` and ``iso_walks``; ``id_floors``
+       (``make regress``, failing and listed)
+   * - R4-8
+     - With the sweep wait and walk limits in, ``ring_fault`` on the large
+       build stopped on a completion that no job wrote (cookie 0, status
+       ST_OK, rows 0, index 0), two cycles after the testbench set up the
+       ring again following the completion-outside-window fault. No
+       completion write had been issued. The testbench's collector had read
+       CQ_TAIL of the old ring while the ring was reset, and compared it
+       with its own count, already set back to 0. The same case showed two
+       faults of the completion writer. A context selected for a write just
+       before a fault still had its write issued with FAULT set, and
+       STATUS.BUSY stayed 1 for three cycles after a failed fetch gave its
+       entry back
+     - Medium
+     - The collectors read CQ_TAIL again when the ring was reset during the
+       read. The writer withdraws a selection whose context faults before
+       the write is requested from the memory port, and BUSY is taken from
+       the entries alone (interface, sections 5.2 and 5.4). An assertion
+       checks that every completion write comes from a filled entry that a
+       grant reserved
+     - ``ring_fault`` (top, both builds, and the large build with the walk
+       limits), ``fault_held`` and ``pending`` (host interface)

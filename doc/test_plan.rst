@@ -13,7 +13,18 @@ across IDs, ready backpressure on every channel and SLVERR injection. Expected
 join output comes from the reference model in ``dv/top/mhj_ref_pkg.sv`` and is
 compared as a multiset, and completions are compared field by field. Every test
 runs on a fixed seed with random initial state, assertions on and a cycle
-watchdog. ``make test`` runs the CI list of section 4 on both builds, and
+watchdog.
+
+Every top-level test also checks each completion write at the memory port.
+The testbench lists every descriptor it puts on a ring with its context,
+index and cookie. A completion write must fall inside the ring of the
+context whose completion area it lands in, carry that context's number, and
+match a listed job of that context by index and cookie that has not been
+written before. A write that matches no listed job, that repeats a written
+one, or that belongs to a job whose ring was set up again or that a reset
+forgot, fails the test at once, whether or not the host ever reads it. A
+failed completion write (SLVERR) counts as written, because it must not be
+written again. ``make test`` runs the CI list of section 4 on both builds, and
 ``make regress`` runs all of them.
 
 2 Tests in the suite
@@ -42,6 +53,14 @@ named in each unit's ``tests.txt``.
    * - ``multi_ctx``, ``back_to_back``, ``commit_race``
      - Contexts of different weights streaming together, back-to-back jobs with
        plan commits, a commit racing a doorbell on one context
+   * - ``weight_turn``
+     - WEIGHT written during a turn of context 0 (interface specification,
+       section 12.2). Every slot but one holds a long job and a shadow job,
+       context 0 takes the last shadow with the turn's first grant and has a
+       second job queued, its WEIGHT is rewritten and context 1 rings. Both
+       become eligible when the shadow commits. A write from 2 to 1 must
+       leave the second grant to context 0 (the turn is not cut short), and
+       one from 1 to 2 must give it to context 1 (not lengthened)
    * - ``window_change``, ``window_violation``
      - Staged window writes during a job, and an address outside the window
        that is never issued
@@ -147,7 +166,8 @@ named in each unit's ``tests.txt``.
      - The isolation target as the difference of two runs in one simulation.
        Contexts 1 to 3 run an on-chip join, a sort and a partitioned join
        (the small build runs the join alone) with the memory model at a fixed
-       200-cycle latency and every ready high. Run A commits six jobs of no rows
+       200-cycle latency, every ready high and read bursts and write
+       responses returned in the order they fall due. Run A commits six jobs of no rows
        on context 0, one of each join type, and aborts one of its joins in build and one in probe, each
        at a fixed cycle of the run. Run B submits the same joins at the same
        cycles, lets them finish and leaves the commits out. The engine is
@@ -168,6 +188,9 @@ named in each unit's ``tests.txt``.
        beat before that event, run A charges the event at most 32 cycles and
        the third run charges it more than 32. ``+isodiff_plant=N`` and
        ``+isodiff_plant_event=E`` change the hold and the event
+   * - ``iso_sweep``
+     - Bank generations wrapped by partition restarts and by grants beside
+       another context's probe stream, with no sweep hold (section 3.4)
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an
@@ -196,8 +219,10 @@ named in each unit's ``tests.txt``.
        other slot holds an active and a shadow job of another context. PAGES
        of the context must read 0, and a job of another context that waits
        for a slot must be granted in the released slot, each within 512 cycles
-       of the later of the abort and the last response of the two jobs. That
-       job completes while STATUS reads BUSY and CPL_WAIT, CQ_TAIL does not
+       of the later of the abort and the last response of the two jobs, and
+       the slot's memory tags must be quiet and the jobs released from the
+       scheduler within the same bound. That job completes while STATUS
+       reads BUSY and CPL_WAIT, CQ_TAIL does not
        move, a further job of the context is not fetched and the context
        makes no memory access. Once the host makes room, both completions are
        written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
@@ -218,19 +243,59 @@ named in each unit's ``tests.txt``.
        over the column reads of the partitioned join and input rows over the
        column reads of the sort
    * - ``id_floors``
-     - A walk of 64 probes down a chain of equal build keys and a stream of
-       two-pass sorts, beside a stream of on-chip joins and a stream of
-       partitioned joins on other contexts, at a fixed 200-cycle latency. The
-       small build runs the walk beside the joins, then the sorts beside the
-       partitioned joins. The requests each client holds are counted at the
-       memory port from grant to last read beat or write response. A client
-       that asks while it holds fewer than its floor must be granted within 8
-       cycles, and no client may hold more than its cap (interface
-       specification, section 14.2). The measure runs until the column,
-       partition and result clients have each been granted 40 times while
-       every heavy client is active. Each client's peak held count, longest
-       wait, longest wait while contended and longest wait below its floor
-       are printed
+     - A walk of 64 probes down a chain of equal build keys (2,000 on the
+       large build, 1,024 on the small) and a stream of two-pass sorts,
+       beside a stream of on-chip joins and a stream of partitioned joins on
+       other contexts, at a fixed 200-cycle latency. The small build runs the
+       walk beside joins of 1,000 build rows, so that the walk's two banks
+       and the join's two fit its four, then two sorts beside partitioned
+       joins. A round lasts until the walk, or the sorts, have ended and
+       every job has completed. The requests each client holds are counted
+       at the memory port from grant to last read beat or write response.
+       The test asks only what the interface specification, section 14.2,
+       promises: a client that asks while it holds fewer than its floor is
+       granted within 8 cycles, no client holds more than its cap, and a
+       direction never holds more requests than its IDs. Each client's
+       requests, peak held count, longest and mean wait for a grant, longest
+       wait below its floor and cycles spent asking while the shared part
+       was full are printed. Every client that the round's jobs use must
+       have made requests, and every count must be back at 0 once the engine
+       is idle. The match byte client is not used, because no job of the
+       test walks past the on-chip match bits
+   * - ``walk_isolation``
+     - A walk of 64 probes down a chain of equal build keys on context 0,
+       beside streams of on-chip joins, partitioned joins and sorts on
+       contexts 1 to 3, each kept two jobs deep, at a fixed 200-cycle
+       latency. The longest time in which each other context moves nothing
+       on the memory port while it has a job running is measured over the
+       walk and held to the bound of section 3.6. Every output is checked
+       against the models
+   * - ``ring_fault_cq``
+     - Completion ring faults on context 0 while contexts 1 and 2 stream
+       joins and context 3 sorts: a job refused at commit whose completion
+       also falls outside the window, a live window moved off the ring while
+       an active and a shadow job run, and SLVERR on an active job's
+       completion write with a shadow behind it. The failed completion is
+       never written again, the shadow's completion waits in its entry while
+       FAULT is set, with STATUS reading BUSY and FAULT, and lands in the
+       slot the failed one missed once the host fixes the ring and sets
+       ENABLE. A doorbell overrun follows, the ring is set up again, and
+       more jobs run on every context between two idle periods of 40,000
+       cycles, in which no completion write may appear and every CQ_TAIL
+       must equal the completions taken
+   * - ``kill_full_rate``
+     - An on-chip join killed halfway through its probe column stream, then
+       an on-chip join, a partitioned join and a sort on the same context
+       and on another one, each alone at a fixed 200-cycle latency and at
+       the conditions of the rate targets (64K probes against 12,288 uniform
+       build rows with 25% matches, and a sort of 65,536 records whose last
+       pass merges 64 runs). On the large build the join must reach 3.0
+       probes a cycle and the sort 3.5 records a cycle at the merge root
+       (interface specification, section 19). On both builds every job must
+       reach 90% of the rate its kind reached alone before the kill. The
+       small build, for which the specification sets no rate, runs 16,384
+       probes against 3,072 build rows and a sort of 4,096 records whose
+       last pass merges 16 runs
    * - ``axil_reset``
      - Resets of one, two and eight cycles, a reset with a write address
        accepted and its data held back, with a read response not taken, and
@@ -268,13 +333,15 @@ build. The run must stop on ``a_grant_bound``.
 The isolation tests are judged by the hold checker of the architecture,
 section 13.6. Every shared stage drives a hold vector a slot whose bits name
 the causes of that slot's events, and the top level counts, for each event
-and each other slot, the cycles in which the other slot waits at a place
-that passes no beat of a third slot, moves no beat at the end of its path,
-and a hold of the event has been raised in the last 16 cycles. The assertion
-``a_iso_hold`` fails the run when one count exceeds 32, and ``a_hold_bound``
-fails it when one bit of one stage stays raised for more than 32 cycles in a
-row. Both are on in every top-level test, so every test that runs two
-contexts checks isolation too.
+and each other slot, the cycles in which a stage raises a bit of the event
+while work of the other slot waits at the place that bit holds. A slot that
+waits for its own credits, reads or destination is not counted. The
+assertion ``a_iso_hold`` fails the run when one count exceeds 32, and
+``a_hold_bound`` fails it when one bit of one stage stays raised for more
+than 32 cycles in a row. Both are on in every top-level test, so every test
+that runs two contexts checks isolation too. The plusarg
+``+iso_held_trace`` prints every cycle in which a stage holds another
+slot's work, with the stage and bits.
 
 The page allocator's unit testbench checks its ``pages`` and ``list`` bits
 in every test. A release holds for its pick, three splices and its finish,
@@ -297,13 +364,17 @@ table.
    * - ``hold_max``
      - Largest count of one event on one other context, for each event type
        and each other context, with the events of the type and those that
-       started while another slot waited. It must not exceed 32
+       met another stream. It must not exceed 32
    * - ``stage_hold``
      - Longest hold of each stage and cause. A hold above its bound in the
        architecture, section 13.2, fails the test
    * - ``hold``
      - Largest ``hold_max`` of the test, its isolation figure. The test
-       fails when no job end started while another slot waited
+       fails when no job end met another stream
+   * - ``issue_stall_run``, ``dead_issue_run``
+     - Longest run of issue stalls at the column reader, and longest stay
+       of a group of a killed slot in the issue stage, printed beside the
+       column reader's kill hold and not judged
 
 3.2 Bus measures
 ----------------
@@ -368,17 +439,57 @@ with the killed slot's ``kill`` bit raised. Each stage stays within its own
 no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
 ``make regress`` checks.
 
-3.4 Tests still to write
-------------------------
+3.4 Bank sweeps
+---------------
 
-The test below is not yet written. ``iso_sweep`` runs a partitioned join of
-fan-out 256 with no empty partition, and then 255 one-bank joins on one
-context, beside an on-chip probe stream of another context at a fixed
-50-cycle latency. It shows the sweep hold of the
-architecture, section 13.5, which it must charge at 0 once the owner waits
-for its sweep.
+``iso_sweep`` runs a partitioned join on context 0 at the build's largest
+fan-out (256, or 64 on the small build) with 16 rows a partition on each
+side, so that no partition is empty, and then one-bank joins of 40 rows on
+the same context until a grant wraps a bank's generation, at most 600. An
+on-chip probe stream of context 1 runs beside it at a fixed 50-cycle
+latency. On the large build the restarts must wrap the partitioned join's
+bank group, and on both builds a grant must wrap a bank. The hold checker
+must charge no sweep hold, and the measure of section 3.1 applies.
 
-3.5 Sizes
+3.5 Hash table isolation at the unit
+------------------------------------
+
+Three tests of the hash table's own testbench check the sweep wait and the
+floors and caps of walk places and chain engine entries (architecture,
+section 8.3). The testbench chooses a beat only of a slot whose
+``o_slot_open`` bit is set, or of a killed job, and fails when the table
+finds no walk places for a live beat it offers. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Purpose
+   * - ``iso_sweep``
+     - Slot 1 bumps its bank 254 times, then starts a join whose bump wraps
+       the bank, while slot 0 streams probes. In the first round slot 1
+       waits for its bank to report swept before its first beat, as its
+       sequencer does, and slot 0's input may not wait more than 32 cycles
+       in a row. In the second round slot 1 sends its beats during the
+       sweep, and slot 0's input must then wait longer than 32 cycles, which
+       shows that the measure sees the hold
+   * - ``walk_floors``
+     - Slot 0 probes a chain of 400 equal keys with more probes than its
+       caps of entries and places together, until it holds its cap of
+       entries and its beats find the table closed. Every other slot then
+       runs a join of one-node chains. Slot 0 must reach its cap of entries
+       exactly and hold between its cap of places less two beats and that
+       cap. While slot 0 holds its cap, no other slot may hold more than its
+       floor of entries, and walks of every other slot must enter the engine
+   * - ``iso_walks``
+     - The same long walks of slot 0, then a join of one-node chains on
+       slot 1, which must complete and be checked while slot 0's probes are
+       still walking. A beat of slot 1 may wait at most 32 cycles at the
+       table input, and slot 1 may keep walks in the store for at most 1,000
+       cycles in a row with none of them entering the engine
+
+3.6 Sizes
 ---------
 
 The isolation tests use the sizes in the following table. Rows are build and
@@ -410,6 +521,64 @@ probe rows of one job.
      - 24 commits (``iso_commit``), 6 aborts (``iso_abort``), 8 commits
        and 3 aborts (``iso_part``)
      - Same as the large build
+
+3.6 Chain walk beside other contexts
+-------------------------------------
+
+A chain walk is not an event of the interface specification, section 19.1,
+so the hold checker does not charge it, and the specification gives no
+figure for the stall that one context's walks may cause on another
+context's stream. ``walk_isolation`` therefore holds every other context to
+a bound of its own, 500 cycles, the bound of the held writer tests (section
+6). At a fixed 200-cycle latency a context that keeps its floor of read IDs
+sees its next beat within one round trip, and a step from one phase of a
+job to the next costs at most one more.
+
+A context moves when a request, a data beat or a response of its own
+passes the AXI4 port. Host addresses belong to the context whose region
+holds them. A scratch page belongs to the context whose job wrote it last.
+A write that holds the walked key is the walk's chain log, a write of four
+strobed bytes (a partition index entry) or of partition records whose hash
+field matches their key (interface specification, section 9.1) is the
+partitioned join's, and any other write is the sort's. Reads of a page are
+charged to its writer. A context is measured while it has a job running,
+from the job's first column read to its completion write, so the waits of a
+job for a slot, banks, pages or the sort and partition units before it
+starts are not counted. The walk runs from its first chain read to its
+completion write. Each other context must run a job for at least 4,000
+cycles of the walk, and the walk must last at least 20,000 cycles, or the
+test fails.
+
+The partitioned join's build keys never put a fifth row in a bucket of
+their partition and the on-chip join's never in a bucket of its group, so
+neither writes a chain log. The walking context queues a short join behind
+the walk, so that the walk's slot holds its shadow and no other context
+waits there. The sizes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job
+     - Large build
+     - Small build
+   * - Walk: equal build keys, probes of that key
+     - 2,000 and 64 (four banks)
+     - 1,024 and 64 (two banks)
+   * - On-chip join stream, build and probe rows
+     - 2,000 and 16,000 (four banks)
+     - 1,000 and 6,000 (two banks)
+   * - Partitioned join stream, fan-out 16
+     - 3,000 and 8,000 (one bank)
+     - 2,000 and 4,000 (one bank)
+   * - Sort stream
+     - 16,384 records, two passes
+     - 4,000 records, two passes
+
+The large build runs all four jobs in its four slots with nine of its 16
+banks. The small build has two slots, so the three streams take turns in the
+slot the walk leaves, and the walk and the job beside it hold at most four
+banks.
 
 4 Test tiers
 ============
@@ -480,10 +649,10 @@ same feature. A test is on both builds unless the table says otherwise.
        streams and the spill rate
      - ``part_f16``, ``part_r34``, ``part_abort_spill``, ``part_slverr``,
        ``credit_kill`` (a partitioned join at the largest fan-out)
-   * - ``iso_abort``, ``iso_part``, ``iso_diff_plant``
-     - Further isolation measures, and the planted hold that checks the
-       differential measure
-     - ``iso_commit``, ``iso_diff``
+   * - ``iso_abort``, ``iso_part``, ``iso_diff_plant``, ``iso_sweep``
+     - Further isolation measures, the planted hold that checks the
+       differential measure, and bank sweeps at a generation wrap
+     - ``iso_commit``, ``iso_diff``, hash table unit ``iso_sweep``
    * - ``abort_spill``, ``reset_busy_part``
      - Abort in partition spill beside streams, reset with a partition
        read-back
@@ -505,8 +674,17 @@ same feature. A test is on both builds unless the table says otherwise.
      - A second test of a kill followed by a job of each kind, with rates
      - ``credit_kill``
    * - ``id_floors``
-     - The top-level floor measure fails as written (known issues)
+     - Rounds of well over 100,000 cycles, each as long as a walk of 64
+       probes down a long chain
      - Memory port unit ``floor``
+   * - ``walk_isolation``
+     - A walk of 64 probes down a long chain beside three streams, well over
+       100,000 cycles
+     - ``credit_part_hold``, ``credit_sort_hold`` (other contexts keep moving
+       beside a held job)
+   * - ``kill_full_rate``
+     - Seven jobs at the sizes of the rate targets
+     - ``credit_kill``, ``probe_rate_k8``, ``sort_rate_random``
    * - Result writer ``random_long`` (large build)
      - A longer seed
      - ``random``

@@ -309,6 +309,7 @@ module tb_mhj_top;
   bit [15:0]  sw_tail[CTXS];
   bit [15:0]  cq_seen[CTXS];
   bit [15:0]  head_written[CTXS];
+  int         ring_resets[CTXS];
   bit         hold_head[CTXS];
   bit         irq_mode[CTXS];
   bit         collector_on[CTXS];
@@ -388,9 +389,11 @@ module tb_mhj_top;
     sw_tail[c] = 0;
     cq_seen[c] = 0;
     head_written[c] = 0;
+    ring_resets[c]++;
     hold_head[c] = 1'b0;
     irq_mode[c] = use_irq;
     exp_q[c].delete();
+    cpl_retire(c);
     fence[c] = '{win_base: 0, win_size: 0, scratch_base: fence[c].scratch_base,
                  scratch_bytes: fence[c].scratch_bytes};
     image.fill(cq_base[c], u64_t'(CPL_BYTES << log2), 8'h00);
@@ -399,6 +402,7 @@ module tb_mhj_top;
     reg_write(creg(c, CTX_CQ_BASE_LO), cq_base[c][31:0]);
     reg_write(creg(c, CTX_CQ_BASE_HI), cq_base[c][63:32]);
     reg_write(creg(c, CTX_RING_LOG2), 32'(log2));
+    ring_resets[c]++;
     reg_write(creg(c, CTX_WEIGHT), 32'(weight));
     reg_write(creg(c, CTX_QUOTA), 32'hFFFF);
     reg_write(creg(c, CTX_IRQ_ENABLE), use_irq ? (IRQ_DONE | IRQ_ERROR | IRQ_FAULT) : 32'h0);
@@ -416,7 +420,9 @@ module tb_mhj_top;
   task automatic ctx_restart(int c);
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
+    cpl_retire(c);
     reg_write(creg(c, CTX_RING_LOG2), 32'(ring_log2[c]));
+    ring_resets[c]++;
     sw_tail[c] = 0;
     cq_seen[c] = 0;
     head_written[c] = 0;
@@ -485,6 +491,18 @@ module tb_mhj_top;
     jobs_done[c]++;
   endtask
 
+  // A read that meets a ring reset may return the count of the old ring,
+  // while the expected count is already 0, so it is read again.
+  task automatic read_cq_tail(int c, output bit [15:0] tail);
+    bit [31:0] data;
+    int        resets;
+    do begin
+      resets = ring_resets[c];
+      reg_read(creg(c, CTX_CQ_TAIL), data);
+    end while (resets != ring_resets[c]);
+    tail = data[15:0];
+  endtask
+
   // One per open context; consumes completions as CQ_TAIL moves
   task automatic collector(int c);
     bit [31:0] data;
@@ -500,8 +518,7 @@ module tb_mhj_top;
       end else begin
         wait_cycles(50);
       end
-      reg_read(creg(c, CTX_CQ_TAIL), data);
-      tail = data[15:0];
+      read_cq_tail(c, tail);
       while (cq_seen[c] != tail) begin
         check_completion(c, cq_seen[c]);
         cq_seen[c]++;
@@ -534,6 +551,7 @@ module tb_mhj_top;
     e.index = sw_tail[c];
     e.result = job_model::run_job(image, desc, fence[c], BANKS, PARTS);
     exp_q[c].push_back(e);
+    cpl_expect(c, sw_tail[c], desc.cookie);
     sw_tail[c]++;
     if (ring) reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));
   endtask
@@ -574,6 +592,8 @@ module tb_mhj_top;
       $fatal(1, "%s: %0d accesses outside every window", test_name,
              u_mem.watch_hits(outside_watch));
     u_mem.report(test_name);
+    $display("%s: %0d completion writes, each matched to one submitted job", test_name,
+             cpl_total_writes());
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1736,6 +1756,7 @@ module tb_mhj_top;
   endtask
 
 `include "tb_mhj_top_sort.svh"
+`include "tb_mhj_top_cpl_check.svh"
 `include "tb_mhj_top_chains.svh"
 `include "tb_mhj_top_iso.svh"
 `include "tb_mhj_top_part.svh"
@@ -1746,6 +1767,8 @@ module tb_mhj_top;
 `include "tb_mhj_top_credits.svh"
 `include "tb_mhj_top_pending.svh"
 `include "tb_mhj_top_dest_credits.svh"
+`include "tb_mhj_top_walk.svh"
+`include "tb_mhj_top_kill.svh"
 
   // ===========================================================================
   // Test selection
@@ -1841,6 +1864,7 @@ module tb_mhj_top;
   `MHJ_TEST("chain_slverr", test_chain_slverr)
   `MHJ_TEST("chain_abort", test_chain_abort)
   `MHJ_TEST("chain_match_bytes", test_chain_match_bytes)
+  `MHJ_TEST("iso_sweep", test_iso_sweep)
 
   initial begin
     wait (tests_go);

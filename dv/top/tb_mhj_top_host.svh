@@ -114,6 +114,9 @@
     longint    base;
     longint    c_grant_at;
     int        region_hits;
+    int        a_slot;
+    longint    tags_busy_at;
+    longint    release_at = -1;
     bit [31:0] data;
 
     // ring full of completions the host has not consumed
@@ -135,6 +138,10 @@
     job_watches(A, desc_b, e.index, 1'b0, held_watch);
     poll_until(REG_SLOT_STATUS, 32'h0101, 32'h0101, 5);
     u_host.read_expect(creg(A, CTX_STATUS), STATUS_BUSY, STATUS_BUSY);
+    a_slot = -1;
+    for (int s = 0; s < SLOTS; s++)
+    if (u_dut.u_sched.active[s] && int'(u_dut.u_sched.active_ctx[s]) == A) a_slot = s;
+    if (a_slot < 0) $fatal(1, "%s: no slot holds the active job of context %0d", test_name, A);
 
     // fillers take every other slot, active and shadow
     for (int s = 1; s < SLOTS; s++) begin
@@ -166,6 +173,20 @@
     exp_q[A][1].result.pairs_exact = 1'b0;
     abort_at = u_mem.cycle;
     reg_write(creg(A, CTX_CTRL), CTRL_ABORT);
+
+    // The slot's memory tags belong to A's jobs until the scheduler lets
+    // them go, so the last cycle they are busy is when the memory port last
+    // held a request, response or ID of those jobs.
+    tags_busy_at = abort_at;
+    fork
+      begin
+        while (u_dut.ctx_busy[A]) begin
+          if (u_dut.mem_busy[a_slot] != 2'b00) tags_busy_at = u_mem.cycle;
+          @(posedge clk);
+        end
+        release_at = u_mem.cycle;
+      end
+    join_none
 
     // pages of A back, then C granted in the released slot
     do begin
@@ -204,6 +225,12 @@
     if (c_grant_at - base > PEND_FREE_LIMIT)
       $fatal(1, "%s: the released slot was granted %0d cycles after the last response, over %0d",
              test_name, c_grant_at - base, PEND_FREE_LIMIT);
+    if (release_at < 0) $fatal(1, "%s: the jobs of context %0d never left slot %0d", test_name, A, a_slot);
+    $display("[%0d] %s: slot %0d memory tags quiet %0d cycles and jobs released %0d cycles after the last response",
+             cycle, test_name, a_slot, tags_busy_at + 1 - base, release_at - base);
+    if (tags_busy_at + 1 - base > PEND_FREE_LIMIT || release_at - base > PEND_FREE_LIMIT)
+      $fatal(1, "%s: memory tags or slot of context %0d held past %0d cycles after the last response",
+             test_name, A, PEND_FREE_LIMIT);
 
     // both entries held: busy, waiting, no completion and no new grant
     u_host.read_expect(creg(A, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT,
@@ -230,6 +257,89 @@
     $display("[%0d] %s: completions written %0d and %0d cycles after the abort", cycle, test_name,
              u_mem.watches[cpl_watch[0]].first - abort_at,
              u_mem.watches[cpl_watch[1]].first - abort_at);
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Test: WEIGHT written during a turn
+  // ===========================================================================
+
+  // Contexts 2 and up fill every slot but one with a long active job and a
+  // shadow job. Context 0 takes the last slot's shadow with job A, its turn's
+  // first grant, and has job B queued behind it. Its WEIGHT is then rewritten
+  // and context 1 rings its doorbell. Both become eligible in the cycle A
+  // commits and frees the shadow, so the next grant shows whether the turn of
+  // context 0 kept the length read at its first grant.
+`ifdef MHJ_SMALL
+  localparam int WEIGHT_FILL_BUILD = 1000;
+  localparam int WEIGHT_FILL_PROBE = 12000;
+`else
+  localparam int WEIGHT_FILL_BUILD = 2000;
+  localparam int WEIGHT_FILL_PROBE = 40000;
+`endif
+
+  int     weight_grants[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_sched.o_grant_valid) weight_grants.push_back(int'(u_dut.u_sched.o_grant_ctx));
+  end
+
+  task automatic weight_turn_case(int first_weight, int new_weight);
+    gen_t       g;
+    job_expect  e;
+    int         granted;
+    int         fillers;
+    int         next_ctx;
+    fillers = 2 * (SLOTS - 1);
+
+    // long jobs in every slot but one, each with a shadow job
+    weight_grants.delete();
+    for (int c = 2; c <= SLOTS; c++) begin
+      for (int n = 0; n < 2; n++) begin
+        g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), WEIGHT_FILL_BUILD,
+                        WEIGHT_FILL_PROBE);
+        submit(c, jobs.make_join(c, g));
+      end
+    end
+    while (weight_grants.size() < fillers) @(posedge clk);
+
+    // job A starts the turn of context 0, job B waits behind it
+    reg_write(creg(0, CTX_WEIGHT), 32'(first_weight));
+    for (int n = 0; n < 2; n++) begin
+      g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 40, 40);
+      enqueue(0, jobs.make_join(0, g), n == 1, 1'b1, e);
+    end
+    while (weight_grants.size() < fillers + 1) @(posedge clk);
+    if (weight_grants[fillers] != 0)
+      $fatal(1, "%s: grant %0d went to ctx %0d, not ctx 0", test_name, fillers,
+             weight_grants[fillers]);
+
+    // the write and the other context's doorbell land while A still loads
+    reg_write(creg(0, CTX_WEIGHT), 32'(new_weight));
+    g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 40, 40);
+    submit(1, jobs.make_join(1, g));
+    wait_cycles(4);
+    granted = weight_grants.size();
+    if (granted != fillers + 1 || !u_dut.ctx_ready[1] || u_dut.slot_shadow != '1)
+      $fatal(1, "%s: job A no longer loading when ctx 1 rang (%0d grants, ready %0d, shadows %b)",
+             test_name, granted, u_dut.ctx_ready[1], u_dut.slot_shadow);
+
+    // the next grant
+    while (weight_grants.size() < fillers + 2) @(posedge clk);
+    next_ctx = weight_grants[fillers+1];
+    $display("[%0d] %s: WEIGHT of ctx 0 written from %0d to %0d after the turn's first grant, next grant to ctx %0d",
+             cycle, test_name, first_weight, new_weight, next_ctx);
+    if (next_ctx != (first_weight > 1 ? 0 : 1))
+      $fatal(1, "%s: the turn of ctx 0 with weight %0d at its first grant %s after a write of %0d",
+             test_name, first_weight, first_weight > 1 ? "was cut short" : "was lengthened",
+             new_weight);
+    wait_all_done();
+  endtask
+
+  task automatic test_weight_turn();
+    for (int c = 0; c <= SLOTS; c++) ctx_open(c, 3, 1, 1'b0);
+    weight_turn_case(2, 1);
+    weight_turn_case(1, 2);
     finish_test();
   endtask
 
@@ -371,5 +481,6 @@
 
   `HOST_TEST("cq_pending", test_cq_pending())
   `HOST_TEST("axil_reset", test_axil_reset())
+  `HOST_TEST("weight_turn", test_weight_turn())
 
 `undef HOST_TEST

@@ -597,6 +597,58 @@
     endcase
   endfunction
 
+  // Every cycle in which a stage holds work of one slot by a cause of another
+  // (+iso_held_trace): the event slot and its open event, the held slot, the
+  // count so far and the hold bits that meet the held slot's work at each
+  // stage
+  bit iso_held_trace = 1'b0;
+
+  initial iso_held_trace = $test$plusargs("iso_held_trace");
+
+  always @(negedge clk) begin
+    if (iso_held_trace && rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int other = 0; other < SLOTS; other++) begin
+          if (u_dut.iso_held[slot][other]) begin
+            string line;
+            line = $sformatf("[%0d] iso held: slot %0d (type %0d open %0d tail %0d) holds slot %0d, count %0d:",
+                             cycle, slot, u_dut.iso_type_r[slot], u_dut.iso_open_r[slot],
+                             u_dut.iso_tail_r[slot], other, u_dut.iso_count_r[slot][other]);
+            for (int stage = 0; stage < 6; stage++)
+              if ((u_dut.iso_hold[stage][slot] & u_dut.iso_at[stage][other]) != '0)
+                line = {line, $sformatf(" stage %0d bits %b", stage,
+                                        u_dut.iso_hold[stage][slot] & u_dut.iso_at[stage][other])};
+            $display("%s", line);
+          end
+        end
+      end
+    end
+  end
+
+  // Longest run of issue stalls at the column reader, and longest stay of a
+  // group of a dead slot in its issue stage, printed beside the kill hold
+  int iso_issue_stall_run = 0;
+  int iso_issue_stall_max = 0;
+  int iso_dead_issue_run = 0;
+  int iso_dead_issue_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iso_issue_stall_run = 0;
+      iso_dead_issue_run  = 0;
+    end else begin
+      if (u_dut.u_col_reader.u_assembler.issue_valid_r && u_dut.u_col_reader.issue_stall)
+        iso_issue_stall_run++;
+      else iso_issue_stall_run = 0;
+      if (u_dut.u_col_reader.u_assembler.issue_valid_r &&
+          !u_dut.u_col_reader.live_r[u_dut.u_col_reader.u_assembler.issue_slot])
+        iso_dead_issue_run++;
+      else iso_dead_issue_run = 0;
+      if (iso_issue_stall_run > iso_issue_stall_max) iso_issue_stall_max = iso_issue_stall_run;
+      if (iso_dead_issue_run > iso_dead_issue_max) iso_dead_issue_max = iso_dead_issue_run;
+    end
+  end
+
   // The checker's own assertion stops the run on a count over the limit, so
   // this judges the stage bounds and that some event met another stream.
   task automatic iso_hold_judge(string what);
@@ -628,6 +680,8 @@
         end
       end
     end
+    $display("isolation issue_stall_run=%0d dead_issue_run=%0d", iso_issue_stall_max,
+             iso_dead_issue_max);
     $display("isolation hold=%0d limit=%0d stages_over=%0d (%s)", worst, ISO_STALL_LIMIT, over,
              what);
     if (u_dut.iso_judged[ISO_EV_END] == 0)
@@ -1174,6 +1228,70 @@
     sort_wait_all();
     if (sort_submitted != 0) sort_finish();
     finish_test();
+  endtask
+
+  // ===========================================================================
+  // Tests: bank sweeps
+  // ===========================================================================
+
+  localparam int ISO_SWEEP_JOBS = 600;
+
+  // Bank sweeps begin where a bank's ready falls
+  int                   iso_sweeps = 0;
+  logic [mhj_pkg::MAX_BANKS-1:0] iso_ready_last = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && tests_go) begin
+      if ((iso_ready_last & ~u_dut.u_hash_table.o_bank_ready) != '0) iso_sweeps++;
+      iso_ready_last <= u_dut.u_hash_table.o_bank_ready;
+    end
+  end
+
+  // Context 0 runs a partitioned join of the build's largest fan-out, whose
+  // restarts wrap the generation of its bank group, and then one-bank joins
+  // until a grant wraps a bank too, beside an on-chip probe stream of
+  // context 1 at a fixed 50-cycle latency. The owner waits for its sweeps, so
+  // the hold checker must charge no sweep hold.
+  task automatic test_iso_sweep();
+    int    kinds [$];
+    int    first;
+    int    part_sweeps;
+    int    grant_sweeps;
+    int    jobs_sent;
+    desc_t desc;
+    iso_scratch();
+    u_mem.set_latency(50, 50);
+    u_mem.set_ready(100);
+    kinds.push_back(ISO_KIND_JOIN);
+    first = iso_count;
+    iso_background(kinds);
+    iso_background_wait(first);
+
+    ctx_open(0);
+    iso_event_ctx[0] = 1'b1;
+    iso_mark_range(region_of(0), region_of(0) + HEAP_OFFSET - 1);
+    desc = iso_part_job(0, 16 * PARTS, 16 * PARTS, PARTS);
+    iso_mark_job(0, desc);
+    iso_sweeps = 0;
+    submit(0, desc);
+    while (exp_q[0].size() != 0) wait_cycles(20);
+    part_sweeps = iso_sweeps;
+
+    jobs_sent = 0;
+    while (iso_sweeps == part_sweeps && jobs_sent < ISO_SWEEP_JOBS) begin
+      submit(0, iso_join_job(0, 40, 40));
+      jobs_sent++;
+      while (exp_q[0].size() > 8) wait_cycles(10);
+    end
+    while (exp_q[0].size() != 0) wait_cycles(20);
+    grant_sweeps = iso_sweeps - part_sweeps;
+    $display("%s: %0d sweeps in the partitioned join (%0d restarts), %0d at grants in %0d one-bank joins",
+             test_name, part_sweeps, u_dut.iso_events[2], grant_sweeps, jobs_sent);
+    if (PARTS > 255 && part_sweeps == 0) $fatal(1, "%s: no restart wrapped a bank", test_name);
+    if (grant_sweeps == 0) $fatal(1, "%s: no grant wrapped a bank", test_name);
+    iso_background_stop();
+    iso_judge("bank sweeps");
+    sort_finish_any();
   endtask
 
   // ===========================================================================

@@ -345,6 +345,15 @@ that runs two contexts checks isolation too. The plusarg
 ``+iso_held_trace`` prints every cycle in which a stage holds another
 slot's work, with the stage and bits.
 
+The page allocator's unit testbench checks its ``pages`` and ``list`` bits
+in every test. A release holds for its pick, three splices and its finish,
+and a list return for its pick, one splice and its finish (architecture,
+section 13.2), each span ending with the operation's done pulse. In those
+cycles the bit must be raised exactly while a draw of another slot or a
+next-page lookup waits, and outside them it must stay low. The unit test
+``holds`` drives each operation with another slot's draw waiting through all
+of it, with only the slot's own draw waiting, and alone.
+
 The results printed by each isolation test are listed in the following
 table.
 
@@ -749,9 +758,9 @@ on either build.
    * - ``c_status_quota``, ``c_status_scratch_size``
      - ``sort_sizes``
    * - ``c_commit_doorbell_race``
-     - None. ``commit_race_mixed`` rings context 0's doorbells at random
-       gaps that are not aimed at its commits, and its run on the small
-       build with coverage hit the point 0 times (known issues)
+     - ``iso_commit`` (small build). ``commit_race_mixed`` rings context 0's
+       doorbells at random gaps that are not aimed at its commits, and hit
+       the point in no run so far
 
 The table is drawn from what each test drives, not from a run of this list.
 The line and branch figures rest on the unit suites, which all run in CI and

@@ -353,7 +353,37 @@ The results printed by each test are listed in the following table.
      - The longest gap of one stream near an event less its longest gap away
        from events. It counts the stream's own pacing and is not judged
 
-3.3 Planted holds
+3.3 Differential measure
+------------------------
+
+The differential measure of ``iso_diff`` compares two runs whose sharing of
+the engine diverges once the events of context 0 start, so its charge counts
+the other contexts' changed shares as well as any stall. The plusarg
+``+isodiff_trace=PREFIX`` with ``+isodiff_trace_from`` and
+``+isodiff_trace_to`` writes one line a cycle of each run (AXI4 handshakes,
+the column reader's pick, credits and issue stage, the hash table input and
+every raised hold bit), and the two files are compared cycle by cycle.
+
+On the large build, with the memory model at a fixed 200-cycle latency, in
+order and with every ready high, the hold checker counts at most one cycle
+for any event of run A, and the measure charges the commits 20 to 95 cycles
+and the abort in build 399. The traces show where these come from. Up to the
+first commit the runs match. After it the zero-row job's own descriptor,
+plan and table reads, its two table beats and its completion write shift
+the other streams' turns at the read channel and the hash table input, and
+the stream delays then wander by up to about a hundred cycles both ways. From the abort in
+build to the peak of its charge (cycles 19,501 to 37,915), the hash table
+input, the busiest shared stage, took 4,247 beats of the aborted job in run
+B and 2 in run A. Context 1's join took 7,990 beats in run A against 5,474 in
+run B and ran up to 7,860 cycles ahead. The partitioned join of context 3,
+which shares the table input with it during its read-back, wrote its output
+burst at 0x40_0311_A000 in cycle 37,912 of run A and 37,627 of run B. It
+had been 114 cycles ahead at the abort, which makes the charge of 399. In those cycles the stages raised
+a hold bit of slot 3 in 3 cycles of run A and 1 of run B. The measure
+therefore charges divergence, not a stall, and ``iso_diff`` stays listed as
+failing on it.
+
+3.4 Planted holds
 -----------------
 
 The plusarg ``+iso_plant_stall`` holds every channel of the memory model for
@@ -374,7 +404,7 @@ with the killed slot's ``kill`` bit raised. Each stage stays within its own
 no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
 ``make regress`` checks.
 
-3.4 Tests still to write
+3.5 Tests still to write
 ------------------------
 
 The test below is not yet written. ``iso_sweep`` runs a partitioned join of
@@ -384,7 +414,7 @@ context, beside an on-chip probe stream of another context at a fixed
 architecture, section 13.5, which it must charge at 0 once the owner waits
 for its sweep.
 
-3.5 Sizes
+3.6 Sizes
 ---------
 
 The isolation tests use the sizes in the following table. Rows are build and

@@ -152,8 +152,17 @@
   // context 1 must then stream all its column beats while that lasts.
   task automatic test_credit_hold(bit sort_side);
     localparam int HOLD = 30000;
-    localparam int JOIN_BUILD = 2000;
     localparam int JOIN_PROBE = 8000;
+`ifdef MHJ_SMALL
+    // The small build's four banks must hold both bank groups, one bank for
+    // the partitioned join and two for the join, or the join waits for banks
+    // until the held job ends.
+    localparam int PART_BUILD = 8000;
+    localparam int JOIN_BUILD = 1000;
+`else
+    localparam int PART_BUILD = 20000;
+    localparam int JOIN_BUILD = 2000;
+`endif
     job_expect e;
     longint    join_beats;
     longint    start;
@@ -173,7 +182,7 @@
     u_mem.add_wr_delay(CHAIN_SCRATCH_BASE, chain_scratch_end(), HOLD, -1);
 
     if (sort_side) sort_random_job(0, sort_gen_default(sort_plan(CT_UNSIGNED, 8, 1'b0, 1'b0), 24000));
-    else part_job(0, credit_part_gen(16, 20000, 4000), e);
+    else part_job(0, credit_part_gen(16, PART_BUILD, 4000), e);
     credit_wait_dry(dest, what);
 
     // The join streams beside the held destination. It matches no row,

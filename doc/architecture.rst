@@ -144,6 +144,166 @@ below.
      - ``mhj_rac``
      - Job end, abort discard, resource return, bank owner table and fence
 
+3.1 Unit boundaries
+-------------------
+
+No combinational path may start at a register of one unit, pass through the
+logic of a second unit and end at a register of a third. A valid/ready or
+request/grant loop that returns to the unit it started in is allowed, but it
+must stay a few gates long. Every instance of ``mhj_top`` counts as a unit
+here, the beat arbiter, the result multiplexer and the normalizer's queues
+included. The check ``syn/unit_paths.sh`` lists every combinational path
+from an input to an output of each unit, on both builds, and follows the
+top's wiring to name the units at both ends. The timing report of a
+synthesis run lists the worst setup path between two instances, so that a
+new crossing shows there.
+
+The signal groups between units are listed below with the side that
+registers them. A group registered in its source unit leaves a flip-flop or
+a synchronous RAM read port and enters the next unit's logic directly. The
+last column names the through-paths the check finds on the group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 14 38
+
+   * - Boundary
+     - Signals
+     - Registered in
+     - Through-path left
+   * - Scheduler to every unit
+     - ``o_slot_state``, ``o_slot_job``
+     - Scheduler
+     - Liveness of the offered beat, taken into a valid or ready in the
+       normalizer's queues, the hash table, the beat arbiter, the
+       partitioner, the run generator and the run writer. Open, see below.
+   * - Abort controller to every unit
+     - ``o_slot_clear``
+     - Abort controller
+     - As for the slot state, in the same units. Open.
+   * - Scheduler to host interface
+     - ``o_grant_valid``, ``o_grant_ctx``
+     - Host interface (``o_ctx_ready``, ``o_ctx_abort``)
+     - Grant from the context's ready, back to the host interface. Allowed
+       loop.
+   * - Abort controller to host interface
+     - ``o_cpl``, ``o_cpl_valid``, ``o_cpl_ready``
+     - Abort controller
+     - The ready follows the entry. It is read only by an assertion in the
+       abort controller.
+   * - Scheduler to unit commands
+     - ``o_*_cmd``, ``o_*_cmd_valid``, ``o_*_cmd_ready``
+     - Scheduler, unit
+     - The column reader's command ready follows the command. Allowed loop.
+   * - Clients to memory port
+     - ``o_rd_req*``, ``o_wr_req*``, ``o_wr_data*``
+     - Client
+     - The memory port's request ready follows every client's valid. Open.
+   * - Memory port to clients
+     - Read data, write responses, ``o_own_*``, ``o_err``
+     - Memory port
+     - None
+   * - Clients to page allocator
+     - ``o_draw_*``, ``o_next_*``
+     - Client
+     - The next-page ready follows both clients' valids. Open.
+   * - Page allocator to clients
+     - ``o_draw_page``, ``o_draw_ready``, ``o_next_resp_*``, ``o_resv_*``
+     - Page allocator
+     - None
+   * - Column reader to key normalizer
+     - Beat, ``o_beat_ready``, queue credits (``o_credit``)
+     - Column reader, key normalizer, queue
+     - None. The normalizer's ready is constant outside reset.
+   * - Key normalizer to its queues
+     - Beat
+     - Key normalizer
+     - None
+   * - Queues to destinations
+     - ``o_valid``, ``o_hdr``, ``o_lane``, ``i_ready``
+     - Queue
+     - The valid follows the slot state. The destination's ready follows the
+       beat. Open.
+   * - Queue and partition reader to hash table
+     - Beat, ``o_beat_ready``, ``o_slot_open``
+     - Beat arbiter (beat), hash table (``o_slot_open``)
+     - The table's ready follows the beat and the slot state, and the
+       arbiter's two readies follow it and both sources. Open.
+   * - Hash table and merge tree to result writer
+     - Records, ``o_res_ready``
+     - Hash table, merge tree
+     - The result multiplexer has no register, so records pass it into the
+       result writer and the writer's ready passes it back. Open.
+   * - Run generator and merge tree to run writer
+     - Records, ``o_rec_ready``
+     - Run generator, merge tree
+     - The generator's valid follows the slot state, and the writer's ready
+       follows the header. Open.
+   * - Units to abort controller and scheduler
+     - ``o_slot_idle``, ``o_done*``, ``o_err``, ``o_rows_written``
+     - Unit
+     - The hash table's idle follows the slot state. Open. The result
+       writer's row count follows the slot job, back to the scheduler.
+       Allowed loop.
+   * - Host interface to every unit
+     - ``o_scratch_base``, ``o_scratch_pages``, ``o_ctx_win``, ``o_pool_reset``
+     - Host interface
+     - None
+
+Outputs named ``o_hold`` go to the hold checker only (section 13.6) and are
+not counted.
+
+The through-paths below break the rule and are not yet fixed. The scheduler
+and the abort controller both stay registered in every case, so each entry
+is a change in the receiving unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 46
+
+   * - Unit
+     - Ports
+     - Change needed
+   * - Memory port
+     - ``i_rd_req_valid`` to ``o_rd_req_ready``, ``i_wr_req_valid`` to
+       ``o_wr_req_ready``
+     - The round-robin pick takes every client's live valid, and the credit
+       state is already registered. A two-entry request buffer a client, with
+       the pick among buffered requests and the ready from the buffer's
+       registered count, keeps one request a cycle a client
+   * - Page allocator
+     - ``i_next_valid`` to ``o_next_ready``
+     - Registered next-page ready, as for the draw port
+   * - Hash table
+     - ``i_slot_state``, ``i_slot_clear``, ``i_beat_hdr`` to
+       ``o_beat_ready``. ``i_slot_state``, ``i_slot_clear`` to
+       ``o_chain_rd_req_valid``, ``o_match_wr_req_valid`` and
+       ``o_slot_idle``. ``i_slot_job`` to ``o_log_wr_req``
+     - Registered live bit a slot for the ready and the idle, requests
+       registered after the liveness check
+   * - Beat arbiter
+     - ``i_beat_ready``, ``i_slot_state``, ``i_slot_clear``,
+       ``i_slot_open``, the other source's valid and header to
+       ``o_norm_ready`` and ``o_read_ready``
+     - Skid register a source, so that each ready depends only on the
+       arbiter's own registers
+   * - Key normalizer queue
+     - ``i_slot_state`` to ``o_valid``
+     - Liveness of the head registered when the head is loaded, with the
+       kill taken one cycle later
+   * - Partitioner, run generator
+     - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``, and in the
+       run generator to ``o_rec_valid``
+     - Registered live bit a slot
+   * - Run writer
+     - ``i_rec_hdr``, ``i_slot_state``, ``i_slot_clear`` to ``o_rec_ready``
+     - Ready from registered state only, with a skid register for the
+       offered record
+   * - Result multiplexer
+     - Every input to every output
+     - Output register with a skid buffer, or the multiplexer moved into
+       the result writer's input stage
+
 4 Data flow
 ===========
 

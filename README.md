@@ -434,6 +434,27 @@ endpoints, read from every endpoint of the netlist. `syn/run_synth.sh`
 fails if a line of that list does not parse or if its failing endpoints do
 not add up to the report's violation count.
 
+The report then gives the worst setup path from a register of one instance
+to a register of another, with its slack, its start and end points and the
+instances it passes. Such a path crosses a net of the top itself, so it is
+taken from the 1,000 worst paths through those nets, three per endpoint, and
+ports do not count as an instance. `syn/run_synth.sh` fails if
+the section is missing, if a line does not parse, or if the start and end lie
+in one instance or differ from the first and last instance passed.
+`MHJ_CHECK_REPORT=<report> syn/run_synth.sh` runs these checks alone on a
+report already written, and `syn/check_report_cases.sh` runs them on the
+hand-written reports in `dv/tests/cases/timing_report` (two that pass, six
+that must fail). The Tcl of the section has not yet been run in a synthesis
+run.
+
+`syn/unit_paths.sh` reads each unit of `mhj_top` on its own with Yosys, with
+the parameters the top gives it, and prints every combinational path from an
+input port to an output port, with flip-flops and RAM ports as cut points.
+It then follows the top's wiring and tags each such path as breaking the
+unit boundary rule of the architecture (section 3.1), as a loop back to the
+unit it started in, or as open at one end. It fails if it cannot read a
+unit. It takes about a minute a build.
+
 ## Layout
 
 `make pnr` (`pnr/run_pnr.sh`) takes units of `mhj_top` one at a time through

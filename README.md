@@ -444,8 +444,10 @@ in one instance or differ from the first and last instance passed.
 `MHJ_CHECK_REPORT=<report> syn/run_synth.sh` runs these checks alone on a
 report already written, and `syn/check_report_cases.sh` runs them on the
 hand-written reports in `dv/tests/cases/timing_report` (two that pass, six
-that must fail). The Tcl of the section has not yet been run in a synthesis
-run.
+that must fail). The same script runs the section's Tcl
+(`syn/report_crossing.tcl`) in OpenROAD on a netlist of three instances and
+checks that it finds the path from the first through the second into the
+third. The section has not yet been run in a synthesis run.
 
 `syn/unit_paths.sh` reads each unit of `mhj_top` on its own with Yosys, with
 the parameters the top gives it, and prints every combinational path from an

@@ -86,6 +86,9 @@ foreach u [lsort [array names unit_failing]] {
 puts $file "end of setup by instance"
 close $file
 
+# Worst setup path between two instances
+source $::env(MHJ_SYN_DIR)/report_crossing.tcl
+
 # Ten worst endpoints, then each path in full. Setup is worst at WC.
 report_checks -path_delay max -group_path_count 10 \
   -endpoint_path_count 1 -format end >> $report

@@ -336,6 +336,7 @@
     int     peak;
     longint worst;
     longint bworst;
+    longint bworst_at;
     longint reqs;
     longint waited;
     longint full;
@@ -356,6 +357,7 @@
       floor_rd[i].peak = floor_rd[i].held;
       floor_rd[i].worst = 0;
       floor_rd[i].bworst = 0;
+      floor_rd[i].bworst_at = -1;
       floor_rd[i].reqs = 0;
       floor_rd[i].waited = 0;
       floor_rd[i].full = 0;
@@ -364,6 +366,7 @@
       floor_wr[i].peak = floor_wr[i].held;
       floor_wr[i].worst = 0;
       floor_wr[i].bworst = 0;
+      floor_wr[i].bworst_at = -1;
       floor_wr[i].reqs = 0;
       floor_wr[i].waited = 0;
       floor_wr[i].full = 0;
@@ -380,7 +383,10 @@
                                              int floor_ids, bit shared_full);
     if (ask && !take && st.held < floor_ids) st.below++;
     else st.below = 0;
-    if (floor_on && st.below > st.bworst) st.bworst = st.below;
+    if (floor_on && st.below > st.bworst) begin
+      st.bworst = st.below;
+      st.bworst_at = cycle - st.below + 1;
+    end
     if (floor_on && ask && !take && st.held >= floor_ids && shared_full) st.full++;
     if (take) begin
       if (floor_on) begin
@@ -407,10 +413,14 @@
       for (int i = 0; i < FLOOR_RD; i++) floor_rd[i] = '{default: 0};
       for (int i = 0; i < FLOOR_WR; i++) floor_wr[i] = '{default: 0};
     end else begin
-      int rd_shared = 0;
-      int wr_shared = 0;
-      int rd_total = 0;
-      int wr_total = 0;
+      int rd_shared;
+      int wr_shared;
+      int rd_total;
+      int wr_total;
+      rd_shared = 0;
+      wr_shared = 0;
+      rd_total = 0;
+      wr_total = 0;
       for (int i = 0; i < FLOOR_RD; i++)
       if (floor_rd[i].held > FLOOR_RD_FLOOR[i]) rd_shared += floor_rd[i].held - FLOOR_RD_FLOOR[i];
       for (int i = 0; i < FLOOR_WR; i++)
@@ -470,9 +480,9 @@
   function automatic int floor_report(string direction, string name, int floor_ids, int cap,
                                       floor_stat_t st);
     $display(
-        "%s: %s client %-9s floor %2d cap %2d: %0d requests, held up to %2d, wait longest %0d mean %0.2f cycles, longest below its floor %0d, %0d cycles asking with the shared part full",
+        "%s: %s client %-9s floor %2d cap %2d: %0d requests, held up to %2d, wait longest %0d mean %0.2f cycles, longest below its floor %0d (from cycle %0d), %0d cycles asking with the shared part full",
         test_name, direction, name, floor_ids, cap, st.reqs, st.peak, st.worst,
-        st.reqs != 0 ? real'(st.waited) / real'(st.reqs) : 0.0, st.bworst, st.full);
+        st.reqs != 0 ? real'(st.waited) / real'(st.reqs) : 0.0, st.bworst, st.bworst_at, st.full);
     return int'(st.bworst > FLOOR_ACCEPT_LIMIT || st.peak > cap);
   endfunction
 

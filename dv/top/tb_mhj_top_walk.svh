@@ -62,12 +62,17 @@
   longint      walk_last   [CTXS];
   longint      walk_worst  [CTXS];
   longint      walk_worst_at[CTXS];
+  int          walk_last_kind[CTXS];
+  u64_t        walk_last_addr[CTXS];
+  string       walk_worst_what[CTXS];
   longint      walk_busy   [CTXS];
   int          walk_spans  [CTXS];
   int          walk_done   [CTXS];
 
   int          walk_ar_owner[64];
   int          walk_aw_owner[64];
+  u64_t        walk_ar_addr[64];
+  u64_t        walk_aw_at[64];
   u64_t        walk_aw_addr[$];
   int          walk_aw_len [$];
   int          walk_aw_id  [$];
@@ -132,13 +137,21 @@
     return records ? walk_part_ctx : walk_sort_ctx;
   endfunction
 
-  function automatic void walk_move(int c, longint when);
+  localparam string WALK_MOVE_NAME[6] = '{"AR", "R", "AW", "W", "B", "start"};
+
+  function automatic void walk_move(int c, longint when, int kind = 5, u64_t addr = 0);
     if (c < 0 || !walk_window || !walk_active[c]) return;
     if (when - walk_last[c] > walk_worst[c]) begin
       walk_worst[c] = when - walk_last[c];
       walk_worst_at[c] = walk_last[c];
+      walk_worst_what[c] = $sformatf("%s %h to %s %h", WALK_MOVE_NAME[walk_last_kind[c]],
+                                     walk_last_addr[c], WALK_MOVE_NAME[kind], addr);
     end
-    if (when > walk_last[c]) walk_last[c] = when;
+    if (when >= walk_last[c]) begin
+      walk_last[c] = when;
+      walk_last_kind[c] = kind;
+      walk_last_addr[c] = addr;
+    end
   endfunction
 
   function automatic void walk_span_start(int c, longint when);
@@ -146,6 +159,8 @@
     walk_active[c] = 1'b1;
     walk_from[c] = when;
     walk_last[c] = when;
+    walk_last_kind[c] = 5;
+    walk_last_addr[c] = 0;
     if (walk_window) walk_spans[c]++;
   endfunction
 
@@ -166,6 +181,8 @@
       if (!walk_active[c]) continue;
       walk_from[c] = when;
       walk_last[c] = when;
+      walk_last_kind[c] = 5;
+      walk_last_addr[c] = 0;
       walk_spans[c]++;
     end
   endfunction
@@ -198,9 +215,10 @@
             walk_is_column(owner, axi_araddr, int'(axi_arlen)))
           walk_span_start(owner, cycle);
         if (owner == walk_ctx && walk_scratch(axi_araddr) && walk_open_at < 0) walk_open(cycle);
-        walk_move(owner, cycle);
+        walk_ar_addr[axi_arid] = axi_araddr;
+        walk_move(owner, cycle, 0, axi_araddr);
       end
-      if (axi_rvalid && axi_rready) walk_move(walk_ar_owner[axi_rid], cycle);
+      if (axi_rvalid && axi_rready) walk_move(walk_ar_owner[axi_rid], cycle, 1, walk_ar_addr[axi_rid]);
 
       // writes: a completion write ends a span, the walk's own closes the window
       if (axi_awvalid && axi_awready) begin
@@ -210,7 +228,8 @@
         walk_aw_len.push_back(int'(axi_awlen));
         walk_aw_id.push_back(int'(axi_awid));
         walk_aw_owner[axi_awid] = owner;
-        walk_move(owner, cycle);
+        walk_aw_at[axi_awid] = axi_awaddr;
+        walk_move(owner, cycle, 2, axi_awaddr);
         if (owner >= 0 && cpl_area(axi_awaddr) == owner) begin
           if (owner == walk_ctx) begin
             if (walk_window) walk_close(cycle);
@@ -234,7 +253,7 @@
           walk_aw_owner[id] = walk_classify(data, strobe);
           walk_owner[longint'((walk_aw_addr[0] - iso_scratch_lo) >> 12)] = walk_aw_owner[id];
         end
-        walk_move(walk_aw_owner[id], cycle);
+        walk_move(walk_aw_owner[id], cycle, 3, walk_aw_addr[0]);
         walk_w_beat++;
         if (walk_w_beat == walk_aw_len[0] + 1) begin
           walk_w_beat = 0;
@@ -243,7 +262,7 @@
           void'(walk_aw_id.pop_front());
         end
       end
-      if (axi_bvalid && axi_bready) walk_move(walk_aw_owner[axi_bid], cycle);
+      if (axi_bvalid && axi_bready) walk_move(walk_aw_owner[axi_bid], cycle, 4, walk_aw_at[axi_bid]);
     end
   end
 
@@ -276,13 +295,13 @@
   endfunction
 
   // Every build row holds the walked key, and so does every probe
-  function automatic desc_t walk_job(int c);
+  function automatic desc_t walk_job(int c, int probes);
     plan_t  plan;
     tuple_t build[$];
     tuple_t probe[$];
     plan = join_plan(JT_INNER, CT_UNSIGNED, 8, 1'b0);
     for (int r = 0; r < WALK_ROWS; r++) build.push_back('{walk_key, 0, 0, 0});
-    for (int r = 0; r < WALK_PROBES; r++) probe.push_back('{walk_key, 0, 0, 0});
+    for (int r = 0; r < probes; r++) probe.push_back('{walk_key, 0, 0, 0});
     return chain_lay(c, plan, build, probe, 1'b0);
   endfunction
 
@@ -348,6 +367,7 @@
   task automatic test_walk_isolation();
     localparam int W = 0;
     desc_t     walk_desc;
+    int        probes = WALK_PROBES;
     job_expect e;
     u64_t      trailer_slot;
     int        trailer_watch;
@@ -365,9 +385,10 @@
 
     // The walk and a short job behind it, so that the walk's slot has its
     // shadow and the other contexts take slots of their own.
-    walk_desc = walk_job(W);
+    void'($value$plusargs("walk_probes=%d", probes));
+    walk_desc = walk_job(W, probes);
     enqueue(W, walk_desc, 1'b0, 1'b1, e);
-    if (e.result.rows != u64_t'(WALK_ROWS * WALK_PROBES))
+    if (e.result.rows != u64_t'(WALK_ROWS * probes))
       $fatal(1, "%s: the model gives %0d pairs for the walk", test_name, e.result.rows);
     enqueue(W, flat_join_job(W, 100, 100), 1'b0, 1'b1, e);
     trailer_slot = sq_base[W] + u64_t'(DESC_BYTES) * u64_t'(e.index & 16'(ring_size(W) - 1));
@@ -390,7 +411,7 @@
       wait_cycles(20);
     end
     $display("[%0d] %s: walk of %0d probes down %0d equal keys started", cycle, test_name,
-             WALK_PROBES, WALK_ROWS);
+             probes, WALK_ROWS);
     while (walk_close_at < 0) wait_cycles(50);
     walk_stop = 1'b1;
     while (walk_running != 0) wait_cycles(50);
@@ -401,9 +422,9 @@
              walk_open_at, walk_close_at);
     for (int k = 0; k < WALK_KINDS; k++) begin
       int c = W + 1 + k;
-      $display("%s: ctx %0d %s: busy %0d cycles of the walk in %0d spans, %0d jobs ended, longest time without a move %0d cycles from %0d (limit %0d)",
+      $display("%s: ctx %0d %s: busy %0d cycles of the walk in %0d spans, %0d jobs ended, longest time without a move %0d cycles from %0d, %s (limit %0d)",
                test_name, c, WALK_KIND_NAME[k], walk_busy[c], walk_spans[c], walk_done[c],
-               walk_worst[c], walk_worst_at[c], WALK_GAP_LIMIT);
+               walk_worst[c], walk_worst_at[c], walk_worst_what[c], WALK_GAP_LIMIT);
       if (walk_worst[c] > WALK_GAP_LIMIT) failures++;
       if (walk_busy[c] < WALK_MIN_ACTIVE)
         $fatal(1, "%s: ctx %0d ran its %s for %0d cycles of the walk, under %0d", test_name, c,

@@ -187,6 +187,21 @@
     cpl_sorts_running--;
   endtask
 
+  // Joins on contexts 1 and 2 and sorts on context 3
+  task automatic cpl_streams(int count);
+    fork
+      stream(1, count);
+      stream(2, count);
+      cpl_sort_stream(3, count / 3 + 1);
+    join_none
+    wait_cycles(1);
+  endtask
+
+  task automatic cpl_streams_wait();
+    while (streams_running != 0 || cpl_sorts_running != 0) wait_cycles(50);
+    while (exp_q[1].size() != 0 || exp_q[2].size() != 0 || sort_q[3].size() != 0) wait_cycles(50);
+  endtask
+
   // No completion write at all and no ring pointer moved while nothing runs
   task automatic cpl_idle(string what, int cycles);
     int        hits  [CTXS];
@@ -210,7 +225,9 @@
   endtask
 
   // An active job whose completion fails and a shadow job whose completion
-  // must wait while FAULT is set, then land in the slot the first one missed
+  // must wait while FAULT is set, then land in the slot the first one missed.
+  // The other contexts are idle until the shadow is granted, so that it
+  // takes the shadow of the active job's slot, and stream from then on.
   task automatic cpl_fault_pair(int c, bit by_error);
     desc_t     desc_a;
     desc_t     desc_b;
@@ -226,6 +243,7 @@
     what = "live window moved off the ring";
     if (by_error) what = "SLVERR on the completion write";
     while (exp_q[c].size() != 0) wait_cycles(20);
+    cpl_streams_wait();
     desc_a = flat_join_job(c, CPL_FAULT_LONG_BUILD, CPL_FAULT_LONG_PROBE);
     desc_b = flat_join_job(c, 200, 400);
     enqueue(c, desc_a, 1'b0, 1'b1, e);
@@ -242,6 +260,7 @@
     // both jobs granted, then the fault arrives with the first completion
     while (u_mem.watch_reads(grant_watch) == 0) @(posedge clk);
     if (!by_error) set_window(c, region_of(c) + HEAP_OFFSET, REGION_SIZE - HEAP_OFFSET);
+    cpl_streams(6);
     if (u_mem.watch_writes(cpl_watch) != 0)
       $fatal(1, "%s: %s: the first job completed before the fault was set up", test_name, what);
     expect_fault(c, what);
@@ -283,11 +302,7 @@
     ctx_open(1);
     ctx_open(2);
     sort_open(3);
-    fork
-      stream(1, 16);
-      stream(2, 16);
-      cpl_sort_stream(3, 6);
-    join_none
+    cpl_streams(8);
     g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 100, 100);
     submit(F, jobs.make_join(F, g));
     while (exp_q[F].size() != 0) wait_cycles(20);
@@ -308,13 +323,14 @@
     while (exp_q[F].size() != 0) wait_cycles(20);
 
     // a doorbell past the ring size, and the ring set up again
+    cpl_streams(4);
     reg_write(creg(F, CTX_SQ_TAIL), 32'(sw_tail[F] + 16'(ring_size(F)) + 16'd1));
     expect_fault(F, "doorbell overflow");
     recover(F);
     for (int n = 0; n < 2; n++) submit(F, jobs.make_join(F, g));
 
     // long idle periods with jobs on every context between them
-    while (streams_running != 0 || cpl_sorts_running != 0) wait_cycles(50);
+    cpl_streams_wait();
     sort_wait_all();
     cpl_idle("after the faults", CPL_FAULT_IDLE);
     for (int c = 0; c < 3; c++) submit(c, jobs.make_join(c, g));

@@ -480,7 +480,9 @@ job for a slot, banks, pages or the sort and partition units before it
 starts are not counted. The walk runs from its first chain read to its
 completion write. Each other context must run a job for at least 4,000
 cycles of the walk, and the walk must last at least 20,000 cycles, or the
-test fails.
+test fails. The test prints, for each other context, the request or beat
+before and after its longest gap, and ``+walk_probes=N`` changes the number
+of walking probes.
 
 The partitioned join's build keys never put a fifth row in a bucket of
 their partition and the on-chip join's never in a bucket of its group, so
@@ -597,26 +599,21 @@ same feature. A test is on both builds unless the table says otherwise.
    * - ``out_overflow_s29``, ``reset_mid_s9`` (small build)
      - Extra seeds
      - ``out_overflow``, ``reset_mid``
-   * - ``cq_pending``
-     - A second test of pending completion entries
-     - ``cpl_pending``
    * - ``hold_spill``, ``hold_sort``
      - A second test of a held scratch writer beside a join
      - ``credit_part_hold``, ``credit_sort_hold``
    * - ``kill_then_each``
      - A second test of a kill followed by a job of each kind, with rates
      - ``credit_kill``
-   * - ``id_floors``
-     - Rounds of well over 100,000 cycles, each as long as a walk of 64
-       probes down a long chain
-     - Memory port unit ``floor``
-   * - ``walk_isolation``
-     - A walk of 64 probes down a long chain beside three streams, well over
-       100,000 cycles
-     - ``credit_part_hold``, ``credit_sort_hold`` (other contexts keep moving
-       beside a held job)
-   * - ``kill_full_rate``
-     - Seven jobs at the sizes of the rate targets
+   * - ``id_floors`` (large build)
+     - A round as long as a walk of 64 probes down a chain of 2,000 keys,
+       about 220,000 cycles
+     - Memory port unit ``floor``, ``id_floors`` on the small build
+   * - ``walk_isolation`` (large build)
+     - The same walk beside three streams, about 260,000 cycles
+     - ``walk_isolation`` on the small build
+   * - ``kill_full_rate`` (large build)
+     - Seven jobs at the sizes of the rate targets, about 560,000 cycles
      - ``credit_kill``, ``probe_rate_k8``, ``sort_rate_random``
    * - Result writer ``random_long`` (large build)
      - A longer seed

@@ -339,7 +339,7 @@ slot held closed keeps at most its cap of 14 credits, 12 of them from the
 shared part. The other 12 shared credits and the floors then give the other
 slots a whole loop, so they can still send one beat a cycle between them.
 With two or more slots held, each other slot keeps at least its floor and
-moves two beats a loop.
+moves at least two beats a loop.
 
 The loop from the pick back to the pick is listed below. A credit taken by
 a pick in cycle 0 can be taken again in cycle 14, so a cap of 14 lets one

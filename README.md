@@ -640,9 +640,11 @@ test runner reports without failing the run.
 - The column reader's kill hold can outlast its bound of one cycle. The
   column buffer stalls an issue for a forced write whatever the group's
   slot, so the group picked in the kill cycle can wait in the issue stage,
-  and the column reader's unit tests (`basic`, `credits`, `kill`, `random`,
-  `reset`) show runs of two stalls in a row, which would make the hold three
-  cycles. An earlier run of `iso_abort` on the large build saw two; the
+  and a stall monitor added to a copy of the column reader's unit tests
+  counted runs of two stalls in a row in `basic`, `credits`, `kill`,
+  `random` and `reset` on both builds, which would make the hold three
+  cycles. The same copy with the change below passed those tests, which
+  never put a dead group in front of a stall. An earlier run of `iso_abort` on the large build saw two; the
   present run saw one. The change, that a group of a slot no longer live
   neither reads nor waits, is in the column reader and not yet built
   (architecture, section 13.5).

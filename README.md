@@ -642,7 +642,8 @@ test runner reports without failing the run.
   slot, so the group picked in the kill cycle can wait in the issue stage,
   and a stall monitor added to a copy of the column reader's unit tests
   counted runs of two stalls in a row in `basic`, `credits`, `kill`,
-  `random` and `reset` on both builds, which would make the hold three
+  `random` and `reset` on the large build and in `kill` and `random` on
+  the small, which would make the hold three
   cycles. The same copy with the change below passed those tests, which
   never put a dead group in front of a stall. An earlier run of `iso_abort` on the large build saw two; the
   present run saw one. The change, that a group of a slot no longer live

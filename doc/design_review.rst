@@ -272,8 +272,8 @@ findings are listed below.
      - Medium
      - The bound of 32 cycles applies to the sum of one event's holds
        along a stream's path. Each shared stage drives a hold vector a
-       slot, and a checker at the top level counts the cycles another slot
-       waits with a hold of the event raised in the last 16 cycles
+       slot, and a checker at the top level counts the cycles in which a
+       stage holds another slot's waiting work by a cause of the event
        (architecture, section 13.6). ``a_iso_hold`` fails a run past 32
      - Top ``iso_commit``, ``iso_abort``, ``iso_part``, ``abort_reclaim``,
        ``abort_spill`` and ``iso_diff`` on both builds, and ``make

@@ -195,7 +195,7 @@ The figures below were measured by the testbenches named in the last column.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, with the AXI read channel's beats a cycle over the probe phase | 3.0 | 3.08 with 8-byte keys (met, read 0.79; 3.25 before the read ID floors); 2.60 with 12-byte (read 0.84), 2.29 with 16-byte (read 0.87), 2.49 as a full outer join counted to its last output write, outer scan included, with the log scan read in bursts (2.53, read 0.71, before the bursts) (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, large build, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, with the AXI read channel's beats a cycle over the probe phase | 3.0 | 3.09 with 8-byte keys (met, read 0.79; 3.25 before the read ID floors); 2.65 with 12-byte (read 0.86), 2.33 with 16-byte (read 0.89), 2.49 as a full outer join counted to its last output write, outer scan included, with the log scan read in bursts (2.53, read 0.71, before the bursts) (missed) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Probes a cycle on a 12,288-row table whose keys fit the buckets | none | 3.92 | `make regress` (top `probe_rate`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, with the AXI read and write channel beats a cycle over the final pass | 3.5 | 3.83 random (met, read 0.94, write 0.96), 3.89 all-equal (met, read 0.93, write 0.97), 3.89 presorted (met, read 0.93, write 0.97); 3.27 random, 3.87 equal and presorted under the earlier merge read cap of 60, before the ID floors and the fetch change; 2.96, 3.03 and 3.03 (read 0.73, write 0.74 to 0.76) when a result burst's request waited for its first beat | `make test` (top `sort_rate_random`), `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Records a cycle at the merge tree's output alone, same workload, seeds 40 to 42 | none | 3.69 random, 3.76 equal, 3.77 presorted (3.73, 3.73 and 3.66 before the fetch change, 3.67, 3.72 and 3.66 before the merge cell of 24 records) | `make test` (merge tree `rate_random`), `make regress` (merge tree `rate_equal`, `rate_presorted`) |
@@ -651,13 +651,15 @@ test runner reports without failing the run.
   they cannot tell a stall from pacing, and the differential measure of
   `iso_diff` diverges after the first events (abort in build charged 389
   cycles).
-- The sweep hold is not yet fixed and `iso_sweep` is not written. A bump
-  that wraps a bank's generation starts a 256-cycle sweep while the owner's
-  lookups can already reach the dispatch window, where they fill its places
-  and stop every slot's input for up to about 180 cycles at 50 cycles of
-  memory latency. The hash table raises its `sweep` bit for it, so the
-  checker will charge it. The specified change is that the owner sends no
-  lookup before its group is swept (architecture, section 8.1).
+- A join's sequencer waits for its bank group to be swept before its build
+  or partition read commands (architecture, section 8.1). The hash table's
+  unit test `iso_sweep` shows another slot's input waiting at most 3 cycles
+  through a wrapping sweep, and 228 without the wait. The top-level
+  `iso_sweep` (`make regress`) passed on the large build: the partitioned
+  join's 255 restarts wrapped its group once and the 264th one-bank join
+  wrapped a bank at its grant, the hold checker charged no sweep hold and
+  at most 4 cycles to any event. It takes about 20 minutes of wall time on a
+  loaded machine. It was not run on the small build.
 - The reclaim target is timed from the bus and the registers only. Banks,
   reorder blocks and IDs are covered through the completion write, which the
   specification places after every resource is free. Every abort reclaims
@@ -852,25 +854,24 @@ test runner reports without failing the run.
   M19 run alone on the small build failed 14 of its 17 tests; the cause was
   not found, and M21 and M22 were not run alone. M19 now names its killing
   test.
-- A change that makes a job wait for its bank group's sweep before its build
-  or partition read commands, and limits one slot's chain walks to 60 of the
-  64 engine entries (24 of 32 on the small build) and 8 of the 12 places of
-  each lane's walk queue, passed the hash table, chain engine, scheduler and
-  job-end controller unit suites on both builds, with the hash table tests
-  `iso_sweep` (another slot waits at most 3 cycles through a wrapping sweep,
-  228 without the wait) and `iso_walks`. In the CI list of the top level it
-  broke `ring_fault` on the large build. After the completion-outside-window
-  fault and the context's restart, an unexpected completion (cookie 0,
-  status OK, 0 rows, index 0) arrived about 267,000 cycles later. The cause
-  was not found, so the change is not in this revision, and the sweep and
-  walk faults below remain.
-- One context's chain walks can close the hash table's input to every slot.
-  A walk of 64 probes down a chain of 2,000 equal keys fills the chain
-  engine's 64 entries, and its later walks wait in the table's walk queues,
-  which share one credit across lanes, so no other slot's lookup enters
-  (118,179 of 147,600 cycles in `id_floors` on the large build) and the other
-  contexts' column streams stop behind the key normalizer. The walk queues
-  need a credit a slot or a bound on one slot's queued walks.
+- Walk places and chain engine entries have a floor and a cap a slot
+  (architecture, section 8.3), and the hash table takes a beat only while its
+  slot has walk places for it. The hash table unit tests `walk_floors` and
+  `iso_walks` pass on both builds. On the large build one slot walking a
+  chain of 400 equal keys holds all 58 entries of its cap and 34 to 35 of its
+  40 places, three other slots keep to their floor of 2 entries and their
+  walks enter the engine beside it, and another slot's join of one-node
+  chains completes while the long walks run, its beats waiting at most 7
+  cycles. The probe rates on the top level were 3.09, 2.65, 2.33 and 2.49
+  (`probe_rate_k8`, `_k12`, `_k16`, `_full`) against 3.08, 2.61, 2.29 and
+  2.49 on the revision before. The key normalizer's queue still offers its
+  beats in order, so a head beat of a slot without walk places holds the
+  beats of every other slot behind it until the slot's walks give places
+  back. With the sweep wait and walk places, top-level `ring_fault` on the
+  large build takes an unexpected completion (cookie 0, status OK, 0 rows,
+  index 0) after the completion-outside-window fault, at cycle 296,295, as
+  with the reverted change. It passes on the revision before. The cause was
+  not found in this change.
 - Mutant row M31 (the page allocator's draw branch) is waived as a third
   survivor, beyond the two rows the requirements allow. Its proof passed on
   the split allocator, but since the allocator drives its isolation hold

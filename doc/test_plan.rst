@@ -192,7 +192,7 @@ named in each unit's ``tests.txt``.
        ``+isodiff_plant_event=E`` change the hold and the event
    * - ``iso_sweep``
      - Bank generations wrapped by partition restarts and by grants beside
-       another context's probe stream, with no sweep hold (section 3.4)
+       another context's probe stream, with no sweep hold (section 3.5)
    * - ``abort_reclaim``, ``abort_spill``
      - The reclaim target. Aborts in build, probe, chain walk, run
        generation, a merge pass and partition spill, the last three with an
@@ -270,7 +270,7 @@ named in each unit's ``tests.txt``.
        contexts 1 to 3, each kept two jobs deep, at a fixed 200-cycle
        latency. The longest time in which each other context moves nothing
        on the memory port while it has a job running is measured over the
-       walk and held to the bound of section 3.6. Every output is checked
+       walk and held to the bound of section 3.8. Every output is checked
        against the models
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
@@ -471,7 +471,7 @@ with the killed slot's ``kill`` bit raised. Each stage stays within its own
 no ``a_hold_bound`` fires. The same test on the product RTL must pass, which
 ``make regress`` checks.
 
-3.4 Bank sweeps
+3.5 Bank sweeps
 ---------------
 
 ``iso_sweep`` runs a partitioned join on context 0 at the build's largest
@@ -483,7 +483,7 @@ latency. On the large build the restarts must wrap the partitioned join's
 bank group, and on both builds a grant must wrap a bank. The hold checker
 must charge no sweep hold, and the measure of section 3.1 applies.
 
-3.5 Hash table isolation at the unit
+3.6 Hash table isolation at the unit
 ------------------------------------
 
 Three tests of the hash table's own testbench check the sweep wait and the
@@ -521,7 +521,7 @@ finds no walk places for a live beat it offers. The tests are listed below.
        table input, and slot 1 may keep walks in the store for at most 1,000
        cycles in a row with none of them entering the engine
 
-3.6 Sizes
+3.7 Sizes
 ---------
 
 The isolation tests use the sizes in the following table. Rows are build and
@@ -554,8 +554,8 @@ probe rows of one job.
        and 3 aborts (``iso_part``)
      - Same as the large build
 
-3.6 Chain walk beside other contexts
--------------------------------------
+3.8 Chain walk beside other contexts
+------------------------------------
 
 A chain walk is not an event of the interface specification, section 19.1,
 so the hold checker does not charge it, and the specification gives no

@@ -1,0 +1,384 @@
+==========================
+Morehead-JSE known issues
+==========================
+
+1 State of the revision
+=======================
+
+Every unit of the requirements is built on both builds. The issues that
+remain are listed here, each with its reason: targets that are missed,
+tests that fail, checks that are waived or have not run, features that are
+not built and weaknesses found by probes or by reasoning. Work may land with
+these open, but a release has no entry of known data corruption or hang.
+
+The failing tests are also listed one a line in ``dv/known_failures.txt``,
+which the test runner reads. A listed test is run and reported, and its
+failure does not fail ``make test``. Where a figure below was last measured
+before the present revision, the entry says so, and the sign-off document
+gives the figures of the present revision.
+
+2 Missed targets
+================
+
+The targets that are missed, with the last figure measured and the make
+target that measures it, are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 14 18 36
+
+   * - Target
+     - Test
+     - Last figure
+     - Make target
+     - Reason
+   * - 3.0 probes a cycle with 12-byte keys, large build
+     - ``top/probe_rate_k12``
+     - 2.60, before this revision
+     - ``make regress``
+     - Chain node reads hold their read ID 220 to 230 cycles and column
+       reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
+       because the other clients' floors stay reserved, and about 64 are
+       needed at 3.0 probes a cycle. The chain engine fills, and the column
+       reader has no destination credit on 31% of the cycles
+   * - 3.0 probes a cycle with 16-byte keys, large build
+     - ``top/probe_rate_k16``
+     - 2.29, before this revision
+     - ``make regress``
+     - The read channel carries 0.87 beats a cycle. Sixteen bytes of key
+       and about 8.3 bytes of node reads a probe allow about 2.6 probes a
+       cycle, and about 74 read IDs would be needed at 3.0
+   * - 3.0 probes a cycle as a full outer join, scan included, large build
+     - ``top/probe_rate_full``
+     - 2.49, before this revision
+     - ``make regress``
+     - The log scan reads the chain log in 1 KiB bursts but is bound by the
+       40 chain engine entries it may hold, one a node for about 230
+       cycles. Reading the log takes at least 1,526 cycles of the read
+       channel, so a faster scan alone would give about 2.8
+   * - One probe a cycle, small build (test bound, not a requirement)
+     - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
+       ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
+     - 0.99, 0.99, 0.99 and 0.94, before this revision
+     - ``make test`` (``probe_rate_k8``), ``make regress``
+     - Latency at the start and drain at the end cost about 0.35% of the
+       run. The rest is lost inside the probe stream and was not found. As
+       a full outer join the build also waits for its log scan
+   * - Stall of at most 32 cycles by one event
+     - ``top/multi_ctx``, ``top/iso_diff``
+     - 33 cycles (``a_iso_hold``), before this revision
+     - ``make test``
+     - The hold checker charged a shadow load of slot 2 with 33 cycles on
+       slot 3 in ``multi_ctx``, and a job end of slot 3 with 33 cycles on
+       slot 2 in ``iso_diff``. The checker counts every cycle within 16
+       cycles of a hold in which the other slot waits at a place that
+       passes only the event slot's beats, so a slot that waits for its own
+       reasons near a one-cycle hold adds to the count. Whether either
+       count is a real hold was not found
+   * - Stall of at most 32 cycles, differential measure
+     - ``top_small/iso_diff``
+     - 45 cycles (abort in probe), before this revision
+     - ``make test``
+     - The measure compares two runs whose sharing of the engine diverges
+       after the first events (test plan, section 3.3), so the charge is
+       not shown to be a stall. On the large build the same measure
+       charges up to 389 cycles while the checker counts at most one
+   * - 400 MHz at the slow corner, large build
+     - None
+     - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
+       revision
+     - ``make synth``
+     - Every failing endpoint is in the merge tree. The worst path runs
+       from the leaf feed's pick into a pool RAM write register. The merge
+       tree's feed and fetch were registered again after that run, and the
+       whole design has not been synthesized since
+   * - Continuous integration within half an hour
+     - None
+     - 45 min 36 s with 8 jobs, on an earlier revision and CI list
+     - ``.ci/run``
+     - The mutant phase took 25 min 47 s of it, most of it in proofs run
+       again on changed files. The present CI list has not been timed with
+       8 or with 2 jobs
+
+3 Failing tests
+===============
+
+The other entries of ``dv/known_failures.txt`` are listed in the following
+table. The ten tests added with this revision have no finished run on it yet
+and stay listed until a run shows them passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Reason
+   * - ``top/iso_abort``
+     - The column reader's kill hold lasted 2 cycles against its bound of 1
+       in the architecture's table of holds (section 6, kill hold at the
+       issue stage). The checker's largest count was 9 of 32
+   * - ``top_small/iso_abort``, ``top_small/iso_part``,
+       ``top_small/abort_spill``
+     - Not yet run with the hold checker, which replaced the bus measure as
+       the judge
+   * - ``top_small/hold_spill``, ``top_small/hold_sort``
+     - Gaps of 524 and 515 cycles against the test bound of 500 (test plan,
+       section 6). No client issues a request in the gap, which is the
+       join's own step from build to probe reads at one row a cycle. The
+       large build passes
+   * - ``top/id_floors``
+     - No measure. A chain walk of 64 probes down 2,000 equal keys holds the
+       chain engine for about 140,000 cycles, and no cycle has every heavy
+       client active. No client waited past 8 cycles below its floor or held
+       more than its cap
+   * - ``top_small/id_floors``
+     - The walk's 1,024 rows take two of the four banks and the other join
+       needs a group of four, so the test cannot measure on the small build
+       as written
+   * - ``top/iso_diff_plant``
+     - The planted 64-cycle hold moves the abort in probe out of its phase,
+       so the test stops at its phase check
+   * - ``top/weight_turn``, ``top_small/weight_turn``
+     - Added with this revision, no run finished on it
+   * - ``top/iso_sweep``, ``top_small/iso_sweep``
+     - Added with this revision, no run finished on it
+   * - ``top/walk_isolation``, ``top_small/walk_isolation``
+     - Added with this revision, no run finished on it
+   * - ``top/ring_fault_cq``, ``top_small/ring_fault_cq``
+     - Added with this revision, no run finished on it
+   * - ``top/kill_full_rate``, ``top_small/kill_full_rate``
+     - Added with this revision, no run finished on it
+
+4 Waived and incomplete checks
+==============================
+
+The checks that are waived, left out or not complete are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - State and reason
+   * - Lint waivers
+     - 79 Verilator ``lint_off`` comments in 47 RTL files, each with its
+       reason beside it, and one slang waiver
+       (``-Wno-unused-but-set-variable``) with its reason in the Makefile
+   * - Coverage exclusions
+     - Eight points of the CRC constant functions of ``mhj_key_hash``,
+       which run only at elaboration, with their reasons in
+       ``dv/coverage/exclusions.txt``
+   * - Coverage of ``return`` case items
+     - Verilator 5.052 counts 0 for a case item whose statement is a
+       ``return``, so the eight items of ``width_mask`` and ``sign_bit`` in
+       ``mhj_key_norm_lane`` show as missed although tests reach them. They
+       are counted as missed, not excluded
+   * - Formal tasks left out of ``make formal``
+     - ``merge_cell`` ``prove_w4``, ``prove_w4_narrow`` and ``bmc_w4``: the
+       four-lane merge cell was undecided after 40 minutes, and a bounded
+       run checked five steps but not the sixth in 15 minutes.
+       ``grant_bound`` ``prove_large``: undecided after 10 minutes
+   * - Grant bound
+     - Proved on the small build only, for the grant stage with fixed
+       weights. With changing weights, and on the large build, it is
+       checked in simulation alone. ``a_eligible_bound`` counts over the
+       round robin's eligible input and cannot see a fault on the
+       eligibility path. ``make grant_plant`` shows such a fault in a
+       scheduler unit test, and no top-level test shows it
+   * - Weight written in the cycle of a turn's first grant
+     - Not checked by a top-level test
+   * - Waived mutants
+     - M39 and M46, with their reasons in ``dv/mutants/waivers.tsv``. M39's
+       proof passed on the small build and did not finish within an hour
+       on the large one. No legal input shows M46, but eqy cannot use that
+       invariant
+   * - Recorded mutant proofs
+     - A proof is keyed to the sha256 of the mutated file alone. The
+       proofs of M10 and M39 also read other files, and a change to those
+       alone does not run them again
+   * - Mutant M28
+     - Drawn onto a line of a property, not of logic
+   * - Layout (``make pnr``)
+     - Not complete. No unit has been laid out on this revision. The
+       memory port, column reader, hash table and merge tree have not been
+       synthesized at the small build for layout, and the run generator is
+       past 40,000 cells with no submodule to lay out alone
+   * - Netlist top-level test (``make gate_top``)
+     - Has not finished. It replaces only the five units that no testbench
+       check or engine assertion reaches by hierarchical name
+   * - Macro timing
+     - The fakeram Liberty files have one corner, so macro paths are timed
+       alike at both corners
+   * - Synthesis report
+     - The worst path between two instances (``syn/report_crossing.tcl``)
+       has been checked on hand-written reports and a netlist of three
+       instances, but not yet in a synthesis run
+   * - Isolation checker reach
+     - Descriptor and table reads delivered by the reorder buffer are not
+       flagged, because the port does not show which other client's beat
+       waits. The key normalizer drives no hold, because its output has no
+       ready
+   * - ``make iso_plant``
+     - Not yet run with the present hold checker
+   * - Reclaim target
+     - Timed from the bus and the registers only. Banks, reorder blocks and
+       IDs are covered through the completion write, which the
+       specification places after every resource is free
+
+5 Features not built
+====================
+
+Every unit and feature of the requirements is built. The features not built
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Reason
+   * - Hash group-by aggregation, a tie-break pass for sort keys longer
+       than 12 bytes, Bloom-filter pushdown, string predicates, top-k, and
+       run-length and dictionary-coded column decode
+     - Later work in the requirements, out of scope for this block
+   * - A group of a slot that is no longer live neither reads a bank nor
+       waits for a forced write in the column reader's issue stage
+     - Specified as the change for the kill hold (architecture, section
+       13.5) and not yet built
+
+6 Weaknesses
+============
+
+6.1 Unit boundaries
+-------------------
+
+The combinational through-paths in the following table break the unit
+boundary rule of the architecture, section 3.1, which gives the change each
+needs. ``syn/unit_paths.sh`` lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - Open path
+   * - Memory port
+     - Every client's request valid to its request ready
+   * - Page allocator
+     - Next-page valid to next-page ready
+   * - Hash table
+     - Slot state, slot clear and beat header to the beat ready, slot
+       state to the chain read and match write requests and to the idle,
+       slot job to the log write request
+   * - Hash table beat arbiter
+     - Table ready, slot state, slot clear, open vector and the other
+       source's beat to both source readies
+   * - Key normalizer queue
+     - Slot state to the queue's valid
+   * - Partitioner, run generator
+     - Slot state and slot clear to the beat ready, and in the run
+       generator to the record valid
+   * - Run writer
+     - Record header, slot state and slot clear to the record ready
+   * - Result multiplexer
+     - Every input to every output
+
+6.2 Isolation and progress
+--------------------------
+
+The weaknesses of isolation and progress are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Weakness
+     - Effect and state
+   * - Kill hold at the column reader's issue stage
+     - The column buffer stalls an issue for a forced write whatever the
+       group's slot, so the group picked in the kill cycle can wait in the
+       issue stage. Runs of two stalls in a row were counted in the column
+       reader's unit tests, which would make the hold three cycles against
+       its bound of one (architecture, section 13.5)
+   * - Head-of-line beats at the key normalizer queue
+     - Walk places and chain engine entries have a floor and a cap a slot,
+       and the table takes a beat only while its slot has places. The queue
+       still offers its beats in order, so a head beat of a slot without
+       places holds the beats of every other slot behind it until the
+       slot's walks give places back. ``id_floors`` and ``walk_isolation``
+       measure it and are listed
+   * - Outer log scan beside long walks
+     - A log scan burst needs an aligned group of eight free chain engine
+       entries, which the floors do not keep free, so an outer join's log
+       scan can wait while another slot's walks hold the engine
+       (architecture, section 13.4)
+   * - Outer scan and lookups
+     - A right or full outer join's scan takes every other cycle of the
+       window's write port, which halves the other slots' lookup rate for
+       about 1,000 cycles on a 16-bank group
+   * - Completion ring faults
+     - With the sweep wait and walk limits, ``ring_fault`` on the large
+       build took a completion that no job wrote (cookie 0, status OK, 0
+       rows, index 0). The testbench's collector had read CQ_TAIL of the
+       old ring during its reset, and the completion writer kept a
+       selection whose context faulted before its write. Both are changed
+       in this revision (design review, R4-8), and ``ring_fault`` and
+       ``ring_fault_cq`` have not yet run on it at the top level
+
+6.3 Rate and size
+-----------------
+
+The weaknesses of rate and size are listed in the following table. The
+figures were measured before this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Weakness
+     - Effect
+   * - Merge tree read credits
+     - The sort target is met with a thin margin. Over the final pass the
+       merge tree holds 51.7 of its 54 read credits on average and all 54
+       on 71% of the cycles. In its own testbench (``rate_random``,
+       ``+credit_limit=54``) it gives 3.56 records a cycle at 235 cycles of
+       read hold, 3.37 at 250 and 3.14 at 270, because a leaf's forecast
+       key does not move while its lent blocks are in flight
+   * - Run writer requests
+     - The run writer raises a write request with its burst's first beat,
+       which limits run generation and intermediate merge passes but not
+       the final pass
+   * - Chain engine
+     - Processes one node every two cycles (three on the small build) and
+       runs one log scan at a time over all slots
+   * - Hash table build
+     - A 12,288-row build takes 3,992 cycles in the hash table alone,
+       against the architecture's estimate of about 3,100, and builds in
+       several slots share one log buffer and make short bursts
+   * - Page allocator
+     - One list operation at a time, a draw every three cycles. Owner
+       entries are not cleared at release, and a stale entry is taken for
+       held only after 65,536 returns of the same list with the same epoch
+   * - Partition units
+     - The page sequencer takes one full buffer at a time, three cycles
+       without a draw. The partition reader reads at most one beat a cycle
+   * - Scheduler
+     - Grants at most once every two cycles, because eligibility is
+       registered
+   * - Result writer after a kill
+     - Still writes the burst it is reading out and counts its rows
+       (interface specification, section 15.4)
+   * - Hash table errors
+     - The table reports no job error since chains replaced the full
+       bucket, so the error input it fed in the scheduler and the job-end
+       controller is tied quiet
+   * - Merge tree size
+     - 245,007 of the large build's 450,581 flip-flops, about 196,000 of
+       them in the 63 merge cells of 24 records of 129 bits
+   * - Unsynthesized storage
+     - The three destination queues of 14 beats each (about 33,000 flops on
+       the large build) and the column block pools of 32 blocks have not
+       been synthesized
+   * - Run generator on the small build
+     - Keeps the same 12,500 flops as on the large build

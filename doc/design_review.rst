@@ -300,9 +300,7 @@ findings are listed below.
        unchanged objects through the compiler cache. A recorded equivalence
        proof is run again only when its file or row changes
      - ``.ci/run`` timed on a clean clone with 8 jobs and with 2 jobs. Not
-       yet timed on the present CI list. The estimate from the CPU seconds
-       that the test runner and mutant runner record is in the README
-       (Continuous integration)
+       yet timed on the present CI list (document *Sign-off*, section 2)
    * - R4-6
      - A generation bump that wraps a bank starts a sweep of 256 cycles
        while the owner's lookups still enter the dispatch window. They fill

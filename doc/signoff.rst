@@ -1,0 +1,517 @@
+=====================
+Morehead-JSE sign-off
+=====================
+
+1 Revision
+==========
+
+The figures of this document are those of the present revision only, each
+with the make target that measured it and the revision it was measured on.
+A cell that says "not measured on this revision" has no run on it yet. The
+targets measured by the testbench are given in the README, and the issues
+that remain, with the last figures of missed targets, in the document
+*Known issues*.
+
+2 Continuous integration
+========================
+
+``.ci/run`` installs the packages it uses and then runs ``make lint``,
+``make test`` with coverage built in, ``make coverage``, ``make elab``,
+``make formal`` and ``dv/mutants/run_mutants.sh``. Lint and elab check their
+two builds side by side. Every phase runs after a failed one, and the run
+fails at the end if any phase failed. It prints the wall time and CPU
+seconds of each phase. ``JOBS`` follows ``nproc``, and ``JOBS=2 .ci/run``
+makes the run with two jobs. Nothing is read from or written to the home
+folder.
+
+``dv/run_tests.sh`` builds and runs from one pool of ``JOBS`` jobs. Every
+build starts before any test, the top-level ones first, and the tests of a
+build start as soon as it ends. Among the tests that are ready, the one with
+the longest wall-clock limit goes next. The top-level builds split their C++
+into four groups, because more would need over 20 GB with both compiling at
+once. Unit testbenches are built with less C++ optimization
+(``FAST_BUILD=units``), and those whose tests take less than about 10 CPU
+seconds in all are built with none, because their builds take longer than
+their tests. Every build and test writes its CPU seconds beside its log.
+
+The requirements aim at half an hour for a run. The phase times are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Phase
+     - Wall time, 8 jobs
+     - CPU seconds, 8 jobs
+     - Wall time, 2 jobs
+     - Revision
+   * - lint
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - test
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - coverage
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - elab
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - formal
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - mutants
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+   * - Whole run
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+     -
+
+3 Coverage
+==========
+
+``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
+judges it as the test plan, section 5, describes. The target is 90% of the
+line points and 90% of the branch points of ``rtl/``, with every cover point
+of the test plan hit. The figures are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 22 12 22
+
+   * - Unit
+     - Line points
+     - Branch points
+     - Excluded
+     - Revision
+   * - col_reader
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - common
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - hash_table
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - host_if
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - key_norm
+     - not measured on this revision
+     - not measured on this revision
+     - 8
+     -
+   * - mem_port
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - partition
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - rac
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - result_writer
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - sched
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - scratch
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - sort
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - top
+     - not measured on this revision
+     - not measured on this revision
+     - 0
+     -
+   * - All of ``rtl/``
+     - not measured on this revision
+     - not measured on this revision
+     - 8
+     -
+   * - Cover points of the test plan hit
+     - not measured on this revision
+     -
+     -
+     -
+
+4 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys tasks below side by side, and fails if
+any fails or passes its time limit. Every proof is unbounded. The
+simulation assertions that state the same properties are ``a_count_total``
+and ``a_out_lanes_ordered`` in the merge cell, ``a_exclusive`` and
+``a_grant_free_banks`` in the bank table, ``a_eligible_bound`` in the round
+robin and ``a_grant_bound`` in the grant stage. The tasks are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 12 12 12
+
+   * - Task
+     - Property
+     - Method
+     - Result
+     - Revision
+   * - ``merge_cell`` ``prove_w2``
+     - A merge cell of two lanes and 3-bit keys loses, duplicates and
+       reorders no record
+     - k-induction
+     - not measured on this revision
+     -
+   * - ``bank_owner`` ``prove_small``, ``prove_large``
+     - No bank is owned by two slots, a group is granted only from banks
+       that were free and swept, and a slot's banks are released only after
+       its hash table has been idle for four cycles during its job end, at
+       the sizes of each build
+     - PDR
+     - not measured on this revision
+     -
+   * - ``grant_bound`` ``prove_small``
+     - A context that stays eligible is granted before the other contexts
+       receive more grants than the sum of their weights, weights fixed,
+       small build
+     - k-induction
+     - not measured on this revision
+     -
+   * - ``grant_bound`` ``prove_small_free``
+     - The same context is granted within 45 grants when weights change at
+       any time, small build
+     - PDR
+     - not measured on this revision
+     -
+   * - ``grant_bound`` ``prove_stage_small``
+     - The bound over pending work in the grant stage with its round robin,
+       with readiness, aborts and slot occupancy free in every cycle,
+       weights fixed, small build
+     - k-induction
+     - not measured on this revision
+     -
+   * - ``merge_cell`` ``cover_w2``, ``bank_owner`` ``cover_small``,
+       ``grant_bound`` ``cover_small``, ``cover_stage_small``
+     - Each harness reaches grants, releases, a bank granted again to
+       another slot and a wait of the full bound
+     - Cover
+     - not measured on this revision
+     -
+
+5 Mutants
+=========
+
+``dv/mutants/mutants.tsv`` holds 41 planted one-line faults, drawn by
+``dv/mutants/draw.sh`` across the units. They are deliberate test bugs,
+each applied to a copy of the tree and never to the product. Each row names
+the one test that kills it, on the unit variant that builds fastest, and
+the row's copy builds that variant alone and runs that test, which must
+pass on the unmodified tree. A copy takes the test phase's objects for its
+unchanged files from the compiler cache. A row that names no test, or whose
+test no longer kills it, fails the run.
+
+A survivor is either proved equivalent by ``dv/mutants/equiv.sh`` (eqy on
+the mutated module, or for a row of ``dv/mutants/proofs.tsv`` a sequential
+miter checked by ABC's ``dprove``) or waived in ``dv/mutants/waivers.tsv``,
+two rows at most. A passed proof is recorded in ``dv/mutants/proved.tsv``
+(generated by ``dv/mutants/record_proofs.sh``) with the sha256 of the
+mutated file and of the row, and is run again only when either changes. A
+row whose line has moved is applied to the nearest line with its text, and
+a tie between two lines fails the row. The results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Count
+     - Revision
+   * - Killed by their named test
+     - not measured on this revision
+     -
+   * - Proved equivalent
+     - not measured on this revision
+     -
+   * - Waived (M39, M46)
+     - 2
+     -
+   * - Not killed, not proved and not waived
+     - not measured on this revision
+     -
+
+6 Synthesis
+===========
+
+``make synth`` (``syn/synth_design.sh``) synthesizes the large build with
+the ASAP7 flow, Yosys with the slang front end, one unit a run and four runs
+at a time. Each unit of ``mhj_top`` is a run with the parameters the top
+gives it, the merge cell is one run for the 63 alike in the merge network,
+and the top is a run with the units as black boxes. The netlists are joined
+and timed by OpenSTA at the slow corner against a 2.5 ns clock, with 500 ps
+maximum and 50 ps minimum delay on every data port. Logic is not optimized
+across unit boundaries. The figures come from before placement, with an
+ideal clock and no wire load, so hold is not judged. Flip-flops are the DFF
+cells of the netlist, and area is the footprint of cells and macros.
+``syn/run_synth.sh <module>`` synthesizes and times one unit alone with the
+same configuration and constraints.
+
+Every timing report lists, for each instance at the top of the timed
+design, the worst setup slack and the failing and unconstrained endpoints,
+and the worst setup path from a register of one instance to a register of
+another. ``syn/run_synth.sh`` fails if either section is missing, if a line
+does not parse or if its counts do not add up to the report's totals. The
+whole design is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Quantity
+     - Value
+     - Revision
+   * - Cells, macros included
+     - not measured on this revision
+     -
+   * - Flip-flops
+     - not measured on this revision
+     -
+   * - Macros
+     - not measured on this revision
+     -
+   * - Area
+     - not measured on this revision
+     -
+   * - Worst setup slack, slow corner
+     - not measured on this revision
+     -
+   * - Total negative slack
+     - not measured on this revision
+     -
+   * - Failing endpoints
+     - not measured on this revision
+     -
+   * - Worst path between two instances
+     - not measured on this revision
+     -
+
+The flip-flops and worst setup slack of each unit, read from every endpoint
+of the joined netlist, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Flip-flops
+     - Worst setup slack
+     - Failing endpoints
+   * - Merge tree (``u_merge_tree``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Hash table (``u_hash_table``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Memory port (``u_mem_port``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Scheduler (``u_sched``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Column reader (``u_col_reader``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Host interface (``u_host_if``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Run generator (``u_run_gen``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Result writer (``u_result_writer``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Partitioner (``u_partitioner``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Key normalizer (``u_key_norm``) and its queues
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Run writer (``u_run_writer``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Partition reader (``u_part_reader``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Page allocator (``u_page_alloc``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Reconfiguration and abort controller (``u_rac``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Hash table beat arbiter (``u_ht_beat_arb``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+   * - Result multiplexer (``u_result_mux``)
+     - not measured on this revision
+     - not measured on this revision
+     - not measured on this revision
+
+``syn/unit_paths.sh`` reads each unit of ``mhj_top`` alone with Yosys, with
+the parameters the top gives it, lists every combinational path from an
+input to an output port and follows the top's wiring to tag each as
+breaking the unit boundary rule of the architecture, section 3.1, as a loop
+back to its own unit, or as open at one end. It fails if it cannot read a
+unit. The paths it finds are listed in the document *Known issues*.
+
+7 Layout
+========
+
+``make pnr`` (``pnr/run_pnr.sh``) takes units of ``mhj_top`` one at a time
+through the stock OpenROAD flow on ASAP7, with the configuration
+(``syn/config.mk``) and constraints (``syn/constraint.sdc``) of ``make
+synth``. The whole design is far past the 40,000 cells a run may hold, so
+each unit is laid out alone with the small build's parameters
+(``BUILD=BUILD_SMALL``), and a unit past 40,000 cells by its submodules with
+the parameters its parent gives them. One 2.5 ns clock serves the engine and
+both AXI ports, every port has 500 ps maximum and 50 ps minimum delay, and
+setup and hold are timed at the slow (WC) and fast (BC) corners. Arrays
+over 4,096 bits are fakeram macros behind the RAM wrapper. ``UNIT=<module>``
+runs one unit, ``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults
+to 2.
+
+The port delays count from the clock pin of one of the unit's own
+flip-flops (``-reference_pin``), because in the whole design every port of
+a unit is driven and sampled by flip-flops of the same clock tree. One fixed
+latency on a virtual clock cannot match the tree at both corners. Hold is
+repaired after clock tree synthesis to a 10 ps margin, and the repair is
+called again while hold still fails, up to four times
+(``pnr/cts_repair.tcl``).
+
+``pnr/check_pnr.sh`` reads the corner report written from the final database
+with extracted parasitics (``pnr/report_corners.tcl``), the router's DRC
+report and the flow's metrics, final report and stage times. It fails on a
+missing report or section, an unparsed line, an unrouted net, a router DRC
+violation or a negative slack. The runs are given in the following table.
+Cells exclude fill and tap cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 9 9 8 8 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router DRC
+     - Run time
+     - Revision
+   * - Every unit of ``mhj_top``
+     - not measured on this revision
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+8 Gate-level runs
+=================
+
+``make gate`` (``dv/gate/run_gate.sh``) runs a routed netlist of ``make
+pnr`` in Icarus with the ASAP7 ``*RVT*.v`` cell models, ``empty.v`` and the
+fakeram models, with every flip-flop starting unknown. The testbench holds
+reset for four cycles with known inputs and checks that every control output
+is known in the last reset cycle and every cycle after it. The result
+multiplexer and the reconfiguration and abort controller have testbenches of
+their own. For every other unit the bench is derived from the netlist's
+ports (``dv/gate/gate_bench.py``) with the control outputs of
+``dv/gate/control_outputs.txt``, and drives idle inputs for 50 cycles after
+reset and then random inputs for 600.
+
+``make gate_top`` (``dv/gate/run_gate_top.sh``) runs one top-level test of
+the small build (``smoke`` by default, ``GATE_TEST=`` for another) in
+Verilator with unit netlists in place of their RTL, each flattened by Yosys
+and wrapped in the unit's RTL header (``dv/gate/netlist_wrapper.py``). Cell
+models are written from the functions of the ASAP7 Liberty files, and
+flip-flops start from random values. It replaces only the run generator, the
+page allocator, the reconfiguration and abort controller, the beat arbiter
+and the result multiplexer, because the testbench's checks and the engine's
+assertions reach into the other units by hierarchical name.
+
+The runs are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Run
+     - Result
+     - Make target
+     - Revision
+   * - Every routed unit from unknown state
+     - not measured on this revision
+     - ``make gate UNIT=<module>``
+     -
+   * - Small-build top-level test on unit netlists
+     - not measured on this revision
+     - ``make gate_top``
+     -

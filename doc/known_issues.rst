@@ -8,8 +8,7 @@ Morehead-JSE known issues
 Every unit of the requirements is built on both builds. The issues that
 remain are listed here, each with its reason: targets that are missed,
 tests that fail, checks that are waived or have not run, features that are
-not built and weaknesses found by probes or by reasoning. Work may land with
-these open, but a release has no entry of known data corruption or hang.
+not built and weaknesses found by probes or by reasoning.
 
 The failing tests are also listed one a line in ``dv/known_failures.txt``,
 which the test runner reads. A listed test is run and reported, and its
@@ -197,10 +196,15 @@ following table.
      - A proof is keyed to the sha256 of the mutated file alone. The
        proofs of M10 and M39 also read other files, and a change to those
        alone does not run them again
-   * - Mutant M28
-     - Drawn onto a line of a property, not of logic
+   * - Mutant table
+     - M28 was drawn onto a line of a property, not of logic. The sort rows
+       were drawn with the unit name ``sort``, and their suite was set by
+       hand to the merge tree's suite
+   * - Design review of the log scan bursts
+     - The outer log scan's reads of the chain log in 1 KiB bursts, at most
+       five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete. No unit has been laid out on this revision. The
+     - Not complete. No unit has a run recorded on this revision. The
        memory port, column reader, hash table and merge tree have not been
        synthesized at the small build for layout, and the run generator is
        past 40,000 cells with no submodule to lay out alone

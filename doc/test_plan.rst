@@ -24,8 +24,7 @@ written before. A write that matches no listed job, that repeats a written
 one, or that belongs to a job whose ring was set up again or that a reset
 forgot, fails the test at once, whether or not the host ever reads it. A
 failed completion write (SLVERR) counts as written, because it must not be
-written again. ``make test`` runs the CI list of section 4 on both builds, and
-``make regress`` runs all of them.
+written again.
 
 2 Tests in the suite
 ====================

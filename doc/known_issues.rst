@@ -114,7 +114,7 @@ and stay listed until a run shows them passing.
      - Reason
    * - ``top/iso_abort``
      - The column reader's kill hold lasted 2 cycles against its bound of 1
-       in the architecture's table of holds (section 6, kill hold at the
+       in the architecture's table of holds (section 6.2, kill hold at the
        issue stage). The checker's largest count was 9 of 32
    * - ``top_small/iso_abort``, ``top_small/iso_part``,
        ``top_small/abort_spill``

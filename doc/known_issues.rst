@@ -190,8 +190,10 @@ following table.
    * - Waived mutants
      - M39 and M46, with their reasons in ``dv/mutants/waivers.tsv``. M39's
        proof passed on the small build and did not finish within an hour
-       on the large one. No legal input shows M46, but eqy cannot use that
-       invariant
+       on the large one. M39's line now lies in a liveness function of
+       ``mhj_pkg`` that every unit calls, so the row changes all of them,
+       while its proof was made through the partitioner's harness. No legal
+       input shows M46, but eqy cannot use that invariant
    * - Recorded mutant proofs
      - A proof is keyed to the sha256 of the mutated file alone. The
        proofs of M10 and M39 also read other files, and a change to those

@@ -1782,12 +1782,8 @@ eight in all.
 16 Verification
 ===============
 
-The testbench is module-based SystemVerilog, with an AXI4-Lite BFM for the
-host and an AXI4 BFM for memory (sparse storage, random latency of 50 to 400
-cycles, reordering across IDs, ready backpressure, SLVERR injection). The
-reference model is a transaction-level job model in a package, and join
-output is compared with it as a multiset. NumPy's stable lexsort gives the
-expected order of sort jobs. The memory port's ordering and discard rules and
-the hash bank pipeline are model-checked in Murphi, as the document *Model
-checking* describes. Formal proofs at small sizes cover the merge cell, bank
-ownership and the scheduler's grant bound.
+The testbench, the reference model and the tests are described in the test
+plan. The memory port's ordering and discard rules and the hash bank
+pipeline are model-checked in Murphi, as the document *Model checking*
+describes, and the formal proofs at small sizes are listed in the document
+*Sign-off*, section 4.

@@ -11,8 +11,9 @@ AXI4-Lite port through a host bus model and answers the AXI4 port with a memory
 model that has sparse storage, random latency of 50 to 400 cycles, reordering
 across IDs, ready backpressure on every channel and SLVERR injection. Expected
 join output comes from the reference model in ``dv/top/mhj_ref_pkg.sv`` and is
-compared as a multiset, and completions are compared field by field. Every test
-runs on a fixed seed with random initial state, assertions on and a cycle
+compared as a multiset, and completions are compared field by field. The
+expected order of a sort job comes from NumPy's stable lexsort
+(``dv/top/sort_expect.py``). Every test runs on a fixed seed with random initial state, assertions on and a cycle
 watchdog.
 
 Every top-level test also checks each completion write at the memory port.

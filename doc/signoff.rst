@@ -242,7 +242,9 @@ following table.
 
 ``dv/mutants/mutants.tsv`` holds 41 planted one-line faults, drawn by
 ``dv/mutants/draw.sh`` across the units. They are deliberate test bugs,
-each applied to a copy of the tree and never to the product. Each row names
+each applied to a copy of the tree and never to the product. Rows M05, M09,
+M13, M18, M20 and M35 left the table because their lines are gone, and
+later draws added rows. Each row names
 the one test that kills it, on the unit variant that builds fastest, and
 the row's copy builds that variant alone and runs that test, which must
 pass on the unmodified tree. A copy takes the test phase's objects for its

@@ -88,7 +88,8 @@ named in each unit's ``tests.txt``.
      - The probe target: 64K probes against 12,288 uniform build rows, 25%
        matches, fixed 200-cycle latency, with 8-, 12- and 16-byte keys and as
        a full outer join, with the build time printed (DR-3, R2-4, R3-2,
-       R3-3)
+       R3-3). The small build builds 3,072 rows and must reach one probe a
+       cycle
    * - ``equal_keys``
      - All build keys equal (3,000 rows and more) in one long chain, every
        join type, with random output backpressure

@@ -124,7 +124,7 @@ unless the figure says otherwise.
 |---|---|---|---|
 | Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys | at least 3.0 | not measured on this revision | `make test` (top `probe_rate_k8`) |
 | The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan | at least 3.0 | not measured on this revision | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test bound) | not measured on this revision | `make test`, `make regress` (top_small `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | not measured on this revision | `make test`, `make regress` (top_small `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | not measured on this revision | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | not measured on this revision | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | not measured on this revision | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`, `multi_ctx`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |

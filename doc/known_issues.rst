@@ -55,7 +55,7 @@ target that measures it, are listed in the following table.
        40 chain engine entries it may hold, one a node for about 230
        cycles. Reading the log takes at least 1,526 cycles of the read
        channel, so a faster scan alone would give about 2.8
-   * - One probe a cycle, small build (test bound, not a requirement)
+   * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - 0.99, 0.99, 0.99 and 0.94, before this revision

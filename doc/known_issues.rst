@@ -307,6 +307,13 @@ The weaknesses of isolation and progress are listed in the following table.
        issue stage. Runs of two stalls in a row were counted in the column
        reader's unit tests, which would make the hold three cycles against
        its bound of one (architecture, section 13.5)
+   * - Destination hold
+     - A held partitioner or run generator stopped the column streams of
+       every slot through the normalizer's ready (architecture, section
+       13.5). Destination credits and the reservations and cap of the
+       column block pools are built in this revision for it, and no
+       top-level test has run on it yet. On the small build
+       ``hold_spill`` and ``hold_sort`` still exceed their bound (section 3)
    * - Head-of-line beats at the key normalizer queue
      - Walk places and chain engine entries have a floor and a cap a slot,
        and the table takes a beat only while its slot has places. The queue

@@ -95,9 +95,10 @@ target that measures it, are listed in the following table.
      - None
      - 45 min 36 s with 8 jobs, on an earlier revision and CI list
      - ``.ci/run``
-     - The mutant phase took 25 min 47 s of it, most of it in proofs run
-       again on changed files. The present CI list has not been timed with
-       8 or with 2 jobs
+     - The mutant phase took 25 min 47 s of it, most of it in four proofs
+       run again on changed files and in rows that then ran their whole
+       suites. Each row now runs its one test. The present CI list has not
+       been timed with 8 or with 2 jobs
 
 3 Failing tests
 ===============

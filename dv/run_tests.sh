@@ -109,6 +109,8 @@ build_one() {
   # builds compiling at once.
   local threads=2
   [ "$(basename "$suite_dir")" = top ] && threads=4
+  # Lint warnings are left to make lint, which checks the RTL alone, because
+  # the testbench code is not held to -Wall.
   local TIMEFORMAT='%U %S'
   if { time verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

@@ -32,8 +32,8 @@ mkdir -p "$build"
 # without any, which roughly halves their builds and makes their tests about
 # six times slower.
 long_units="unit-hash_table unit-hash_table_small unit-merge_tree unit-mem_port
-  unit-mem_port_small unit-ht_chain unit-result_writer unit-part_reader
-  unit-part_reader_small unit-col_reader_small"
+  unit-mem_port_small unit-merge_net unit-merge_net_small unit-ht_chain
+  unit-result_writer unit-part_reader unit-part_reader_small unit-col_reader_small"
 
 # ----------------------------------------------------------------------------
 # collect build variants

@@ -27,12 +27,11 @@ coverage=${COVERAGE:-0}
 build=${BUILD_DIR:-build/test}
 mkdir -p "$build"
 
-# Unit variants whose tests would cost more CPU without C++ optimization than
-# their build saves keep some with FAST_BUILD=units. The others are compiled
-# without any, which roughly halves their builds and makes their tests about
-# six times slower.
+# Unit variants whose tests take more than about 10 s of CPU in all, or 3 s in
+# one, keep some C++ optimization with FAST_BUILD=units. The others are
+# compiled without any, which roughly halves their builds and costs less than
+# that in their tests.
 long_units="unit-hash_table unit-hash_table_small unit-merge_tree unit-mem_port
-  unit-mem_port_small unit-merge_net unit-merge_net_small unit-ht_chain
   unit-result_writer unit-part_reader unit-part_reader_small unit-col_reader_small"
 
 # ----------------------------------------------------------------------------

@@ -114,9 +114,9 @@ level still compiles. Among the tests that are ready, the one with the longest
 wall-clock limit goes next. The top-level builds split their C++ into four
 groups, because more would need over 20 GB with both compiling at once. Unit testbenches are built with less
 C++ optimization (`FAST_BUILD=units`), because their builds take longer than
-their tests, and those whose tests would then cost less CPU than their build
-saves are built with none. That halves their builds and makes their tests
-about six times slower. Every build and test writes its CPU seconds
+their tests, and those whose tests take less than about 10 s of CPU in all
+and 3 s in one are built with none. That halves their builds and makes their tests about six times
+slower, which costs less. Every build and test writes its CPU seconds
 (`build.cpu`, `<test>.cpu`) beside its log.
 
 Each mutant row names the one test that kills it, the shortest on the unit

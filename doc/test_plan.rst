@@ -652,12 +652,10 @@ same feature. A test is on both builds unless the table says otherwise.
    * - ``sort_rate_equal``, ``sort_rate_presorted`` (large build)
      - Rate variants of the sort target
      - ``sort_rate_random``
-   * - ``sort_two_pass``
-     - Three merge passes, which take 66,000 records on the large build and
-       4,500 on the small build
-     - ``sort_sizes`` (1,025 records make 65 runs, so two passes, and on
-       the small build five groups in the first pass), ``sort_rate_random``
-       (large build, two passes of 64 groups)
+   * - ``sort_two_pass`` (large build)
+     - Three merge passes take 66,000 records on the large build
+     - ``sort_sizes`` (1,025 records make 65 runs, so two passes),
+       ``sort_rate_random`` (two passes of 64 groups)
    * - ``sort_skew``, ``sort_mixed``
      - Larger skewed sorts under the watchdog, and sorts beside joins
      - ``sort_sizes``, ``sort_keys``, ``commit_race_mixed``
@@ -765,7 +763,8 @@ on either build.
        ``c_sort_1025_records``
      - ``sort_sizes``
    * - ``c_merge_middle_pass``
-     - ``sort_sizes``, ``sort_rate_random``
+     - ``sort_sizes``, ``sort_rate_random``, ``sort_two_pass`` (small
+       build)
    * - ``c_abort_active``, ``c_abort_with_shadow``
      - ``abort``, ``abort_dr1``, ``abort_reclaim``
    * - ``c_abort_partition``

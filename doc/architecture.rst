@@ -229,11 +229,14 @@ last column names the through-paths the check finds on the group.
      - Beat arbiter (beat), hash table (``o_slot_open``)
      - The table's ready follows the beat and the slot state, and the
        arbiter's two readies follow it and both sources. Open.
-   * - Hash table and merge tree to result writer
-     - Records, ``o_res_ready``
-     - Hash table, merge tree
-     - The result multiplexer has no register, so records pass it into the
-       result writer and the writer's ready passes it back. Open.
+   * - Hash table and merge tree to result multiplexer
+     - Results and records, ``o_ht_ready``, ``o_rec_ready``
+     - Hash table, merge tree, result multiplexer (readies)
+     - None
+   * - Result multiplexer to result writer
+     - Beat, ``o_res_ready``
+     - Result multiplexer (beat), result writer
+     - None
    * - Run generator and merge tree to run writer
      - Records, ``o_rec_ready``
      - Run generator, merge tree
@@ -299,10 +302,12 @@ is a change in the receiving unit.
      - ``i_rec_hdr``, ``i_slot_state``, ``i_slot_clear`` to ``o_rec_ready``
      - Ready from registered state only, with a skid register for the
        offered record
-   * - Result multiplexer
-     - Every input to every output
-     - Output register with a skid buffer, or the multiplexer moved into
-       the result writer's input stage
+
+The result multiplexer takes each source into a two-entry buffer of its own
+and alternates between the buffer heads. A source's ready is the registered
+count of its buffer, and the beat offered to the result writer is a buffer
+head, so no path passes the multiplexer. A beat spends one more cycle on the
+way to the writer, and a source sending alone still moves one beat a cycle.
 
 4 Data flow
 ===========

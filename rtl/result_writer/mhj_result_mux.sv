@@ -8,28 +8,106 @@ module mhj_result_mux
     parameter build_e BUILD = BUILD_LARGE,
     localparam int LANES = num_lanes(BUILD)
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
     // hash table results
-    input  logic        i_ht_valid,
-    output logic        o_ht_ready,
-    input  beat_hdr_t   i_ht_hdr,
-    input  res_lane_t   i_ht_lane [LANES],
+    input  logic      i_ht_valid,
+    output logic      o_ht_ready,
+    input  beat_hdr_t i_ht_hdr,
+    input  res_lane_t i_ht_lane  [LANES],
     // final sort records
-    input  logic        i_rec_valid,
-    output logic        o_rec_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // run ends mean nothing to the output
-    input  rec_hdr_t    i_rec_hdr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  sort_rec_t   i_rec     [LANES],
+    input  logic      i_rec_valid,
+    output logic      o_rec_ready,
+    input  rec_hdr_t  i_rec_hdr,
+    input  sort_rec_t i_rec      [LANES],
     // result writer
-    output logic        o_res_valid,
-    input  logic        i_res_ready,
-    output beat_hdr_t   o_res_hdr,
-    output res_lane_t   o_res_lane[LANES]
+    output logic      o_res_valid,
+    input  logic      i_res_ready,
+    output beat_hdr_t o_res_hdr,
+    output res_lane_t o_res_lane [LANES]
 );
 
   localparam int UNITS_PER_REC = REC_W / OUT_UNIT_W;
+  localparam int BUFFER_DEPTH = 2;
+  localparam int HT_ENTRY_W = $bits(beat_hdr_t) + LANES * $bits(res_lane_t);
+  localparam int REC_ENTRY_W = $bits(rec_hdr_t) + LANES * $bits(sort_rec_t);
+  localparam int COUNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BUFFER_DEPTH);
+
+  // ===========================================================================
+  // Source buffers
+  // ===========================================================================
+
+  // Each source enters a two-entry buffer whose ready is its registered count,
+  // so neither ready depends on the other source or on the writer's ready.
+  logic      [ HT_ENTRY_W-1:0] ht_in_entry;
+  logic      [ HT_ENTRY_W-1:0] ht_head_entry;
+  logic                        ht_buf_ready;
+  logic                        ht_head_valid;
+  logic                        ht_pop;
+  logic      [    COUNT_W-1:0] ht_count;
+  beat_hdr_t                   ht_head_hdr;
+  res_lane_t                   ht_head_lane   [LANES];
+
+  logic      [REC_ENTRY_W-1:0] rec_in_entry;
+  logic      [REC_ENTRY_W-1:0] rec_head_entry;
+  logic                        rec_buf_ready;
+  logic                        rec_head_valid;
+  logic                        rec_pop;
+  logic      [    COUNT_W-1:0] rec_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // run ends mean nothing to the output
+  rec_hdr_t                    rec_head_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sort_rec_t                   rec_head       [LANES];
+
+  // Lane 0 sits at the bottom of an entry
+  always_comb begin
+    ht_in_entry[HT_ENTRY_W-1-:$bits(beat_hdr_t)] = i_ht_hdr;
+    rec_in_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)] = i_rec_hdr;
+    ht_head_hdr = ht_head_entry[HT_ENTRY_W-1-:$bits(beat_hdr_t)];
+    rec_head_hdr = rec_head_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)];
+    for (int lane = 0; lane < LANES; lane++) begin
+      ht_in_entry[lane*$bits(res_lane_t)+:$bits(res_lane_t)] = i_ht_lane[lane];
+      rec_in_entry[lane*$bits(sort_rec_t)+:$bits(sort_rec_t)] = i_rec[lane];
+      ht_head_lane[lane] = ht_head_entry[lane*$bits(res_lane_t)+:$bits(res_lane_t)];
+      rec_head[lane] = rec_head_entry[lane*$bits(sort_rec_t)+:$bits(sort_rec_t)];
+    end
+  end
+
+  mhj_fifo #(
+      .WIDTH(HT_ENTRY_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_ht_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_ht_valid),
+      .o_ready(ht_buf_ready),
+      .i_data (ht_in_entry),
+      .o_valid(ht_head_valid),
+      .i_ready(ht_pop),
+      .o_data (ht_head_entry),
+      .o_count(ht_count)
+  );
+
+  mhj_fifo #(
+      .WIDTH(REC_ENTRY_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_rec_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_rec_valid),
+      .o_ready(rec_buf_ready),
+      .i_data (rec_in_entry),
+      .o_valid(rec_head_valid),
+      .i_ready(rec_pop),
+      .o_data (rec_head_entry),
+      .o_count(rec_count)
+  );
+
+  assign o_ht_ready  = ht_buf_ready && i_rst_n;
+  assign o_rec_ready = rec_buf_ready && i_rst_n;
 
   // ===========================================================================
   // Record beat as result units
@@ -41,16 +119,16 @@ module mhj_result_mux
   res_lane_t rec_as_lane[LANES];
 
   always_comb begin
-    rec_as_hdr.tag  = i_rec_hdr.tag;
+    rec_as_hdr.tag  = rec_head_hdr.tag;
     rec_as_hdr.kind = KIND_MERGE;
-    rec_as_hdr.last = i_rec_hdr.last;
+    rec_as_hdr.last = rec_head_hdr.last;
     for (int lane = 0; lane < LANES; lane++) rec_as_lane[lane] = '0;
     for (int rec = 0; rec < LANES; rec++) begin
       for (int half = 0; half < UNITS_PER_REC; half++) begin
         rec_as_lane[(rec*UNITS_PER_REC+half)/OUT_UNITS].unit[(rec*UNITS_PER_REC+half)%OUT_UNITS] =
-            i_rec[rec][half*OUT_UNIT_W+:OUT_UNIT_W];
+            rec_head[rec][half*OUT_UNIT_W+:OUT_UNIT_W];
         rec_as_lane[(rec*UNITS_PER_REC+half)/OUT_UNITS].mask[(rec*UNITS_PER_REC+half)%OUT_UNITS] =
-            i_rec_hdr.mask[rec];
+            rec_head_hdr.mask[rec];
       end
     end
   end
@@ -65,10 +143,10 @@ module mhj_result_mux
   logic stall_pick_r;
   logic pick_rec;
 
-  assign pick_rec    = stall_r ? stall_pick_r : i_rec_valid && (!i_ht_valid || rec_turn_r);
-  assign o_res_valid = i_ht_valid || i_rec_valid;
-  assign o_ht_ready  = i_res_ready && !pick_rec;
-  assign o_rec_ready = i_res_ready && pick_rec;
+  assign pick_rec    = stall_r ? stall_pick_r : rec_head_valid && (!ht_head_valid || rec_turn_r);
+  assign o_res_valid = ht_head_valid || rec_head_valid;
+  assign ht_pop      = i_res_ready && !pick_rec;
+  assign rec_pop     = i_res_ready && pick_rec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,9 +161,9 @@ module mhj_result_mux
   end
 
   always_comb begin
-    o_res_hdr = pick_rec ? rec_as_hdr : i_ht_hdr;
+    o_res_hdr = pick_rec ? rec_as_hdr : ht_head_hdr;
     for (int lane = 0; lane < LANES; lane++) begin
-      o_res_lane[lane] = pick_rec ? rec_as_lane[lane] : i_ht_lane[lane];
+      o_res_lane[lane] = pick_rec ? rec_as_lane[lane] : ht_head_lane[lane];
     end
   end
 
@@ -99,11 +177,32 @@ module mhj_result_mux
   end
 
   a_one_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ht_ready && o_rec_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ht_pop && rec_pop));
+
+  a_pick_has_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid |-> (pick_rec ? rec_head_valid : ht_head_valid));
+
+  a_stall_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      pick_rec
+  ) && (pick_rec ? $stable(
+      rec_head_entry
+  ) : $stable(
+      ht_head_entry
+  )));
+
+  a_ht_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ht_ready == (ht_count != FULL_COUNT));
+
+  a_rec_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_ready == (rec_count != FULL_COUNT));
 
   a_rec_mask_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_valid |-> ((i_rec_hdr.mask[LANES-1:0] + 1'b1) & i_rec_hdr.mask[LANES-1:0]) == '0);
+      rec_head_valid |-> ((rec_head_hdr.mask[LANES-1:0] + 1'b1) & rec_head_hdr.mask[LANES-1:0]) == '0);
 `endif
 
 endmodule

@@ -176,7 +176,7 @@ last column names the through-paths the check finds on the group.
      - Scheduler
      - Liveness of the offered beat, taken into a valid or ready in the
        normalizer's queues, the hash table, the beat arbiter, the
-       partitioner, the run generator and the run writer. Open, see below.
+       partitioner and the run generator. Open, see below.
    * - Abort controller to every unit
      - ``o_slot_clear``
      - Abort controller
@@ -240,8 +240,7 @@ last column names the through-paths the check finds on the group.
    * - Run generator and merge tree to run writer
      - Records, ``o_rec_ready``
      - Run generator, merge tree
-     - The generator's valid follows the slot state, and the writer's ready
-       follows the header. Open.
+     - The generator's valid follows the slot state. Open.
    * - Units to abort controller and scheduler
      - ``o_slot_idle``, ``o_done*``, ``o_err``, ``o_rows_written``
      - Unit
@@ -298,16 +297,19 @@ is a change in the receiving unit.
      - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``, and in the
        run generator to ``o_rec_valid``
      - Registered live bit a slot
-   * - Run writer
-     - ``i_rec_hdr``, ``i_slot_state``, ``i_slot_clear`` to ``o_rec_ready``
-     - Ready from registered state only, with a skid register for the
-       offered record
 
 The result multiplexer takes each source into a two-entry buffer of its own
 and alternates between the buffer heads. A source's ready is the registered
 count of its buffer, and the beat offered to the result writer is a buffer
 head, so no path passes the multiplexer. A beat spends one more cycle on the
 way to the writer, and a source sending alone still moves one beat a cycle.
+
+The run writer takes its records the same way, through a two-entry buffer
+with the ready from its registered count. The liveness check, the generation
+match and the page checks act on the buffer head. A record whose job is
+killed while it is buffered is dropped at the head, which is the drop the
+writer made at its input before. Such a record holds no page, so the writer's
+slot idle does not wait for it.
 
 4 Data flow
 ===========

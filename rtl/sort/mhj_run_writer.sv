@@ -71,6 +71,55 @@ module mhj_run_writer
   typedef logic [PAGE_UNIT_W:0] in_page_t;
 
   // ===========================================================================
+  // Input buffer
+  // ===========================================================================
+
+  // Offered records enter a two-entry buffer whose ready is its registered
+  // count, so the slot state and the header reach no ready outside the
+  // writer. A record of a job killed while buffered is dropped at the head.
+  localparam int BUFFER_DEPTH = 2;
+  localparam int REC_ENTRY_W = $bits(rec_hdr_t) + LANES * REC_W;
+  localparam int BUF_COUNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam logic [BUF_COUNT_W-1:0] BUF_FULL = BUF_COUNT_W'(BUFFER_DEPTH);
+
+  logic      [REC_ENTRY_W-1:0] in_entry;
+  logic      [REC_ENTRY_W-1:0] head_entry;
+  logic                        buf_ready;
+  logic      [BUF_COUNT_W-1:0] buf_count;
+  logic                        rec_valid;
+  logic                        rec_ready;
+  rec_hdr_t                    rec_hdr;
+  sort_rec_t                   rec_lane   [LANES];
+
+  // Lane 0 sits at the bottom of an entry
+  always_comb begin
+    in_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)] = i_rec_hdr;
+    rec_hdr = head_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)];
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_entry[lane*REC_W+:REC_W] = i_rec[lane];
+      rec_lane[lane] = head_entry[lane*REC_W+:REC_W];
+    end
+  end
+
+  mhj_fifo #(
+      .WIDTH(REC_ENTRY_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_in_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_rec_valid),
+      .o_ready(buf_ready),
+      .i_data (in_entry),
+      .o_valid(rec_valid),
+      .i_ready(rec_ready),
+      .o_data (head_entry),
+      .o_count(buf_count)
+  );
+
+  assign o_rec_ready = buf_ready && i_rst_n;
+
+  // ===========================================================================
   // Generation state
   // ===========================================================================
 
@@ -176,25 +225,25 @@ module mhj_run_writer
   ord_t                       data_ord_r;
   in_page_t                   in_page_end;
 
-  assign rec_count = LANE_CNT_W'(unsigned'($countones(i_rec_hdr.mask[LANES-1:0])));
+  assign rec_count = LANE_CNT_W'(unsigned'($countones(rec_hdr.mask[LANES-1:0])));
 
   // The beat takes a new page when one of its records starts a page.
   assign in_page_end = in_page_t'(pos_r[PAGE_UNIT_W-1:0]) + in_page_t'(rec_count);
   assign rec_new_page = rec_count != '0 &&
       (pos_r[PAGE_UNIT_W-1:0] == '0 || in_page_end > in_page_t'(1 << PAGE_UNIT_W));
-  assign rec_ends_run = i_rec_hdr.run_last || i_rec_hdr.last;
-  assign rec_drop = !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_rec_hdr.tag);
+  assign rec_ends_run = rec_hdr.run_last || rec_hdr.last;
+  assign rec_drop = !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, rec_hdr.tag);
 
   always_comb begin
-    if (!i_rst_n) o_rec_ready = 1'b0;
-    else if (rec_drop) o_rec_ready = 1'b1;
+    if (!i_rst_n) rec_ready = 1'b0;
+    else if (rec_drop) rec_ready = 1'b1;
     else
-      o_rec_ready = active_r && !kill && !end_seen_r && i_rec_hdr.tag == tag_r &&
+      rec_ready = active_r && !kill && !end_seen_r && rec_hdr.tag == tag_r &&
         data_pack_ready && (!rec_new_page || !data_started_r || data_page_valid_r) &&
         (!rec_ends_run || !entry_valid_r);
   end
 
-  assign rec_store    = i_rec_valid && o_rec_ready && !rec_drop;
+  assign rec_store    = rec_valid && rec_ready && !rec_drop;
   assign data_req_set = rec_store && rec_new_page;
 
   // Page of a run that starts in this beat, or of the open run
@@ -262,7 +311,7 @@ module mhj_run_writer
 
       if (rec_store) begin
         pos_r <= pos_r + pos_t'(rec_count);
-        if (i_rec_hdr.last) end_seen_r <= 1'b1;
+        if (rec_hdr.last) end_seen_r <= 1'b1;
         if (rec_new_page) begin
           data_started_r    <= 1'b1;
           data_page_valid_r <= 1'b0;
@@ -280,7 +329,7 @@ module mhj_run_writer
           run_page_valid_r   <= 1'b0;
           entry_valid_r      <= 1'b1;
           entry_has_r        <= rec_count != '0 || run_open_r;
-          entry_last_r       <= i_rec_hdr.last;
+          entry_last_r       <= rec_hdr.last;
           entry_count_r      <= pos_r + pos_t'(rec_count) - rec_run_start;
           entry_offset_r     <= pos_t'({rec_run_start[PAGE_UNIT_W-1:0], {UNIT_OFF_W{1'b0}}});
           entry_page_r       <= run_open_r ? open_page : start_page;
@@ -305,7 +354,7 @@ module mhj_run_writer
   logic                       data_idle;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) rec_units[lane] = i_rec[lane];
+    for (int lane = 0; lane < LANES; lane++) rec_units[lane] = rec_lane[lane];
   end
 
   mhj_run_writer_pack #(
@@ -320,7 +369,7 @@ module mhj_run_writer
       .o_ready(data_pack_ready),
       .i_count(rec_count),
       .i_units(rec_units),
-      .i_last (i_rec_hdr.last),
+      .i_last (rec_hdr.last),
       .o_valid(data_valid),
       .i_ready(data_ready),
       .o_count(data_count),
@@ -591,11 +640,11 @@ module mhj_run_writer
 
   a_mask_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_store |-> (i_rec_hdr.mask >> rec_count) == '0);
+      rec_store |-> (rec_hdr.mask >> rec_count) == '0);
 
   a_last_ends_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_store && i_rec_hdr.last && rec_count != '0 |-> i_rec_hdr.run_last);
+      rec_store && rec_hdr.last && rec_count != '0 |-> rec_hdr.run_last);
 
   a_item_page_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -609,7 +658,13 @@ module mhj_run_writer
 
   a_beat_of_generation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_valid && !rec_drop && active_r && !kill |-> i_rec_hdr.tag == tag_r);
+      rec_valid && !rec_drop && active_r && !kill |-> rec_hdr.tag == tag_r);
+
+  a_ready_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_ready == (buf_count != BUF_FULL));
+
+  a_dead_head_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid && rec_drop |-> rec_ready);
 
   a_cmd_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take |-> !active_r);

@@ -7,11 +7,11 @@
 module mhj_result_mux_gate_tb;
 
   // Small-build port widths of the netlist
-  localparam int HDR_W     = 14;
-  localparam int LANE_W    = 260;
-  localparam int REC_W     = 128;
+  localparam int HDR_W = 14;
+  localparam int LANE_W = 260;
+  localparam int REC_W = 128;
   localparam int REC_HDR_W = 16;
-  localparam int CYCLES    = 400;
+  localparam int CYCLES = 400;
 
   logic                 clk = 1'b0;
   logic                 rst_n;
@@ -56,22 +56,53 @@ module mhj_result_mux_gate_tb;
     if (errors <= 10) $display("ERROR at %0t: %s", $time, what);
   endtask
 
+  // Beats accepted and not yet passed on, each source in order
+  logic [HDR_W+LANE_W-1:0] ht_queue [$];
+  logic [HDR_W+LANE_W-1:0] rec_queue[$];
+
+  // A record beat as the writer sees it: halves in units 0 and 1, kind merge
+  function automatic logic [HDR_W+LANE_W-1:0] rec_as_result(logic [REC_HDR_W-1:0] header,
+                                                            logic [REC_W-1:0] record);
+    logic [ HDR_W-1:0] result_hdr;
+    logic [LANE_W-1:0] lane;
+    result_hdr = {header[REC_HDR_W-1:6], 3'd7, header[0]};
+    lane = '0;
+    lane[127:0] = record;
+    lane[LANE_W-4+:4] = {2'b00, header[2], header[2]};
+    return {result_hdr, lane};
+  endfunction
+
   // Control outputs and handshake rules, sampled before the clock edge
   task automatic check_outputs(input bit in_reset);
+    logic [HDR_W+LANE_W-1:0] out_beat;
     if ((^{ht_ready, rec_ready, res_valid}) === 1'bx) begin
-      fail($sformatf("control output unknown (ht_ready %b rec_ready %b res_valid %b)",
-                     ht_ready, rec_ready, res_valid));
+      fail($sformatf(
+           "control output unknown (ht_ready %b rec_ready %b res_valid %b)",
+           ht_ready,
+           rec_ready,
+           res_valid
+           ));
       return;
     end
-    if (res_valid !== (ht_valid || rec_valid)) fail("res_valid is not the OR of the inputs");
-    if (ht_ready && rec_ready) fail("both sources taken");
-    if (res_valid && res_ready && !(ht_ready || rec_ready)) fail("accepted beat has no source");
-    if (ht_ready && ht_valid && res_ready && (res_hdr !== ht_hdr || res_lane !== ht_lane))
-      fail("hash table beat not passed through");
-    if (!in_reset) begin
-      if (ht_ready && ht_valid && res_ready) ht_taken++;
-      if (rec_ready && rec_valid && res_ready) rec_taken++;
+    if (in_reset) return;
+    if (res_valid !== (ht_queue.size() != 0 || rec_queue.size() != 0))
+      fail("res_valid does not show the buffered beats");
+    if (ht_ready !== (ht_queue.size() < 2)) fail("ht_ready is not the buffer room");
+    if (rec_ready !== (rec_queue.size() < 2)) fail("rec_ready is not the buffer room");
+    if (res_valid && res_ready) begin
+      out_beat = {res_hdr, res_lane};
+      if (ht_queue.size() != 0 && out_beat === ht_queue[0]) begin
+        void'(ht_queue.pop_front());
+        ht_taken++;
+      end else if (rec_queue.size() != 0 && out_beat === rec_queue[0]) begin
+        void'(rec_queue.pop_front());
+        rec_taken++;
+      end else begin
+        fail("result beat is neither buffer head");
+      end
     end
+    if (ht_valid && ht_ready) ht_queue.push_back({ht_hdr, ht_lane});
+    if (rec_valid && rec_ready) rec_queue.push_back(rec_as_result(rec_hdr, rec));
   endtask
 
   task automatic drive_random();
@@ -81,7 +112,7 @@ module mhj_result_mux_gate_tb;
     for (int word = 0; word < (LANE_W + 31) / 32; word++) ht_lane[word*32+:32] = $urandom;
     for (int word = 0; word < REC_W / 32; word++) rec[word*32+:32] = $urandom;
     ht_hdr  = HDR_W'($urandom);
-    rec_hdr = {REC_HDR_W{1'b0}} | 1'b1;
+    rec_hdr = {10'($urandom), 4'b0001, 1'b1, 1'($urandom)};
   endtask
 
   initial begin
@@ -110,8 +141,9 @@ module mhj_result_mux_gate_tb;
     end
 
     if (ht_taken == 0 || rec_taken == 0) fail("a source never transferred");
-    $display("result mux gate level: %0d hash table beats, %0d record beats, %0d errors",
-             ht_taken, rec_taken, errors);
+    if (ht_queue.size() > 2 || rec_queue.size() > 2) fail("a buffer holds more than two beats");
+    $display("result mux gate level: %0d hash table beats, %0d record beats, %0d errors", ht_taken,
+             rec_taken, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;

@@ -175,8 +175,8 @@ last column names the through-paths the check finds on the group.
      - ``o_slot_state``, ``o_slot_job``
      - Scheduler
      - Liveness of the offered beat, taken into a valid or ready in the
-       normalizer's queues, the hash table, the beat arbiter, the
-       partitioner and the run generator. Open, see below.
+       normalizer's queues, the hash table, the beat arbiter and the
+       partitioner. Open, see below.
    * - Abort controller to every unit
      - ``o_slot_clear``
      - Abort controller
@@ -240,7 +240,7 @@ last column names the through-paths the check finds on the group.
    * - Run generator and merge tree to run writer
      - Records, ``o_rec_ready``
      - Run generator, merge tree
-     - The generator's valid follows the slot state. Open.
+     - None
    * - Units to abort controller and scheduler
      - ``o_slot_idle``, ``o_done*``, ``o_err``, ``o_rows_written``
      - Unit
@@ -293,9 +293,8 @@ is a change in the receiving unit.
      - ``i_slot_state`` to ``o_valid``
      - Liveness of the head registered when the head is loaded, with the
        kill taken one cycle later
-   * - Partitioner, run generator
-     - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``, and in the
-       run generator to ``o_rec_valid``
+   * - Partitioner
+     - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``
      - Registered live bit a slot
 
 The result multiplexer takes each source into a two-entry buffer of its own
@@ -310,6 +309,15 @@ match and the page checks act on the buffer head. A record whose job is
 killed while it is buffered is dropped at the head, which is the drop the
 writer made at its input before. Such a record holds no page, so the writer's
 slot idle does not wait for it.
+
+The run generator takes liveness from a copy of the slot state and the slot
+clears registered in the generator, one cycle old, for its ready, its record
+valid and its held group alike. A kill therefore reaches the generator one
+cycle late. A record offered in that cycle is dropped by the run writer's own
+check, and a beat taken in that cycle joins the held group, which the
+generator drops in the next cycle. A new epoch's first beat arrives many cycles after
+its commit, so the late copy never drops a live beat. The generator asserts
+this, and its testbench opens a job a cycle before its first beat.
 
 4 Data flow
 ===========

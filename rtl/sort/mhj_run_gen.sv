@@ -117,6 +117,28 @@ module mhj_run_gen
   // Lane compaction
   // ===========================================================================
 
+  // ===========================================================================
+  // Registered slot state
+  // ===========================================================================
+
+  // Liveness is taken from a copy of the slot state one cycle old, so the
+  // scheduler and the abort controller reach neither the beat ready nor the
+  // record valid. A kill takes effect here one cycle late, and the run writer
+  // drops a record offered in that cycle by its own check. A new epoch's first
+  // beat arrives long after its commit, so the late copy never drops it.
+  slot_state_t             state_r [SLOTS];
+  logic        [SLOTS-1:0] clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) state_r[slot] <= '0;
+      clear_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) state_r[slot] <= i_slot_state[slot];
+      clear_r <= i_slot_clear;
+    end
+  end
+
   sort_rec_t [LANES-1:0] packed_rec;
   count_t                beat_count;
   logic                  beat_live_now;
@@ -137,7 +159,7 @@ module mhj_run_gen
     end
   end
 
-  assign beat_live_now = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
+  assign beat_live_now = slot_set#(SLOTS)::tag_live(state_r, clear_r, i_beat_hdr.tag);
   assign beat_drop     = !beat_live_now || i_beat_hdr.kind != KIND_SORT;
 
   // ===========================================================================
@@ -182,7 +204,7 @@ module mhj_run_gen
   group_info_t             launch_info;
 
   assign asm_held = asm_full_r || asm_count_r != '0;
-  assign asm_dead = asm_held && !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, asm_tag_r);
+  assign asm_dead = asm_held && !slot_set#(SLOTS)::tag_live(state_r, clear_r, asm_tag_r);
   assign launch   = asm_full_r && !asm_dead && !reg_valid_r[0];
 
   // A full group waits for the network; a carried last group also blocks the
@@ -366,7 +388,7 @@ module mhj_run_gen
 
   assign out_rec    = reg_rec_r[REGS-1];
   assign out_info   = reg_info_r[REGS-1];
-  assign out_live   = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, out_info.tag);
+  assign out_live   = slot_set#(SLOTS)::tag_live(state_r, clear_r, out_info.tag);
   assign beat_first = count_t'(beat_r) * count_t'(LANES);
   assign out_final  = beat_first + count_t'(LANES) >= out_info.count;
 
@@ -427,6 +449,15 @@ module mhj_run_gen
   a_sort_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid && beat_live_now |-> i_beat_hdr.kind == KIND_SORT);
+
+  a_late_state_keeps_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag) |->
+      beat_live_now);
+
+  a_dead_group_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reg_valid_r[REGS-1] && !out_live |-> out_release && !o_rec_valid);
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

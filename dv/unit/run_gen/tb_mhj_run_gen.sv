@@ -37,6 +37,7 @@ module tb_mhj_run_gen #(
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   int unsigned cycle = 0;
+  int unsigned kill_cycle = 0;
   int unsigned max_cycles = DEFAULT_MAX_CYCLES;
   string       test_name;
 
@@ -244,6 +245,9 @@ module tb_mhj_run_gen #(
 
   function automatic void check_beat();
     int count;
+    // A kill reaches the valid one cycle late, and the run writer drops the
+    // beat offered in that cycle.
+    if (tag_dead(rec_hdr.tag) && stream_killed && cycle == kill_cycle) return;
     if (tag_dead(rec_hdr.tag)) $fatal(1, "beat of dead tag %h", rec_hdr.tag);
     if (rec_hdr.tag != stream_tag) $fatal(1, "beat tag %h, stream %h", rec_hdr.tag, stream_tag);
     if (stream_done) $fatal(1, "beat after the stream's last beat");
@@ -308,15 +312,16 @@ module tb_mhj_run_gen #(
     rst_n = 1'b1;
   endtask
 
-  function automatic job_tag_t open_job(int slot);
-    job_tag_t tag;
+  // The design takes liveness one cycle late, so a job's first beat follows
+  // its commit by at least a cycle, as it does in the engine.
+  task automatic open_job(input int slot, output job_tag_t tag);
     tag = '{slot: slot_t'(slot), epoch: epoch_next};
     epoch_next++;
     slot_state[slot] = '0;
     slot_state[slot].active = 1'b1;
     slot_state[slot].epoch = tag.epoch;
-    return tag;
-  endfunction
+    @(negedge clk);
+  endtask
 
   task automatic wait_stream();
     int unsigned start;
@@ -332,7 +337,7 @@ module tb_mhj_run_gen #(
 
   task automatic run_one(int records, key_mode_e mode);
     job_tag_t tag;
-    tag = open_job(urand(SLOTS));
+    open_job(urand(SLOTS), tag);
     make_stream(tag, records, mode);
     wait_stream();
     $display("- stream of %0d records, mode %0d: %0d runs", records, mode, runs_out);
@@ -345,7 +350,7 @@ module tb_mhj_run_gen #(
     int       slot;
     int       beats_before;
     slot = urand(SLOTS);
-    tag  = open_job(slot);
+    open_job(slot, tag);
     make_stream(tag, records, KEYS_RANDOM);
     beats_before = urand(in_q.size());
     while (in_q.size() > beats_before && !stream_done) @(negedge clk);
@@ -353,6 +358,7 @@ module tb_mhj_run_gen #(
     slot_state[slot].kill = 1'b1;
     slot_state[slot].kill_epoch = tag.epoch;
     stream_killed = 1'b1;
+    kill_cycle = cycle;
     repeat (urand(20)) @(negedge clk);
     in_q.delete();
     beat_valid = 1'b0;
@@ -370,10 +376,10 @@ module tb_mhj_run_gen #(
   task automatic run_throughput(int records);
     job_tag_t tag;
     real      rate;
-    gap_pct = 0;
+    gap_pct   = 0;
     empty_pct = 0;
     stall_pct = 0;
-    tag = open_job(0);
+    open_job(0, tag);
     make_stream(tag, records, KEYS_RANDOM);
     wait_stream();
     rate = real'(records) / real'(last_out_cycle - first_out_cycle + 1);
@@ -436,7 +442,7 @@ module tb_mhj_run_gen #(
       "reset": begin
         job_tag_t tag;
         stall_pct = 20;
-        tag = open_job(0);
+        open_job(0, tag);
         make_stream(tag, 500, KEYS_RANDOM);
         repeat (60) @(negedge clk);
         reset_dut();

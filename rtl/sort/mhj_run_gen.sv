@@ -450,10 +450,12 @@ module mhj_run_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid && beat_live_now |-> i_beat_hdr.kind == KIND_SORT);
 
+  // A slot cleared in the previous cycle may still show its old job as
+  // active, and that job's beats are dropped.
   a_late_state_keeps_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag) |->
-      beat_live_now);
+      i_beat_valid && slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear | clear_r, i_beat_hdr.tag)
+      |-> beat_live_now);
 
   a_dead_group_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

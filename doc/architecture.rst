@@ -175,8 +175,8 @@ last column names the through-paths the check finds on the group.
      - ``o_slot_state``, ``o_slot_job``
      - Scheduler
      - Liveness of the offered beat, taken into a valid or ready in the
-       normalizer's queues, the hash table, the beat arbiter and the
-       partitioner. Open, see below.
+       normalizer's queues, the hash table and the beat arbiter. Open, see
+       below.
    * - Abort controller to every unit
      - ``o_slot_clear``
      - Abort controller
@@ -293,9 +293,6 @@ is a change in the receiving unit.
      - ``i_slot_state`` to ``o_valid``
      - Liveness of the head registered when the head is loaded, with the
        kill taken one cycle later
-   * - Partitioner
-     - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``
-     - Registered live bit a slot
 
 The result multiplexer takes each source into a two-entry buffer of its own
 and alternates between the buffer heads. A source's ready is the registered
@@ -318,6 +315,13 @@ check, and a beat taken in that cycle joins the held group, which the
 generator drops in the next cycle. A new epoch's first beat arrives many cycles after
 its commit, so the late copy never drops a live beat. The generator asserts
 this, and its testbench opens a job a cycle before its first beat.
+
+The partitioner's input side uses the same late copy for its beat ready and
+its drop, while the job's own kill still acts at once on the queue, the
+buffers and the page writer. A beat of a job killed in the cycle it is taken
+is pushed into the input queue in the edge that flushes the queue on the
+kill, so it is discarded there, and its credit returns when it leaves the
+normalizer's queue as before.
 
 4 Data flow
 ===========

@@ -128,20 +128,40 @@ module mhj_partitioner
   // Input queue
   // ===========================================================================
 
-  logic                                beat_drop;
-  logic                                beat_ours;
-  logic                                in_ready;
-  logic                                in_push;
-  in_beat_t                            in_beat;
-  logic                                head_valid;
-  logic                                head_pop;
-  in_beat_t                            head;
+  logic                                   beat_drop;
+  logic                                   beat_ours;
+  logic                                   in_ready;
+  logic                                   in_push;
+  in_beat_t                               in_beat;
+  logic                                   head_valid;
+  logic                                   head_pop;
+  in_beat_t                               head;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy shows in o_ready
-  logic     [$clog2(IN_DEPTH + 1)-1:0] in_count;
+  logic        [$clog2(IN_DEPTH + 1)-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign beat_drop = !slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_beat_hdr.tag);
-  assign beat_ours = active_r && !kill && !in_end_r && i_beat_hdr.tag == tag_r;
+  // The input side takes liveness from a copy of the slot state one cycle old,
+  // so the scheduler and the abort controller do not reach the beat ready. A
+  // beat of a job killed in this cycle can still be pushed, and the queue's
+  // flush on the kill discards it in the same edge. A new epoch's first beat
+  // arrives long after its commit, so the late copy never drops it.
+  slot_state_t                            state_r    [SLOTS];
+  logic        [               SLOTS-1:0] clear_r;
+  logic                                   live_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) state_r[slot] <= '0;
+      clear_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) state_r[slot] <= i_slot_state[slot];
+      clear_r <= i_slot_clear;
+    end
+  end
+
+  assign live_late = slot_set#(SLOTS)::tag_live(state_r, clear_r, tag_r);
+  assign beat_drop = !slot_set#(SLOTS)::tag_live(state_r, clear_r, i_beat_hdr.tag);
+  assign beat_ours = active_r && live_late && !in_end_r && i_beat_hdr.tag == tag_r;
   assign o_beat_ready = i_rst_n && (beat_drop || (beat_ours && in_ready));
   assign in_push = i_beat_valid && o_beat_ready && !beat_drop;
 
@@ -547,6 +567,16 @@ module mhj_partitioner
   a_rows_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r && !kill |-> rows_placed_r <= rows_in_r && rows_closed_r <= rows_placed_r);
+
+  // A slot cleared in the previous cycle may still show its old job as
+  // active, and that job's beats are dropped.
+  a_late_state_keeps_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear | clear_r, i_beat_hdr.tag)
+      |-> !beat_drop);
+
+  a_dead_push_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_push && kill |=> !head_valid);
 
   a_rows_all_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

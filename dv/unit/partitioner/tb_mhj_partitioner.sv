@@ -622,6 +622,8 @@ module tb_mhj_partitioner #(
     slot_state[slot] = '0;
     slot_state[slot].active = 1'b1;
     slot_state[slot].epoch = job_tag.epoch;
+    // the design takes liveness one cycle late, as the engine allows
+    @(negedge clk);
   endtask
 
   task automatic close_job();

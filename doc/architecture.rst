@@ -312,9 +312,10 @@ clears registered in the generator, one cycle old, for its ready, its record
 valid and its held group alike. A kill therefore reaches the generator one
 cycle late. A record offered in that cycle is dropped by the run writer's own
 check, and a beat taken in that cycle joins the held group, which the
-generator drops in the next cycle. A new epoch's first beat arrives many cycles after
-its commit, so the late copy never drops a live beat. The generator asserts
-this, and its testbench opens a job a cycle before its first beat.
+generator drops in the next cycle. A new epoch's first beat arrives many
+cycles after its commit, so the late copy never drops a live beat. The
+generator asserts this, and its testbench opens a job a cycle before its
+first beat.
 
 The partitioner's input side uses the same late copy for its beat ready and
 its drop, while the job's own kill still acts at once on the queue, the

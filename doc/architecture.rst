@@ -175,8 +175,8 @@ last column names the through-paths the check finds on the group.
      - ``o_slot_state``, ``o_slot_job``
      - Scheduler
      - Liveness of the offered beat, taken into a valid or ready in the
-       normalizer's queues, the hash table, the beat arbiter, the
-       partitioner, the run generator and the run writer. Open, see below.
+       normalizer's queues, the hash table and the beat arbiter. Open, see
+       below.
    * - Abort controller to every unit
      - ``o_slot_clear``
      - Abort controller
@@ -229,16 +229,18 @@ last column names the through-paths the check finds on the group.
      - Beat arbiter (beat), hash table (``o_slot_open``)
      - The table's ready follows the beat and the slot state, and the
        arbiter's two readies follow it and both sources. Open.
-   * - Hash table and merge tree to result writer
-     - Records, ``o_res_ready``
-     - Hash table, merge tree
-     - The result multiplexer has no register, so records pass it into the
-       result writer and the writer's ready passes it back. Open.
+   * - Hash table and merge tree to result multiplexer
+     - Results and records, ``o_ht_ready``, ``o_rec_ready``
+     - Hash table, merge tree, result multiplexer (readies)
+     - None
+   * - Result multiplexer to result writer
+     - Beat, ``o_res_ready``
+     - Result multiplexer (beat), result writer
+     - None
    * - Run generator and merge tree to run writer
      - Records, ``o_rec_ready``
      - Run generator, merge tree
-     - The generator's valid follows the slot state, and the writer's ready
-       follows the header. Open.
+     - None
    * - Units to abort controller and scheduler
      - ``o_slot_idle``, ``o_done*``, ``o_err``, ``o_rows_written``
      - Unit
@@ -291,18 +293,36 @@ is a change in the receiving unit.
      - ``i_slot_state`` to ``o_valid``
      - Liveness of the head registered when the head is loaded, with the
        kill taken one cycle later
-   * - Partitioner, run generator
-     - ``i_slot_state``, ``i_slot_clear`` to ``o_beat_ready``, and in the
-       run generator to ``o_rec_valid``
-     - Registered live bit a slot
-   * - Run writer
-     - ``i_rec_hdr``, ``i_slot_state``, ``i_slot_clear`` to ``o_rec_ready``
-     - Ready from registered state only, with a skid register for the
-       offered record
-   * - Result multiplexer
-     - Every input to every output
-     - Output register with a skid buffer, or the multiplexer moved into
-       the result writer's input stage
+
+The result multiplexer takes each source into a two-entry buffer of its own
+and alternates between the buffer heads. A source's ready is the registered
+count of its buffer, and the beat offered to the result writer is a buffer
+head, so no path passes the multiplexer. A beat spends one more cycle on the
+way to the writer, and a source sending alone still moves one beat a cycle.
+
+The run writer takes its records the same way, through a two-entry buffer
+with the ready from its registered count. The liveness check, the generation
+match and the page checks act on the buffer head. A record whose job is
+killed while it is buffered is dropped at the head, which is the drop the
+writer made at its input before. Such a record holds no page, so the writer's
+slot idle does not wait for it.
+
+The run generator takes liveness from a copy of the slot state and the slot
+clears registered in the generator, one cycle old, for its ready, its record
+valid and its held group alike. A kill therefore reaches the generator one
+cycle late. A record offered in that cycle is dropped by the run writer's own
+check, and a beat taken in that cycle joins the held group, which the
+generator drops in the next cycle. A new epoch's first beat arrives many
+cycles after its commit, so the late copy never drops a live beat. The
+generator asserts this, and its testbench opens a job a cycle before its
+first beat.
+
+The partitioner's input side uses the same late copy for its beat ready and
+its drop, while the job's own kill still acts at once on the queue, the
+buffers and the page writer. A beat of a job killed in the cycle it is taken
+is pushed into the input queue in the edge that flushes the queue on the
+kill, so it is discarded there, and its credit returns when it leaves the
+normalizer's queue as before.
 
 4 Data flow
 ===========

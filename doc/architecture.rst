@@ -1511,7 +1511,8 @@ the change named.
        stall (two cycles in ``iso_abort`` on the large build)
      - A group of a slot that is no longer live reads no bank and does not
        wait for a forced write, so it leaves the issue stage in the cycle
-       after the kill. Not yet built
+       after the kill (``mhj_col_reader_buffer``). The column reader's unit
+       test ``kill_stall`` checks the bound of one cycle
 
 13.6 Hold signals and checker
 -----------------------------

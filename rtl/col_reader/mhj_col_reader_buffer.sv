@@ -272,6 +272,7 @@ module mhj_col_reader_buffer
   logic       [  KEY_COLS-1:0]      issue_release_r;
   block_t     [  KEY_COLS-1:0]      issue_block_r;
   logic                             issue_dead_r;
+  logic                             issue_dead;
   logic       [  KEY_COLS-1:0]      issue_free;
 
   always_ff @(posedge i_clk) begin
@@ -306,22 +307,24 @@ module mhj_col_reader_buffer
   end
 
   // Reads wait for a forced write to their column and bank. Kept beats need
-  // no read.
-  assign issue_stall = queue_full
+  // no read. A group of a slot reset since its pick reads nothing and never
+  // waits, so a kill holds the issue stage for one cycle at most.
+  assign issue_dead = issue_dead_r || i_slot_reset[issue_slot_r];
+
+  assign issue_stall = queue_full && !issue_dead
       && issue_used_r[queue_r[0].col] && issue_use_r[queue_r[0].col][queue_r[0].bank];
   assign o_issue_stall = issue_stall;
 
   always_comb begin
     for (int col = 0; col < KEY_COLS; col++) begin
       for (int bank = 0; bank < 2; bank++) begin
-        issue_want[col][bank] = i_issue_valid && !issue_stall && issue_used_r[col]
+        issue_want[col][bank] = i_issue_valid && !issue_stall && !issue_dead && issue_used_r[col]
             && issue_use_r[col][bank]
             && !(beat_valid_r[col][bank] && beat_slot_r[col][bank] == issue_slot_r
                  && beat_addr_r[col][bank] == issue_addr_r[col][bank]);
         bank_read[col][bank] = i_issue && issue_want[col][bank];
       end
-      issue_free[col] = i_issue && issue_release_r[col] && !issue_dead_r
-          && !i_slot_reset[issue_slot_r];
+      issue_free[col] = i_issue && issue_release_r[col] && !issue_dead;
     end
   end
 
@@ -644,8 +647,7 @@ module mhj_col_reader_buffer
 
   for (genvar stream = 0; stream < DSTREAMS; stream++) begin : g_stream_check
     a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(held_r[stream]) <= SLOT_CAP);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r[stream]) <= SLOT_CAP);
 
     a_landed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -80,6 +80,7 @@ module tb_mhj_col_reader
   logic        [ SLOTS-1:0] slot_clear = '0;
   logic        [ SLOTS-1:0] slot_idle;
   logic    [NUM_DESTS-1:0][SLOTS-1:0] credit_return = '0;
+  hold_t                    hold                [SLOTS];
 
   mhj_col_reader #(
       .BUILD(BUILD)
@@ -106,7 +107,8 @@ module tb_mhj_col_reader
       .i_credit_return(credit_return),
       .i_slot_state  (slot_state),
       .i_slot_clear  (slot_clear),
-      .o_slot_idle   (slot_idle)
+      .o_slot_idle   (slot_idle),
+      .o_hold        (hold)
   );
 
   // ===========================================================================
@@ -296,6 +298,31 @@ module tb_mhj_col_reader
 
   always @(negedge clk) begin
     beat_ready <= ($urandom_range(99) < beat_ready_pct);
+  end
+
+  // Kill hold runs against the architecture's bound for the issue stage
+  localparam int KILL_HOLD_BOUND = 1;
+  int kill_run        [SLOTS];
+  int kill_hold_cycles = 0;
+  int kill_hold_worst = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) kill_run[slot] = 0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (hold[slot].kill) begin
+          kill_run[slot]++;
+          kill_hold_cycles++;
+          if (kill_run[slot] > kill_hold_worst) kill_hold_worst = kill_run[slot];
+          if (kill_run[slot] > KILL_HOLD_BOUND)
+            $fatal(1, "kill hold of slot %0d lasted %0d cycles, bound %0d", slot, kill_run[slot],
+                   KILL_HOLD_BOUND);
+        end else begin
+          kill_run[slot] = 0;
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -696,6 +723,30 @@ module tb_mhj_col_reader
     end
   endtask
 
+  // Kills land while responses arrive every cycle on every slot, so the
+  // arrival queue is often full and forces writes into banks the issue stage
+  // wants. The group of the killed slot must still leave the issue stage in
+  // the cycle after the kill.
+  task automatic test_kill_stall(int rounds);
+    latency_min    = 20;
+    latency_max    = 60;
+    req_ready_pct  = 100;
+    resp_gap_pct   = 0;
+    beat_ready_pct = 100;
+    for (int dest = 0; dest < NUM_DESTS; dest++) dest_pct[dest] = 100;
+    for (int round = 0; round < rounds; round++) begin
+      int victim = $urandom_range(SLOTS - 1);
+      for (int slot = 0; slot < SLOTS; slot++)
+      cmd_q.push_back(random_cmd(slot, $urandom_range(1000, 3000)));
+      repeat ($urandom_range(60, 400)) @(negedge clk);
+      if (view[victim].busy) begin
+        kill_slot(victim);
+        kills++;
+      end
+      wait_all_done(1000000);
+    end
+  endtask
+
   task automatic test_reset(int rounds);
     for (int round = 0; round < rounds; round++) begin
       beat_ready_pct = 70;
@@ -1057,6 +1108,7 @@ module tb_mhj_col_reader
       "basic": test_basic();
       "random": test_random(400);
       "kill": test_kill(10);
+      "kill_stall": test_kill_stall(40);
       "reset": test_reset(6);
       "rate": test_rate();
       "rate_mix": test_rate_mix();
@@ -1072,11 +1124,16 @@ module tb_mhj_col_reader
     if (!(test_name inside {"rate", "rate_mix", "rate_held", "rate_slot_held"}) && nulls_out == 0)
       $fatal(1, "no null rows seen");
     if (test_name == "kill" && kills < 5) $fatal(1, "only %0d streams were killed", kills);
+    if (test_name == "kill_stall" && kills < 20) $fatal(1, "only %0d streams were killed", kills);
+    if (test_name == "kill_stall" && SLOTS > 1 && kill_hold_cycles == 0)
+      $fatal(1, "no kill met another slot's waiting group");
     if (test_name == "kill" && dead_beats == 0) $fatal(1, "no beat of a killed job left the reader");
     if (test_name == "random" && SLOTS > 1 && slot_switches < 1000)
       $fatal(1, "slots interleaved only %0d times", slot_switches);
     $display("%s: %0d streams, %0d beats, %0d rows, %0d nulls, %0d reads, %0d kills, %0d dead beats",
              test_name, streams_done, beats_out, rows_out, nulls_out, requests, kills, dead_beats);
+    $display("%s: %0d kill hold cycles, longest run %0d", test_name, kill_hold_cycles,
+             kill_hold_worst);
     $display("TEST PASSED");
     $finish;
   end

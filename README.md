@@ -696,18 +696,15 @@ test runner reports without failing the run.
   `make iso_plant` plants two holds of 20 cycles after a kill, in the column
   reader and the hash table, into a copy; it has not yet been run with this
   checker.
-- The column reader's kill hold can outlast its bound of one cycle. The
-  column buffer stalls an issue for a forced write whatever the group's
-  slot, so the group picked in the kill cycle can wait in the issue stage,
-  and a stall monitor added to a copy of the column reader's unit tests
-  counted runs of two stalls in a row in `basic`, `credits`, `kill`,
-  `random` and `reset` on the large build and in `kill` and `random` on
-  the small, which would make the hold three
-  cycles. The same copy with the change below passed those tests, which
-  never put a dead group in front of a stall. An earlier run of `iso_abort` on the large build saw two; the
-  present run saw one. The change, that a group of a slot no longer live
-  neither reads nor waits, is in the column reader and not yet built
-  (architecture, section 13.5).
+- The column reader's kill hold could outlast its bound of one cycle. The
+  column buffer stalled an issue for a forced write whatever the group's
+  slot, so the group picked in the kill cycle could wait in the issue stage
+  (two cycles in an earlier run of `iso_abort` on the large build). A group
+  of a slot that is no longer live now neither reads a bank nor waits
+  (architecture, section 13.5). The column reader's unit test `kill_stall`,
+  which checks the bound on both builds, failed with a hold of two cycles
+  before the change and passes with it. `iso_abort` has not been run at the
+  top level with the change, so it stays listed.
 - The differential measure of `iso_diff` (fixed 200-cycle latency, responses
   in the order they fall due, every ready high) charges the abort in build
   399 cycles and the commits 20 to 95 on the large build, while the checker

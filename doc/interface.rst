@@ -656,6 +656,12 @@ where no completion is held. Otherwise it rewrites the ring registers with
 ENABLE at 0, and the held completions go to the new ring when it writes
 CTRL.ENABLE.
 
+A completion write already requested from the memory port when RING_LOG2 is
+rewritten carries the address of the old ring. Its response frees the entry
+and is otherwise ignored: CQ_TAIL of the new ring does not advance, and
+neither an error response nor an OKAY raises a fault or an interrupt. The new
+ring therefore never counts an entry that was written elsewhere.
+
 6 Memory layouts
 ================
 

@@ -168,6 +168,7 @@ module mhj_host_if
   logic      [     CTXS-1:0] entry_free;
   logic      [     CTXS-1:0] entry_held;
   logic      [     CTXS-1:0] fetch_pending;
+  logic      [     CTXS-1:0] ring_reset;
 
   mhj_host_if_regs #(
       .BUILD(BUILD)
@@ -192,6 +193,7 @@ module mhj_host_if
       .i_cpl_wait     (cpl_wait),
       .o_enable       (enable),
       .o_fault        (fault),
+      .o_ring_reset   (ring_reset),
       .o_abort        (o_ctx_abort),
       .o_irq          (o_irq),
       .o_ring_log2    (ring_log2),
@@ -266,6 +268,7 @@ module mhj_host_if
       .o_cpl_ready     (o_cpl_ready),
       .i_cpl           (i_cpl),
       .i_fault         (fault),
+      .i_ring_reset    (ring_reset),
       .i_ring_log2     (ring_log2),
       .i_cq_base       (cq_base),
       .i_cq_tail       (cq_tail),

@@ -27,10 +27,11 @@ module mhj_host_if_cpl
 
     // ring state
     input logic      [     CTXS-1:0] i_fault,
-    input logic      [   LOG2_W-1:0] i_ring_log2[CTXS],
-    input logic      [CQ_BASE_W-1:0] i_cq_base  [CTXS],
-    input ring_idx_t                 i_cq_tail  [CTXS],
-    input ring_idx_t                 i_cq_head  [CTXS],
+    input logic      [     CTXS-1:0] i_ring_reset,
+    input logic      [   LOG2_W-1:0] i_ring_log2 [CTXS],
+    input logic      [CQ_BASE_W-1:0] i_cq_base   [CTXS],
+    input ring_idx_t                 i_cq_tail   [CTXS],
+    input ring_idx_t                 i_cq_head   [CTXS],
 
     // ring events
     output logic [CTXS-1:0] o_cq_advance,
@@ -296,8 +297,32 @@ module mhj_host_if_cpl
   // ===========================================================================
 
   logic [CIDX_W-1:0] resp_idx;
+  logic [  CTXS-1:0] built;
+  logic [  CTXS-1:0] stale_r;
+  logic              resp_stale;
 
   assign resp_idx = i_wr_resp_user[CIDX_W-1:0];
+
+  // A write built before its ring was set up again went to the old ring. Its
+  // response only frees the entry, so the new ring never counts it.
+  always_comb begin
+    for (int c = 0; c < CTXS; c++) begin
+      built[c] = inflight_r[c] && !(sel_valid_r && int'(sel_idx_r) == c && !build);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      for (int c = 0; c < CTXS; c++) begin
+        if (i_wr_resp_valid && int'(resp_idx) == c) stale_r[c] <= 1'b0;
+        else if (i_ring_reset[c] && built[c]) stale_r[c] <= 1'b1;
+      end
+    end
+  end
+
+  assign resp_stale = stale_r[resp_idx] || i_ring_reset[resp_idx];
 
   // A failed entry is dropped with the fault and CQ_TAIL does not count it, so
   // a ring the host sets up again after the fault never sees the stale entry.
@@ -312,10 +337,11 @@ module mhj_host_if_cpl
     if (withdraw) inflight_clr[sel_idx_r] = 1'b1;
     if (i_wr_resp_valid) begin
       inflight_clr[resp_idx] = 1'b1;
-      pop[resp_idx]          = 1'b1;
-      o_cq_advance[resp_idx] = !i_wr_resp_err;
-      o_cpl_error[resp_idx]  = !i_wr_resp_err && (head_entry[resp_idx].status != ST_OK);
-      o_ring_fault[resp_idx] = i_wr_resp_err;
+      pop[resp_idx] = 1'b1;
+      o_cq_advance[resp_idx] = !i_wr_resp_err && !resp_stale;
+      o_cpl_error[resp_idx]  = !i_wr_resp_err && !resp_stale &&
+          (head_entry[resp_idx].status != ST_OK);
+      o_ring_fault[resp_idx] = i_wr_resp_err && !resp_stale;
     end
   end
 
@@ -353,6 +379,9 @@ module mhj_host_if_cpl
   a_resp_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_resp_valid |-> inflight_r[resp_idx] && outstanding_r != '0);
+
+  a_stale_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stale_r & ~inflight_r) == '0);
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outstanding_r) <= CREDITS);

@@ -45,6 +45,7 @@ module mhj_host_if_regs
     // context state
     output logic      [     CTXS-1:0] o_enable,
     output logic      [     CTXS-1:0] o_fault,
+    output logic      [     CTXS-1:0] o_ring_reset,
     output logic      [     CTXS-1:0] o_abort,
     output logic      [     CTXS-1:0] o_irq,
     output logic      [   LOG2_W-1:0] o_ring_log2    [CTXS],
@@ -383,9 +384,17 @@ module mhj_host_if_regs
   // Outputs
   // ===========================================================================
 
+  // Decoded again outside the next-state block, because the completion
+  // writer's response path feeds that block through CQ_TAIL.
+  for (genvar c = 0; c < CTXS; c++) begin : g_ring_reset
+    assign o_ring_reset[c] = i_wr_valid && wr_dec.mapped && !wr_dec.global_reg &&
+        (int'(wr_idx) == c) && (wr_dec.offset == CREG_RING_LOG2) && !ctx_r[c].enable &&
+        i_wr_strb[0];
+  end
+
   for (genvar c = 0; c < CTXS; c++) begin : g_out
     assign o_enable[c]    = ctx_r[c].enable;
-    assign o_fault[c]     = ctx_r[c].fault;
+    assign o_fault[c]      = ctx_r[c].fault;
     assign o_ring_log2[c] = ctx_r[c].ring_log2;
     assign o_sq_base[c]   = ctx_r[c].sq_base;
     assign o_cq_base[c]   = ctx_r[c].cq_base;

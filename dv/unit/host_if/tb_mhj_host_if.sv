@@ -369,6 +369,7 @@ module tb_mhj_host_if;
   bit   wr_inflight[MAX_CTXS];
   int   cpl_written[MAX_CTXS];
   int   cpl_faults [MAX_CTXS];
+  int   cpl_stale  [MAX_CTXS];
   int   reserved   [MAX_CTXS];
   int   cpl_index  [MAX_CTXS];
 
@@ -553,6 +554,8 @@ module tb_mhj_host_if;
   int           wr_err_inject     [MAX_CTXS];
   bit           firewall = 0;
   bit           wr_req_hold = 0;
+  bit           wr_resp_hold = 0;
+  bit           wr_stale          [MAX_CTXS];
   job_tag_t     fetch_expect_tag;
 
   mem_req_t     wr_reqs           [       $];
@@ -664,7 +667,11 @@ module tb_mhj_host_if;
     int c;
     c = int'(job.req.ctx);
     wr_inflight[c] = 0;
-    if (job.err) begin
+    if (wr_stale[c]) begin
+      wr_stale[c] = 0;
+      void'(cpl_pending[c].pop_front());
+      cpl_stale[c]++;
+    end else if (job.err) begin
       model.raise_fault(c, cycle);
       cpl_faults[c]++;
       void'(cpl_pending[c].pop_front());
@@ -682,7 +689,7 @@ module tb_mhj_host_if;
     wr_data_ready = rst_n && ($urandom_range(99) < wr_ready_pct);
     wr_resp_valid = 1'b0;
     wr_resp_err   = 1'b0;
-    if (rst_n && wr_jobs.size() != 0 && $urandom_range(2) != 0) begin
+    if (rst_n && !wr_resp_hold && wr_jobs.size() != 0 && $urandom_range(2) != 0) begin
       foreach (wr_jobs[index]) if (wr_jobs[index].due <= cycle) due.push_back(index);
       if (due.size() != 0) begin
         int pick;
@@ -901,6 +908,7 @@ module tb_mhj_host_if;
       cpl_pending[c].delete();
       reserved[c]      = 0;
       wr_inflight[c]   = 0;
+      wr_stale[c]      = 0;
       abort_seen[c]    = 0;
       pool_resets_seen = 0;
       wr_err_inject[c] = 0;
@@ -1730,6 +1738,59 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // A completion write that is in flight when the host sets the ring up again
+  // went to the old ring, so its response frees the entry and moves nothing
+  // in the new ring, with an OKAY and with an error response alike.
+  task automatic test_ring_rewrite();
+    int c;
+    c          = CTXS - 1;
+    bready_pct = 100;
+    setup_ring(c, 3, 1);
+    reg_write(ctx_addr(c, CREG_IRQ_ENABLE), 32'h7);
+    push_cpl(random_cpl(c, 0));
+    wait_cpl_drained(c);
+    reg_write(ctx_addr(c, CREG_IRQ_STATUS), 32'h7);
+    for (int round = 0; round < 2; round++) begin
+      int written;
+      int faults;
+      written          = cpl_written[c];
+      faults           = cpl_faults[c];
+      wr_resp_hold     = 1;
+      wr_err_inject[c] = round;
+      push_cpl(random_cpl(c, 0));
+      while (!wr_inflight[c]) @(posedge clk);
+      reg_write(ctx_addr(c, CREG_CTRL), 32'h0);
+      write_u64(ctx_addr(c, CREG_CQ_BASE_LO), cq_region(c) + 64'h1000 * (round + 1));
+      reg_write(ctx_addr(c, CREG_RING_LOG2), 32'd2);
+      wr_stale[c] = 1;
+      settle();
+      reg_check(ctx_addr(c, CREG_STATUS));
+      wr_resp_hold = 0;
+      wait_cpl_drained(c);
+      settle(4);
+      if (cpl_written[c] != written || cpl_faults[c] != faults || wr_stale[c])
+        $fatal(1, "context %0d: response of a write to the old ring counted in the new ring", c);
+      if (irq[c]) $fatal(1, "context %0d: interrupt from a write to the old ring", c);
+      reg_check(ctx_addr(c, CREG_CQ_TAIL));
+      reg_check(ctx_addr(c, CREG_STATUS));
+      reg_check(ctx_addr(c, CREG_IRQ_STATUS));
+      check_outputs();
+
+      // the new ring takes the next completion in its first entry
+      reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+      push_cpl(random_cpl(c, 0));
+      wait_cpl_drained(c);
+      settle(4);
+      reg_check(ctx_addr(c, CREG_CQ_TAIL));
+      reg_write(ctx_addr(c, CREG_IRQ_STATUS), 32'h7);
+    end
+    if (cpl_stale[c] != 2) $fatal(1, "context %0d: %0d stale responses, 2 expected", c, cpl_stale[c]);
+    wr_err_inject[c] = 0;
+    settle();
+    check_outputs();
+    check_all_regs();
+  endtask
+
   task automatic test_irq();
     int c;
     c = CTXS - 1;
@@ -2038,6 +2099,8 @@ module tb_mhj_host_if;
       win_pending[c]   = 0;
       cpl_written[c]   = 0;
       cpl_faults[c]    = 0;
+      cpl_stale[c]     = 0;
+      wr_stale[c]      = 0;
       reserved[c]      = 0;
       cpl_index[c]     = 0;
     end
@@ -2063,6 +2126,7 @@ module tb_mhj_host_if;
       "pending":       test_pending();
       "fault_cpl":     test_fault_cpl();
       "fault_held":    test_fault_held();
+      "ring_rewrite":  test_ring_rewrite();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();
       "reset_mid":     test_reset_mid();

@@ -34,7 +34,8 @@ once. Unit testbenches are built with less C++ optimization
 seconds in all are built with none, because their builds take longer than
 their tests. Every build and test writes its CPU seconds beside its log.
 
-The requirements aim at half an hour for a run. The phase times are given
+A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
+(design review, R4-5). The phase times are given
 in the following table.
 
 .. list-table::

@@ -80,8 +80,8 @@ known issues. Software sees the registers through `sw/mhj_regs.h`.
 
 The test command is `COVERAGE=1 make lint test coverage elab formal
 mutants`. `.ci/run` runs it in continuous integration: it installs make,
-g++, Python 3 with NumPy and ccache through apt, runs and times each phase, and fails at the end if any
-phase failed. Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+g++, Python 3 with NumPy and ccache through apt, runs and times each
+phase, and fails at the end if any phase failed. Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
 SymbiYosys, eqy and yices must be on the path. They are not taken from
 Debian's packages, which are older and whose Yosys lacks the slang front
 end, so a missing tool fails the run. `JOBS` sets the number of jobs and

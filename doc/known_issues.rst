@@ -87,10 +87,15 @@ target that measures it, are listed in the following table.
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
        revision
      - ``make synth``
-     - Every failing endpoint is in the merge tree. The worst path runs
-       from the leaf feed's pick into a pool RAM write register. The merge
-       tree's feed and fetch were registered again after that run, and the
-       whole design has not been synthesized since
+     - Every failing endpoint was in the merge tree, on a path from the
+       leaf feed's pick into a pool RAM write register. The feed and fetch
+       now choose on registers only, and the merge tree alone, with its
+       cells as black boxes, meets 2.5 ns with +84.6 ps (``run_synth.sh
+       mhj_merge_tree``, sign-off, section 6). The whole design has not
+       been synthesized since, because a run needs about 17 GB and more
+       than the time left beside the other runs. The path from a cell's
+       ready through the feed's valid to the leaf record that reaches all
+       64 leaves is timed only in a whole-design run
    * - Continuous integration within half an hour
      - None
      - 45 min 36 s with 8 jobs, on an earlier revision and CI list
@@ -207,10 +212,39 @@ following table.
      - The outer log scan's reads of the chain log in 1 KiB bursts, at most
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete. No unit has a run recorded on this revision. The
-       memory port, column reader, hash table and merge tree have not been
-       synthesized at the small build for layout, and the run generator is
-       past 40,000 cells with no submodule to lay out alone
+     - Not complete, and no unit has a run on this revision. A run of the
+       page allocator was stopped in detailed routing to free memory for
+       the continuous-integration run. At the small build's sizes the
+       scheduler (43,179 cells), memory port (104,046), partitioner
+       (62,466), hash table (137,375), column reader (83,133) and merge
+       tree (167,351) are past 40,000 cells and must be laid out by their
+       submodules, which ``pnr/run_pnr.sh`` cannot yet do (it has no
+       blocks). The column reader's buffer (44,499 cells of its own), the
+       merge tree's fetch (43,650) and the run generator (131,967) have no
+       submodule to lay out alone and need an RTL split first. These
+       counts are from ``syn/run_synth.sh`` with the small build's
+       parameters on a revision before this one's boundary changes.
+       The hash table's input queue (10,049 cells) is not in the layout
+       list
+   * - Whole-design synthesis (``make synth``)
+     - Not run on this revision (section 2)
+   * - Unit timing with black boxes
+     - ``syn/run_synth.sh`` with ``MHJ_BLACKBOXES`` fails in its timing
+       step, because the black-box instances keep their parameter lists
+       (STA-0171) and have no master (ORD-2013). The merge tree's figure
+       was timed from a copy of its netlist with the parameters stripped
+       and an empty merge cell module, as ``syn/synth_design.sh`` joins
+       the whole design
+   * - Design review of this revision's changes
+     - The registered boundaries of the result multiplexer, run writer,
+       run generator and partitioner, the column reader's dead group at
+       the issue stage and the completion writer's stale writes across a
+       ring rewrite have had no design review. The run generator's and
+       partitioner's unit testbenches now open a job a cycle before its
+       first beat, as the engine does, and the partitioner now drops a
+       beat of a slot cleared a cycle before that it used to stall
+   * - Mutant M34
+     - Left the table, because the merge tree fetch no longer has its line
    * - Netlist top-level test (``make gate_top``)
      - Has not finished. It replaces only the five units that no testbench
        check or engine assertion reaches by hierarchical name
@@ -249,10 +283,6 @@ are listed in the following table.
        than 12 bytes, Bloom-filter pushdown, string predicates, top-k, and
        run-length and dictionary-coded column decode
      - Later work in the requirements, out of scope for this block
-   * - A group of a slot that is no longer live neither reads a bank nor
-       waits for a forced write in the column reader's issue stage
-     - Specified as the change for the kill hold (architecture, section
-       13.5) and not yet built
 
 6 Weaknesses
 ============
@@ -271,9 +301,18 @@ needs. ``syn/unit_paths.sh`` lists them.
    * - Unit
      - Open path
    * - Memory port
-     - Every client's request valid to its request ready
+     - Every client's request valid to its request ready. A two-entry
+       request buffer a client with the ready from its count was built and
+       is not in this revision, because a client could then hold more
+       requests than its credits. The partition reader's
+       ``a_outstanding_bound`` fired in ``credit_part_hold`` on the large
+       build with it, and the clients size their buffers by their credits
    * - Page allocator
-     - Next-page valid to next-page ready
+     - Next-page valid to next-page ready. A lookup buffer a port failed the
+       allocator's hold checks (``random``, ``reset``, ``holds``), whose
+       model sees a waiting lookup only at the port, and the merge tree's
+       list and fetch lookups share one port, told apart by a busy flag
+       that a longer response time would make unsafe
    * - Hash table
      - Slot state, slot clear and beat header to the beat ready, slot
        state to the chain read and match write requests and to the idle,
@@ -282,14 +321,15 @@ needs. ``syn/unit_paths.sh`` lists them.
      - Table ready, slot state, slot clear, open vector and the other
        source's beat to both source readies
    * - Key normalizer queue
-     - Slot state to the queue's valid
-   * - Partitioner, run generator
-     - Slot state and slot clear to the beat ready, and in the run
-       generator to the record valid
-   * - Run writer
-     - Record header, slot state and slot clear to the record ready
-   * - Result multiplexer
-     - Every input to every output
+     - Slot state to the queue's valid. A head judged on slot state a
+       cycle old was built and is not in this revision, because no
+       top-level test has run on it
+
+The result multiplexer, the run writer, the run generator and the
+partitioner are registered at their boundaries in this revision. After
+those changes ``syn/unit_paths.sh`` listed 27 rule-breaking paths on both
+builds, on a tree without this revision's column reader and host interface
+changes, which touch no boundary; it has not been run on this revision.
 
 6.2 Isolation and progress
 --------------------------
@@ -303,11 +343,11 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Weakness
      - Effect and state
    * - Kill hold at the column reader's issue stage
-     - The column buffer stalls an issue for a forced write whatever the
-       group's slot, so the group picked in the kill cycle can wait in the
-       issue stage. Runs of two stalls in a row were counted in the column
-       reader's unit tests, which would make the hold three cycles against
-       its bound of one (architecture, section 13.5)
+     - A group of a slot that is no longer live now leaves the issue stage
+       without reading a bank or waiting for a forced write, and the column
+       reader's unit test ``kill_stall`` shows a hold of at most one cycle.
+       ``iso_abort`` and ``iso_diff`` have not yet run at the top level with
+       this change
    * - Destination hold
      - A held partitioner or run generator stopped the column streams of
        every slot through the normalizer's ready (architecture, section
@@ -333,12 +373,28 @@ The weaknesses of isolation and progress are listed in the following table.
        about 1,000 cycles on a 16-bank group
    * - Completion ring faults
      - With the sweep wait and walk limits, ``ring_fault`` on the large
-       build took a completion that no job wrote (cookie 0, status OK, 0
-       rows, index 0). The testbench's collector had read CQ_TAIL of the
+       build once took a completion that no job wrote (cookie 0, status OK,
+       0 rows, index 0). The testbench's collector had read CQ_TAIL of the
        old ring during its reset, and the completion writer kept a
-       selection whose context faulted before its write. Both are changed
-       in this revision (design review, R4-8), and ``ring_fault`` and
-       ``ring_fault_cq`` have not yet run on it at the top level
+       selection whose context faulted before its write (design review,
+       R4-8). A completion write in flight when the ring is set up again
+       no longer counts in the new ring (interface specification, section
+       5.4, unit test ``ring_rewrite``). That case gives the same entry,
+       but the test waits for STATUS.BUSY to clear before it sets the ring
+       up again, so it is not shown to be the cause. The collector can
+       still take a CQ_TAIL read that shows the reset ring if the response
+       lands before it counts the reset, and a descriptor read in flight
+       when the submission ring is set up again has not been examined for
+       the same hole
+   * - Walk isolation on the large build
+     - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
+       of another context went 659 cycles and the partitioned join 632
+       cycles without a move, against the test's 500 (``walk_isolation``,
+       on a build that differed from this revision only by a memory port
+       change that is not in it). The cause has not been found
+   * - Merge tree feed drop path
+     - The drop of a beat already read from the pool (``s1_drop``) is not
+       reached by the unit test ``claim_stage`` on either build
 
 6.3 Rate and size
 -----------------

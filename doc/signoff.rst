@@ -420,6 +420,41 @@ breaking the unit boundary rule of the architecture, section 3.1, as a loop
 back to its own unit, or as open at one end. It fails if it cannot read a
 unit. The paths it finds are listed in the document *Known issues*.
 
+The merge tree was also synthesized and timed alone on the large build,
+with its merge cells as black boxes, by ``syn/run_synth.sh mhj_merge_tree``
+with ``MHJ_BLACKBOXES=mhj_merge_cell``. The script's own timing step fails
+with black boxes (document *Known issues*, section 4), so the netlist was
+timed from a copy with the black boxes' parameters stripped and an empty
+merge cell module. The run was made on revision cdbc2c1, and no file of the
+merge tree or of the packages it reads has changed since. The figures are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Instances, cells as black boxes
+     - 402,981
+   * - Flip-flops, cells excluded
+     - 49,078
+   * - Macros
+     - 16 fakeram7_256x256
+   * - Area
+     - 96,157 um2
+   * - Worst setup slack, slow corner
+     - +84.6 ps (fetch), feed +363.6 ps, pool +1,500.8 ps, merge tree's
+       own logic +768.2 ps
+   * - Total negative slack, failing endpoints
+     - 0.0 ps, 0
+   * - Worst path
+     - From the pool's fill read pointer through the feed's key forecast
+       to the fetch's key compare register
+
+The margin of 84.6 ps is under 10% of the period, so placement can take it.
+The merge cell was not run alone on this revision.
+
 7 Layout
 ========
 

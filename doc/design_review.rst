@@ -222,7 +222,8 @@ were built. The findings are listed below.
 =====================================
 
 A fourth review worked cases through the decisions taken for closure. The
-findings are listed below.
+findings are listed below. R4-9 was found later, when the ring fault case
+was worked through the host interface.
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +352,15 @@ findings are listed below.
        grant reserved
      - ``ring_fault`` (top, both builds, and the large build with the walk
        limits), ``fault_held`` and ``pending`` (host interface)
+   * - R4-9
+     - The fault recovery of the interface specification lets the host set
+       up a completion ring again while a completion write of the old ring
+       is on its way to memory. Its response then advances CQ_TAIL of the
+       new ring and raises the interrupt, so the host reads an entry that
+       no job of the new ring wrote (cookie 0, status ST_OK, rows 0, index
+       0)
+     - High
+     - A write in flight at the ring's reset is marked stale, and its
+       response frees its entry and moves neither CQ_TAIL nor the interrupt
+       (interface, section 5.4). ``a_stale_inflight`` checks it
+     - Host interface ``ring_rewrite``; top ``ring_fault`` on both builds

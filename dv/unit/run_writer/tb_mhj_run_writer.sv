@@ -610,6 +610,9 @@ module tb_mhj_run_writer #(
     slot_state[slot].active = 1'b1;
     slot_state[slot].epoch = gen_tag.epoch;
     list_pages.delete();
+    // The run generator takes liveness a cycle late, so a job's first beat
+    // follows its commit by a cycle, as in the engine.
+    @(negedge clk);
   endtask
 
   task automatic start_generation(int list, int records, run_mode_e mode, bit empty_end);

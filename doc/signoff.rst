@@ -12,6 +12,14 @@ targets measured by the testbench are given in the README, and the issues
 that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
+The figures of sections 2 to 5 come from one run of ``.ci/run`` on revision
+277ab00, made from a clean clone with an empty home folder and ``JOBS=8`` on
+an 8-core machine. Other simulations ran beside it at the lowest priority,
+but no other build of the top level. The commits after 277ab00 change only
+the documents. In its test phase 453 tests passed and none failed, besides
+the two listed failures ``top/iso_diff`` and ``top_small/probe_rate_k8``. The tests
+that only ``make regress`` runs were not run on this revision.
+
 2 Continuous integration
 ========================
 
@@ -35,8 +43,11 @@ seconds in all are built with none, because their builds take longer than
 their tests. Every build and test writes its CPU seconds beside its log.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). The phase times are given
-in the following table.
+(design review, R4-5). With 8 jobs the run took 24 min 14 s, over that aim
+and within the half hour of the requirements. The large build's top-level
+testbench took 917 s of the test phase to build before its first test could
+start. The run with 2 jobs was not measured. The phase times are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -48,40 +59,40 @@ in the following table.
      - Wall time, 2 jobs
      - Revision
    * - lint
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 0 min 23 s
+     - 34
+     - not measured
+     - 277ab00
    * - test
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 20 min 17 s
+     - 7,815
+     - not measured
+     - 277ab00
    * - coverage
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 0 min 9 s
+     - 10
+     - not measured
+     - 277ab00
    * - elab
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 1 min 8 s
+     - 106
+     - not measured
+     - 277ab00
    * - formal
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 0 min 14 s
+     - 48
+     - not measured
+     - 277ab00
    * - mutants
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 2 min 3 s
+     - 742
+     - not measured
+     - 277ab00
    * - Whole run
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
-     -
+     - 24 min 14 s
+     - 8,756
+     - not measured
+     - 277ab00
 
 3 Coverage
 ==========
@@ -89,7 +100,10 @@ in the following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The figures are given in the following table.
+of the test plan hit. The run took the data of 453 tests. The two listed
+failures stop before they write their data and are left out, so the large
+build's ``iso_diff`` and the small build's ``probe_rate_k8`` add no
+points. The figures are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -101,86 +115,87 @@ of the test plan hit. The figures are given in the following table.
      - Excluded
      - Revision
    * - col_reader
-     - not measured on this revision
-     - not measured on this revision
+     - 204 of 208 (98.1%)
+     - 186 of 186 (100%)
      - 0
-     -
+     - 277ab00
    * - common
-     - not measured on this revision
-     - not measured on this revision
+     - 33 of 34 (97.1%)
+     - 72 of 72 (100%)
      - 0
-     -
+     - 277ab00
    * - hash_table
-     - not measured on this revision
-     - not measured on this revision
+     - 415 of 418 (99.3%)
+     - 513 of 516 (99.4%)
      - 0
-     -
+     - 277ab00
    * - host_if
-     - not measured on this revision
-     - not measured on this revision
+     - 112 of 113 (99.1%)
+     - 118 of 118 (100%)
      - 0
-     -
+     - 277ab00
    * - key_norm
-     - not measured on this revision
-     - not measured on this revision
+     - 85 of 93 (91.4%)
+     - 120 of 120 (100%)
      - 8
-     -
+     - 277ab00
    * - mem_port
-     - not measured on this revision
-     - not measured on this revision
+     - 105 of 112 (93.8%)
+     - 175 of 176 (99.4%)
      - 0
-     -
+     - 277ab00
    * - partition
-     - not measured on this revision
-     - not measured on this revision
+     - 178 of 183 (97.3%)
+     - 247 of 250 (98.8%)
      - 0
-     -
+     - 277ab00
    * - rac
-     - not measured on this revision
-     - not measured on this revision
+     - 48 of 49 (98.0%)
+     - 48 of 48 (100%)
      - 0
-     -
+     - 277ab00
    * - result_writer
-     - not measured on this revision
-     - not measured on this revision
+     - 79 of 79 (100%)
+     - 120 of 120 (100%)
      - 0
-     -
+     - 277ab00
    * - sched
-     - not measured on this revision
-     - not measured on this revision
+     - 177 of 180 (98.3%)
+     - 322 of 324 (99.4%)
      - 0
-     -
+     - 277ab00
    * - scratch
-     - not measured on this revision
-     - not measured on this revision
+     - 84 of 86 (97.7%)
+     - 76 of 76 (100%)
      - 0
-     -
+     - 277ab00
    * - sort
-     - not measured on this revision
-     - not measured on this revision
+     - 288 of 289 (99.7%)
+     - 462 of 470 (98.3%)
      - 0
-     -
+     - 277ab00
    * - top
-     - not measured on this revision
-     - not measured on this revision
+     - 49 of 49 (100%)
+     - 65 of 66 (98.5%)
      - 0
-     -
+     - 277ab00
    * - All of ``rtl/``
-     - not measured on this revision
-     - not measured on this revision
+     - 1,857 of 1,893 (98.1%)
+     - 2,524 of 2,542 (99.3%)
      - 8
-     -
+     - 277ab00
    * - Cover points of the test plan hit
-     - not measured on this revision
+     - 53 of 53
      -
      -
-     -
+     - 277ab00
 
 4 Formal proofs
 ===============
 
 ``make formal`` runs the SymbiYosys tasks below side by side, and fails if
-any fails or passes its time limit. Every proof is unbounded. The
+any fails or passes its time limit. Every proof is unbounded. On revision
+277ab00 the ten tasks passed in 14 s of wall time and 48 CPU seconds. The
 simulation assertions that state the same properties are ``a_count_total``
 and ``a_out_lanes_ordered`` in the merge cell, ``a_exclusive`` and
 ``a_grant_free_banks`` in the bank table, ``a_eligible_bound`` in the round
@@ -200,51 +215,51 @@ following table.
      - A merge cell of two lanes and 3-bit keys loses, duplicates and
        reorders no record
      - k-induction
-     - not measured on this revision
-     -
+     - Passed in 14 s
+     - 277ab00
    * - ``bank_owner`` ``prove_small``, ``prove_large``
      - No bank is owned by two slots, a group is granted only from banks
        that were free and swept, and a slot's banks are released only after
        its hash table has been idle for four cycles during its job end, at
        the sizes of each build
      - PDR
-     - not measured on this revision
-     -
+     - Passed in 1 s (small) and 7 s (large)
+     - 277ab00
    * - ``grant_bound`` ``prove_small``
      - A context that stays eligible is granted before the other contexts
        receive more grants than the sum of their weights, weights fixed,
        small build
      - k-induction
-     - not measured on this revision
-     -
+     - Passed in 5 s
+     - 277ab00
    * - ``grant_bound`` ``prove_small_free``
      - The same context is granted within 45 grants when weights change at
        any time, small build
      - PDR
-     - not measured on this revision
-     -
+     - Passed in 7 s
+     - 277ab00
    * - ``grant_bound`` ``prove_stage_small``
      - The bound over pending work in the grant stage with its round robin,
        with readiness, aborts and slot occupancy free in every cycle,
        weights fixed, small build
      - k-induction
-     - not measured on this revision
-     -
+     - Passed in 6 s
+     - 277ab00
    * - ``merge_cell`` ``cover_w2``, ``bank_owner`` ``cover_small``,
        ``grant_bound`` ``cover_small``, ``cover_stage_small``
      - Each harness reaches grants, releases, a bank granted again to
        another slot and a wait of the full bound
      - Cover
-     - not measured on this revision
-     -
+     - Passed in 1, 2, 1 and 5 s
+     - 277ab00
 
 5 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 41 planted one-line faults, drawn by
+``dv/mutants/mutants.tsv`` holds 40 planted one-line faults, drawn by
 ``dv/mutants/draw.sh`` across the units. They are deliberate test bugs,
 each applied to a copy of the tree and never to the product. Rows M05, M09,
-M13, M18, M20 and M35 left the table because their lines are gone, and
+M13, M18, M20, M34 and M35 left the table because their lines are gone, and
 later draws added rows. Each row names
 the one test that kills it, on the unit variant that builds fastest, and
 the row's copy builds that variant alone and runs that test, which must
@@ -259,8 +274,10 @@ two rows at most. A passed proof is recorded in ``dv/mutants/proved.tsv``
 (generated by ``dv/mutants/record_proofs.sh``) with the sha256 of the
 mutated file and of the row, and is run again only when either changes. A
 row whose line has moved is applied to the nearest line with its text, and
-a tie between two lines fails the row. The results are given in the
-following table.
+a tie between two lines fails the row. On revision 277ab00 the six proofs
+were taken from ``dv/mutants/proved.tsv`` without running again, and the
+phase took 2 min 3 s and 742 CPU seconds, 704 of them in the copies' builds
+and tests. The results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -270,17 +287,17 @@ following table.
      - Count
      - Revision
    * - Killed by their named test
-     - not measured on this revision
-     -
-   * - Proved equivalent
-     - not measured on this revision
-     -
+     - 32
+     - 277ab00
+   * - Proved equivalent (M10, M14, M30, M31, M32, M36)
+     - 6
+     - 277ab00
    * - Waived (M39, M46)
      - 2
-     -
+     - 277ab00
    * - Not killed, not proved and not waived
-     - not measured on this revision
-     -
+     - 0
+     - 277ab00
 
 6 Synthesis
 ===========

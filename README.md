@@ -115,27 +115,29 @@ submodules.
 ## 4 Measured results
 
 The targets of the requirements and the other rates the testbenches print
-are given in the following table for the present revision. Each figure
+are given in the following table. The figures come from one run of
+`.ci/run` on revision 277ab00, whose test phase is `make test`. The tests
+that only `make regress` runs were not run on that revision. Each figure
 names the make target and test that measure it. The large build is meant
 unless the figure says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys | at least 3.0 | not measured on this revision | `make test` (top `probe_rate_k8`) |
+| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys | at least 3.0 | 3.09 (met), with 0.79 read beats a cycle over the probe phase | `make test` (top `probe_rate_k8`) |
 | The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan | at least 3.0 | not measured on this revision | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | not measured on this revision | `make test`, `make regress` (top_small `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
-| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | not measured on this revision | `make test` (top `sort_rate_random`) |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99 with 8-byte keys (missed), the others not measured on this revision | `make test`, `make regress` (top_small `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.78 (met), with 0.93 read and 0.94 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | not measured on this revision | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
-| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | not measured on this revision | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`, `multi_ctx`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
-| Largest rise of another context's beat delay charged to one event against a rerun without the events, both builds | at most 32 cycles | not measured on this revision | `make test` (top `iso_diff`) |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | not measured on this revision | `make test` (top `abort_reclaim`), `make regress` (top `abort_spill`, `iso_abort`, `iso_part`) |
-| Records a cycle at the merge tree's output alone, under the memory port's merge read cap | none | not measured on this revision | `make test` (merge tree `rate_random`, `rate_port_random`) |
-| Lookups a cycle in the hash table alone | none | not measured on this revision | `make test` (hash table `throughput`) |
-| Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | not measured on this revision | `make test` (column reader `rate`, `rate_mix`, `rate_held`) |
-| Memory port read beats a cycle at 200-cycle latency | none | not measured on this revision | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
-| Run generator records a cycle | none | not measured on this revision | `make test` (run generator `throughput`) |
-| Result writer W beats a cycle | none | not measured on this revision | `make test` (result writer `throughput`, `throughput_port`) |
-| Partition spill records a cycle, and read-back rows a cycle | none | not measured on this revision | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
+| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 3 large and 2 small, both in `iso_commit` (`abort_reclaim` 2 and 1, run A of `iso_diff` 1 and 1). `multi_ctx` passes on both builds with `a_iso_hold` on and prints no count. The `make regress` tests are not measured on this revision | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`, `multi_ctx`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
+| Largest rise of another context's beat delay charged to one event against a rerun without the events, both builds | at most 32 cycles | 236 large (abort in probe, missed, with the hold checker at 1 in the same run), 28 small (abort in probe, met) | `make test` (top `iso_diff`) |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 66 large and 60 small, both at the abort in build (24 to 28 at the aborts in probe, chain walk, run generation and merge pass). The `make regress` tests are not measured on this revision | `make test` (top `abort_reclaim`), `make regress` (top `abort_spill`, `iso_abort`, `iso_part`) |
+| Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
+| Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |
+| Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) |
+| Memory port read beats a cycle at 200-cycle latency | none | 1.000 with 256-byte, 1 KiB and arrival-order reads (small build 0.982 with 256-byte reads, 1.000 with the others) | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
+| Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) |
+| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.954 and 0.951 (small build 0.962 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
+| Partition spill records a cycle, and read-back rows a cycle | none | spill not measured on this revision, read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
 
 The figures of synthesis, layout, gate-level runs, coverage, formal proofs,
 mutants and continuous integration are given in the document *Sign-off*.

@@ -19,8 +19,9 @@ gives the figures of the present revision.
 2 Missed targets
 ================
 
-The targets that are missed, with the last figure measured and the make
-target that measures it, are listed in the following table.
+The targets that are missed or not yet shown to be met, with the last
+figure measured and the make target that measures it, are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -58,30 +59,35 @@ target that measures it, are listed in the following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99, 0.99, 0.99 and 0.94, before this revision
+     - 0.99 with 8-byte keys on this revision. 0.99, 0.99 and 0.94 for the
+       other three, before this revision
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
-   * - Stall of at most 32 cycles by one event
-     - ``top/multi_ctx``, ``top/iso_diff``
-     - 33 cycles (``a_iso_hold``), before this revision
-     - ``make test``
-     - The hold checker charged a shadow load of slot 2 with 33 cycles on
-       slot 3 in ``multi_ctx``, and a job end of slot 3 with 33 cycles on
-       slot 2 in ``iso_diff``. The checker counts every cycle within 16
-       cycles of a hold in which the other slot waits at a place that
-       passes only the event slot's beats, so a slot that waits for its own
-       reasons near a one-cycle hold adds to the count. Whether either
-       count is a real hold was not found
+   * - Stall of at most 32 cycles by one event, hold checker
+     - ``iso_abort``, ``iso_part`` and ``abort_spill`` of both builds
+     - 3 cycles large and 2 small in ``iso_commit`` on this revision. The
+       tests named here were not run on it
+     - ``make test``, ``make regress``
+     - Every test of the CI list stays within the bound on both builds, and
+       ``multi_ctx``, in which ``a_iso_hold`` charged a shadow load with 33
+       cycles before this revision, passes. The tests that only ``make
+       regress`` runs have not been run on this revision, and the large
+       build's ``iso_abort`` last stopped on a stage bound (section 3). The checker
+       counts every cycle within 16 cycles of a hold in which the other slot
+       waits at a place that passes only the event slot's beats, so a slot
+       that waits for its own reasons near a one-cycle hold adds to the
+       count. Whether the earlier counts of 33 were real holds was not found
    * - Stall of at most 32 cycles, differential measure
-     - ``top_small/iso_diff``
-     - 45 cycles (abort in probe), before this revision
+     - ``top/iso_diff``
+     - 236 cycles (abort in probe) on this revision
      - ``make test``
      - The measure compares two runs whose sharing of the engine diverges
        after the first events (test plan, section 3.3), so the charge is
-       not shown to be a stall. On the large build the same measure
-       charges up to 389 cycles while the checker counts at most one
+       not shown to be a stall. The hold checker counted at most one cycle
+       in the same run. The small build's ``iso_diff`` passes, with 28
+       cycles at the abort in probe
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -96,21 +102,25 @@ target that measures it, are listed in the following table.
        than the time left beside the other runs. The path from a cell's
        ready through the feed's valid to the leaf record that reaches all
        64 leaves is timed only in a whole-design run
-   * - Continuous integration within half an hour
+   * - Continuous integration in half an hour, and in the design review's
+       20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
      - None
-     - 45 min 36 s with 8 jobs, on an earlier revision and CI list
+     - 24 min 14 s with 8 jobs, mutants 2 min 3 s, on this revision. Not
+       measured with 2 jobs
      - ``.ci/run``
-     - The mutant phase took 25 min 47 s of it, most of it in four proofs
-       run again on changed files and in rows that then ran their whole
-       suites. Each row now runs its one test. The present CI list has not
-       been timed with 8 or with 2 jobs
+     - The half hour is kept with 8 jobs and the 20 minutes is not. The test
+       phase took 20 min 17 s, of which the large build's top-level
+       testbench took 917 s to build before its first test could start.
+       Other simulations ran beside the run at the lowest priority. The run
+       with 2 jobs has not been timed
 
 3 Failing tests
 ===============
 
-The other entries of ``dv/known_failures.txt`` are listed in the following
-table. The ten tests added with this revision have no finished run on it yet
-and stay listed until a run shows them passing.
+Every entry of ``dv/known_failures.txt`` is listed in the following table,
+a row an entry or a group of entries with one reason. The tests that only
+``make regress`` runs were not run on this revision, so their entries keep
+the figures of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -118,16 +128,27 @@ and stay listed until a run shows them passing.
 
    * - Test
      - Reason
+   * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
+       ``top/probe_rate_full``
+     - Probe target missed with 12-byte keys (2.60 a cycle), 16-byte keys
+       (2.29) and as a full outer join (2.49), before this revision
+       (section 2)
+   * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
+       ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
+     - Below one probe a cycle. 0.99 with 8-byte keys on this revision,
+       and 0.99, 0.99 and 0.94 for the other three before it (section 2)
    * - ``top/iso_abort``
      - The column reader's kill hold lasted 2 cycles against its bound of 1
        in the architecture's table of holds (section 6.2, kill hold at the
-       issue stage). The checker's largest count was 9 of 32
-   * - ``top_small/iso_abort``, ``top_small/iso_part``,
-       ``top_small/abort_spill``
-     - Not yet run with the hold checker, which replaced the bus measure as
-       the judge
+       issue stage). The checker's largest count was 9 of 32. A group of a
+       dead slot no longer reads or waits at the issue stage (unit test
+       ``kill_stall``), and the test has not been run at the top level since
+   * - ``top/iso_diff``
+     - The differential measure charged the abort in probe with 236 cycles
+       against run B, while the hold checker counted at most 1 in run A
+       (section 2)
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
-     - Gaps of 524 and 515 cycles against the test bound of 500 (test plan,
+     - Gaps of 525 and 515 cycles against the test bound of 500 (test plan,
        section 6). No client issues a request in the gap, which is the
        join's own step from build to probe reads at one row a cycle. The
        large build passes
@@ -136,23 +157,12 @@ and stay listed until a run shows them passing.
        chain engine for about 140,000 cycles, and no cycle has every heavy
        client active. No client waited past 8 cycles below its floor or held
        more than its cap
-   * - ``top_small/id_floors``
-     - The walk's 1,024 rows take two of the four banks and the other join
-       needs a group of four, so the test cannot measure on the small build
-       as written
    * - ``top/iso_diff_plant``
      - The planted 64-cycle hold moves the abort in probe out of its phase,
        so the test stops at its phase check
-   * - ``top/weight_turn``, ``top_small/weight_turn``
-     - Added with this revision, no run finished on it
-   * - ``top/iso_sweep``, ``top_small/iso_sweep``
-     - Added with this revision, no run finished on it
-   * - ``top/walk_isolation``, ``top_small/walk_isolation``
-     - Added with this revision, no run finished on it
-   * - ``top/ring_fault_cq``, ``top_small/ring_fault_cq``
-     - Added with this revision, no run finished on it
-   * - ``top/kill_full_rate``, ``top_small/kill_full_rate``
-     - Added with this revision, no run finished on it
+   * - ``top/iso_sweep``, ``top/walk_isolation``, ``top/kill_full_rate``
+     - Added with this revision and run only by ``make regress``, so no run
+       has finished on it. They stay listed until a run shows them passing
 
 4 Waived and incomplete checks
 ==============================
@@ -346,22 +356,25 @@ The weaknesses of isolation and progress are listed in the following table.
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column
        reader's unit test ``kill_stall`` shows a hold of at most one cycle.
-       ``iso_abort`` and ``iso_diff`` have not yet run at the top level with
-       this change
+       At the top level the kill hold reached 1 cycle, its bound, in
+       ``iso_diff`` and ``abort_reclaim`` on both builds on this revision.
+       ``iso_abort`` has not been run with this change
    * - Destination hold
      - A held partitioner or run generator stopped the column streams of
        every slot through the normalizer's ready (architecture, section
        13.5). Destination credits and the reservations and cap of the
-       column block pools are built in this revision for it, and no
-       top-level test has run on it yet. On the small build
-       ``hold_spill`` and ``hold_sort`` still exceed their bound (section 3)
+       column block pools are built in this revision for it.
+       ``credit_part_hold``, ``credit_sort_hold`` and ``credit_kill`` pass
+       on both builds on this revision. On the small build ``hold_spill``
+       and ``hold_sort`` last exceeded their bound (section 3)
    * - Head-of-line beats at the key normalizer queue
      - Walk places and chain engine entries have a floor and a cap a slot,
        and the table takes a beat only while its slot has places. The queue
        still offers its beats in order, so a head beat of a slot without
        places holds the beats of every other slot behind it until the
        slot's walks give places back. ``id_floors`` and ``walk_isolation``
-       measure it and are listed
+       measure it. Both pass on the small build on this revision, and on
+       the large build they run only in ``make regress`` and are listed
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log
@@ -385,7 +398,8 @@ The weaknesses of isolation and progress are listed in the following table.
        still take a CQ_TAIL read that shows the reset ring if the response
        lands before it counts the reset, and a descriptor read in flight
        when the submission ring is set up again has not been examined for
-       the same hole
+       the same hole. ``ring_fault`` and ``ring_fault_cq`` pass on both
+       builds on this revision
    * - Walk isolation on the large build
      - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
        of another context went 659 cycles and the partitioned join 632
@@ -400,7 +414,8 @@ The weaknesses of isolation and progress are listed in the following table.
 -----------------
 
 The weaknesses of rate and size are listed in the following table. The
-figures were measured before this revision.
+figures were measured before this revision unless the row names this
+revision.
 
 .. list-table::
    :header-rows: 1
@@ -411,10 +426,12 @@ figures were measured before this revision.
    * - Merge tree read credits
      - The sort target is met with a thin margin. Over the final pass the
        merge tree holds 51.7 of its 54 read credits on average and all 54
-       on 71% of the cycles. In its own testbench (``rate_random``,
-       ``+credit_limit=54``) it gives 3.56 records a cycle at 235 cycles of
-       read hold, 3.37 at 250 and 3.14 at 270, because a leaf's forecast
-       key does not move while its lent blocks are in flight
+       on 71% of the cycles. In its own testbench it gives 3.55 records a
+       cycle with reads held 235 cycles under 54 read credits on this
+       revision (``rate_port_random``). At 250 and 270 cycles of read hold
+       it gave 3.37 and 3.14 (``rate_random`` with ``+credit_limit=54``),
+       because a leaf's forecast key does not move while its lent blocks
+       are in flight
    * - Run writer requests
      - The run writer raises a write request with its burst's first beat,
        which limits run generation and intermediate merge passes but not
@@ -423,7 +440,8 @@ figures were measured before this revision.
      - Processes one node every two cycles (three on the small build) and
        runs one log scan at a time over all slots
    * - Hash table build
-     - A 12,288-row build takes 3,992 cycles in the hash table alone,
+     - A 12,288-row build takes 4,017 cycles in the hash table alone on
+       this revision (unit test ``build_rate``),
        against the architecture's estimate of about 3,100, and builds in
        several slots share one log buffer and make short bursts
    * - Page allocator

@@ -675,7 +675,9 @@ there, and the beats behind it wait with it.
 The memory port cannot deadlock because of three rules:
 
 * A client issues a read only against buffer space it has reserved, so read
-  data never waits for a client.
+  data never waits for a client. The reorder blocks of an in-order read are
+  reserved before its ID, so a read never waits for blocks while holding the
+  issue stage.
 * A client requests a write burst only with all of its data buffered, so W
   beats wait for a client at most the few cycles of its buffer's read.
 * Each client has a floor and a cap on outstanding reads and writes, and the
@@ -723,6 +725,26 @@ merge tree receive their data in arrival order, each beat with its request's
 user field and beat index, and need no reorder blocks because they reserved
 their own buffer space. A write response decrements its job's
 outstanding-write count.
+
+Reorder blocks are reserved at the read arbiter, so the issue stage never
+waits for them and a read short of blocks holds no read behind it. The free
+list keeps up to eight free blocks ready for the issue stage and refills them
+at one a cycle. The arbiter keeps a registered budget, the ready blocks less
+those reserved by reads between the arbiter and the issue stage. A take
+lowers the budget by its read's blocks, a refill raises it by one, and a read
+refused by the window check gives its reservation back. An in-order read is
+eligible only if its blocks, computed from its own length in the cycle it is
+offered, fit the budget. The check is a 4-bit compare against a register in
+front of the round robin, so it adds no cycle to a floor's wait. Reads that
+reach the issue stage therefore always find their blocks ready.
+
+A read short of blocks could starve behind a stream of smaller reads that
+fit, so each in-order client counts the block reservations of other clients
+that pass its waiting read. At 4 the read asks for the block turn, a second
+round robin over the asking clients grants the turn, and while it is held
+the arbiter accepts no other read that needs blocks. The turn ends when its
+read is taken. Arrival-order reads are never held by the turn. The bound
+this gives is in the interface specification, section 14.2.
 
 The window check runs before issue against the window copy of the request's
 tag. A host address must lie inside the host window and outside the scratch
@@ -1411,6 +1433,9 @@ The stages below were read and hold nothing of another slot:
   be acknowledged and holds only the slot's own page draws.
 * Match bits, fill tables and partition state words of a slot are cleared in
   flops in one cycle.
+* A read short of reorder blocks waits at the read arbiter, not at the issue
+  stage, so it holds no read that needs no blocks, and smaller in-order reads
+  pass it until it takes the block turn (section 7).
 * Dead results, dead burst requests and dead reorder buffer deliveries leave
   their queues one a cycle, no slower than live ones, and a discarded
   response takes the same R or B beat that a live one would.

@@ -1295,9 +1295,27 @@ The shared part of a direction is its ID count less the sum of its floors,
 and every request a client holds above its floor counts against it. The
 requests held in one direction therefore never exceed its IDs, so a client
 below its floor never waits for another client to free an ID. While the
-address channel accepts and the reorder buffer has room for the request, a
-read or write client below its floor is accepted within 8 cycles of raising
-its request, whatever the other clients hold.
+address channel accepts, a write client below its floor is accepted within 8
+cycles of raising its request, whatever the other clients hold. A read client
+below its floor is accepted within the same 8 cycles while the reorder blocks
+its read needs are free and no other read holds the block turn.
+
+A read of a client that takes its data in request order (host interface,
+scheduler, column reader and partition reader) needs one reorder block for
+every 128 bytes it carries. The port reserves the blocks when it accepts the
+read, and it accepts such a read only while that many blocks are free and not
+reserved by an earlier read. A read that is short of blocks is not accepted
+and holds no other client's read, so reads of the chain engine and the merge
+tree, which take no blocks, and smaller reads that fit go ahead of it. Blocks
+freed by delivered reads become free for reservation at one a cycle.
+
+A read that is short of blocks lets at most 4 block reservations of other
+clients pass. It then takes the block turn, and until it is accepted no
+other read reserves blocks. Reads waiting for the turn take it in
+round-robin order of their clients. A read short of blocks is therefore
+accepted at the latest once it has seen 4 reservations pass, one turn of
+each other in-order client, and the return of the blocks held by reads
+accepted before its turn.
 
 A floor stays reserved while its client raises no request, for example
 because every job it serves has been killed, and no other client can use it.

@@ -743,7 +743,10 @@ fit, so each in-order client counts the block reservations of other clients
 that pass its waiting read. At 4 the read asks for the block turn, a second
 round robin over the asking clients grants the turn, and while it is held
 the arbiter accepts no other read that needs blocks. The turn ends when its
-read is taken. Arrival-order reads are never held by the turn. The bound
+read is taken, or when its client's credit count stops it taking an ID,
+because blocks saved for a read that waits on a credit would stop every other
+in-order client for up to a memory round trip. Arrival-order reads are never
+held by the turn. The bound
 this gives is in the interface specification, section 14.2.
 
 The window check runs before issue against the window copy of the request's

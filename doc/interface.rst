@@ -1311,8 +1311,9 @@ freed by delivered reads become free for reservation at one a cycle.
 
 A read that is short of blocks lets at most 4 block reservations of other
 clients pass. It then takes the block turn, and until it is accepted no
-other read reserves blocks. Reads waiting for the turn take it in
-round-robin order of their clients. A read short of blocks is therefore
+other read reserves blocks. A read holds the turn only while its client may
+take another ID, so a read that waits for an ID holds back no other read.
+Reads waiting for the turn take it in round-robin order of their clients. A read short of blocks is therefore
 accepted at the latest once it has seen 4 reservations pass, one turn of
 each other in-order client, and the return of the blocks held by reads
 accepted before its turn.

@@ -213,11 +213,33 @@ module mhj_mem_port #(
   logic                                rd_err_valid;
   mhj_pkg::job_tag_t                   rd_err_tag;
 
+  // In-order reads reserve their reorder blocks at the arbiter. Its budget
+  // gains a block for each one the free list makes ready and the blocks of
+  // each refused in-order read.
+  localparam int BLOCK_BEATS = mhj_mem_port_pkg::BLOCK_BYTES / (AXI_DW / 8);
+  localparam int BLOCK_LOG2 = $clog2(BLOCK_BEATS);
+  localparam int MAX_TAKE = mhj_mem_port_pkg::RD_MAX_BLOCKS;
+  localparam int TAKE_W = $clog2(MAX_TAKE + 1);
+  localparam int BUDGET_W = mhj_mem_port_pkg::BUDGET_W;
+
+  logic [  TAKE_W-1:0] rob_blocks_avail;
+  logic                rob_blocks_refill;
+  logic                rd_refused_ordered;
+  logic [BUDGET_W-1:0] rd_refused_blocks;
+  logic [BUDGET_W-1:0] rd_blocks_back;
+
+  assign rd_refused_ordered = rd_alloc_valid && rd_alloc_refused && !RD_ARRIVAL[rd_fw_client];
+  assign rd_refused_blocks = rd_refused_ordered ?
+      BUDGET_W'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : '0;
+  assign rd_blocks_back = rd_refused_blocks + BUDGET_W'(rob_blocks_refill);
+
   mhj_mem_port_arb #(
-      .N     (NRD),
-      .IDS   (RD_IDS),
-      .FLOORS(RD_FLOORS),
-      .CAPS  (RD_CREDITS)
+      .N         (NRD),
+      .IDS       (RD_IDS),
+      .FLOORS    (RD_FLOORS),
+      .CAPS      (RD_CREDITS),
+      .ORDERED   (~RD_ARRIVAL),
+      .BLOCK_LOG2(BLOCK_LOG2)
   ) u_rd_arb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -225,6 +247,7 @@ module mhj_mem_port #(
       .o_req_ready    (o_rd_req_ready),
       .i_req          (i_rd_req),
       .i_credit_return(rd_credit_return),
+      .i_blocks_back  (rd_blocks_back),
       .o_take         (rd_take),
       .o_take_tag     (rd_take_tag),
       .o_take_host    (rd_take_host),
@@ -261,18 +284,6 @@ module mhj_mem_port #(
       .o_pass          (rd_fw_pass)
   );
 
-  // An in-order read waits at issue until the reorder buffer has its blocks.
-  localparam int BLOCK_BEATS = mhj_mem_port_pkg::BLOCK_BYTES / (AXI_DW / 8);
-  localparam int MAX_TAKE = mhj_mem_port_pkg::RD_MAX_BYTES / mhj_mem_port_pkg::BLOCK_BYTES;
-  localparam int TAKE_W = $clog2(MAX_TAKE + 1);
-
-  logic [TAKE_W-1:0] rob_blocks_avail;
-  logic [TAKE_W-1:0] rd_blocks_needed;
-  logic              rd_room;
-
-  assign rd_blocks_needed = TAKE_W'(rd_fw_req.len >> $clog2(BLOCK_BEATS)) + 1'b1;
-  assign rd_room = RD_ARRIVAL[rd_fw_client] || rd_blocks_needed <= rob_blocks_avail;
-
   mhj_mem_port_issue #(
       .IDS(RD_IDS)
   ) u_rd_issue (
@@ -283,7 +294,6 @@ module mhj_mem_port #(
       .i_addr         (rd_fw_req.addr),
       .i_len          (rd_fw_req.len),
       .i_pass         (rd_fw_pass),
-      .i_room         (rd_room),
       .i_free_valid   (rd_free_valid),
       .i_free_id      (rd_free_id),
       .o_alloc_valid  (rd_alloc_valid),
@@ -313,6 +323,7 @@ module mhj_mem_port #(
       .i_alloc_tag    (rd_fw_req.tag),
       .i_alloc_user   (rd_fw_req.user),
       .o_blocks_avail (rob_blocks_avail),
+      .o_blocks_refill(rob_blocks_refill),
       .i_axi_rvalid   (i_axi_rvalid),
       .o_axi_rready   (o_axi_rready),
       .i_axi_rid      (i_axi_rid),
@@ -375,6 +386,7 @@ module mhj_mem_port #(
       .o_req_ready    (o_wr_req_ready),
       .i_req          (i_wr_req),
       .i_credit_return(wr_credit_return),
+      .i_blocks_back  ('0),
       .o_take         (wr_take),
       .o_take_tag     (wr_take_tag),
       .o_take_host    (wr_take_host),
@@ -421,7 +433,6 @@ module mhj_mem_port #(
       .i_addr         (wr_fw_req.addr),
       .i_len          (wr_fw_req.len),
       .i_pass         (wr_fw_pass),
-      .i_room         (1'b1),
       .i_free_valid   (wr_free_valid),
       .i_free_id      (wr_free_id),
       .o_alloc_valid  (wr_alloc_valid),
@@ -693,6 +704,28 @@ module mhj_mem_port #(
   a_bid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_fire |-> wr_out_r[i_axi_bid[WR_ID_W-1:0]] && int'(i_axi_bid) < WR_IDS);
+
+  // Blocks reserved by reads between the arbiter and the issue stage
+  int rd_reserved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_reserved_r <= 0;
+    end else begin
+      rd_reserved_r <= rd_reserved_r + int'(u_rd_arb.take_blocks)
+          - ((rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ?
+             mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2) : 0);
+    end
+  end
+
+  a_blocks_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_reserved_r >= 0 && int'(u_rd_arb.budget_r) + rd_reserved_r == int'(rob_blocks_avail));
+
+  a_issue_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_fw_valid && rd_fw_pass && !RD_ARRIVAL[rd_fw_client] |->
+      mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2) <= int'(rob_blocks_avail));
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

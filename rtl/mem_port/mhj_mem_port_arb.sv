@@ -3,11 +3,15 @@
 // =============================================================================
 
 module mhj_mem_port_arb #(
-    parameter  int N           = 2,
-    parameter  int IDS         = 4,
-    parameter  int FLOORS  [N] = '{default: 1},
-    parameter  int CAPS    [N] = '{default: 1},
-    localparam int CLIENT_W    = (N > 1) ? $clog2(N) : 1
+    parameter  int           N           = 2,
+    parameter  int           IDS         = 4,
+    parameter  int           FLOORS  [N] = '{default: 1},
+    parameter  int           CAPS    [N] = '{default: 1},
+    // bit c set: client c reserves reorder blocks for each request
+    parameter  bit   [N-1:0] ORDERED     = '0,
+    parameter  int           BLOCK_LOG2  = 1,
+    localparam int           CLIENT_W    = (N > 1) ? $clog2(N) : 1,
+    localparam int           BUDGET_W    = mhj_mem_port_pkg::BUDGET_W
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -16,6 +20,8 @@ module mhj_mem_port_arb #(
     output logic              [       N-1:0] o_req_ready,
     input  mhj_pkg::mem_req_t                i_req          [N],
     input  logic              [       N-1:0] i_credit_return,
+    // reorder blocks made ready or given back by refused requests
+    input  logic              [BUDGET_W-1:0] i_blocks_back,
     // accepted request, in the cycle of the handshake
     output logic                             o_take,
     output mhj_pkg::job_tag_t                o_take_tag,
@@ -58,6 +64,35 @@ module mhj_mem_port_arb #(
   end
 
   // ===========================================================================
+  // Reorder block budget
+  // ===========================================================================
+
+  localparam int MAX_BLOCKS = mhj_mem_port_pkg::RD_MAX_BLOCKS;
+  localparam int PATIENCE = mhj_mem_port_pkg::BLOCK_PATIENCE;
+  localparam int PASSED_W = $clog2(PATIENCE + 1);
+
+  typedef logic [BUDGET_W-1:0] budget_t;
+  typedef logic [PASSED_W-1:0] passed_t;
+
+  budget_t                need        [N];
+  budget_t                take_blocks;
+  budget_t                budget_r;
+  logic    [       N-1:0] fits;
+  logic    [       N-1:0] short_blocks;
+  logic    [       N-1:0] block_ok;
+  logic    [       N-1:0] ordered_take;
+  passed_t                passed_r    [N];
+  logic    [       N-1:0] want_turn;
+  logic    [       N-1:0] turn_grant;
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant vector names the owner
+  logic    [CLIENT_W-1:0] turn_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   turn_any;
+  logic                   turn_r;
+  logic    [       N-1:0] turn_owner_r;
+  logic                   turn_end;
+
+  // ===========================================================================
   // Credits
   // ===========================================================================
 
@@ -75,7 +110,7 @@ module mhj_mem_port_arb #(
   logic                   stage_ready;
   logic    [       N-1:0] take_vec;
 
-  assign eligible = i_req_valid & credit_ok_r;
+  assign eligible = i_req_valid & credit_ok_r & block_ok;
 
   mhj_rr_arb #(
       .N(N)
@@ -125,6 +160,93 @@ module mhj_mem_port_arb #(
             (used_nxt[client] < cap_limit[client] && shared_nxt < SHARED_LIMIT);
       end
       shared_r <= shared_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Block reservation and turn
+  // ===========================================================================
+
+  // The block count is taken from the request's own length in the cycle it
+  // is offered, not from a register, because registering it would add a
+  // cycle to every wait below a floor.
+  always_comb begin
+    for (int client = 0; client < N; client++) begin
+      need[client] = ORDERED[client] ?
+          budget_t'(mhj_mem_port_pkg::read_blocks(i_req[client].len, BLOCK_LOG2)) : '0;
+      fits[client] = need[client] <= budget_r;
+      short_blocks[client] = ORDERED[client] && i_req_valid[client] && !fits[client];
+    end
+  end
+
+  // A request that asks for the turn stops every other reservation at once,
+  // so exactly PATIENCE reservations pass it.
+  always_comb begin
+    take_blocks = '0;
+    for (int client = 0; client < N; client++) begin
+      block_ok[client] = !ORDERED[client] ||
+          (fits[client] && (turn_r ? turn_owner_r[client] : want_turn == '0));
+      if (take_vec[client]) take_blocks = take_blocks | need[client];
+    end
+  end
+
+  assign ordered_take = take_vec & ORDERED;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) budget_r <= '0;
+    else budget_r <= budget_r + i_blocks_back - take_blocks;
+  end
+
+  // Reservations of other clients that pass a waiting in-order request
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < N; client++) begin
+      if (!i_rst_n || !ORDERED[client] || !i_req_valid[client] || take_vec[client]) begin
+        passed_r[client] <= '0;
+      end else if ((ordered_take & ~(N'(1) << client)) != '0 &&
+                   passed_r[client] != passed_t'(PATIENCE)) begin
+        passed_r[client] <= passed_r[client] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int client = 0; client < N; client++) begin
+      want_turn[client] = short_blocks[client] && credit_ok_r[client] &&
+          passed_r[client] == passed_t'(PATIENCE);
+    end
+  end
+
+  mhj_rr_arb #(
+      .N(N)
+  ) u_turn (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (want_turn),
+      .i_advance  (!turn_r && turn_any),
+      .o_grant    (turn_grant),
+      .o_grant_idx(turn_idx),
+      .o_valid    (turn_any)
+  );
+
+  // The turn ends with its request's take, or when its client can take no
+  // more IDs, because blocks held for a request waiting on a credit would
+  // stop every other in-order client for as long as a memory round trip.
+  // Requests are held until taken, so a dropped request ends it only in
+  // error.
+  assign turn_end = ((take_vec | ~i_req_valid | ~credit_ok_r) & turn_owner_r) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r       <= 1'b0;
+      turn_owner_r <= '0;
+    end else if (turn_r) begin
+      if (turn_end) begin
+        turn_r       <= 1'b0;
+        turn_owner_r <= '0;
+      end
+    end else if (turn_any) begin
+      turn_r       <= 1'b1;
+      turn_owner_r <= turn_grant;
     end
   end
 
@@ -180,13 +302,27 @@ module mhj_mem_port_arb #(
   a_ids_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_sum <= IDS);
 
-  // Takes granted to others while a client below its floor waits. Round robin
-  // passes it over at most N-1 times.
+  a_budget_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(budget_r) <= MAX_BLOCKS);
+
+  a_take_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_take && ORDERED[grant_idx] |-> need[grant_idx] <= budget_r);
+
+  a_turn_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      turn_r |-> $onehot(turn_owner_r) && (ordered_take & ~turn_owner_r) == '0);
+
+  a_turn_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !turn_r |-> turn_owner_r == '0);
+
+  // Takes granted to others while a client below its floor waits with its
+  // blocks free. Round robin passes it over at most N-1 times.
   int passed_over_r[N];
 
   always_ff @(posedge i_clk) begin
     for (int client = 0; client < N; client++) begin
-      if (!i_rst_n || !i_req_valid[client] || take_vec[client] ||
+      if (!i_rst_n || !i_req_valid[client] || take_vec[client] || !block_ok[client] ||
           used_r[client] >= floor_limit[client]) begin
         passed_over_r[client] <= 0;
       end else if (o_take) begin
@@ -212,6 +348,21 @@ module mhj_mem_port_arb #(
     a_floor_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[client] < N);
     // verilog_format: on
+
+    a_passed_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        want_turn[client] && !turn_r |-> (ordered_take & ~(N'(1) << client)) == '0);
+
+    // Turns taken by others while a client asks for one
+    int turns_passed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !want_turn[client] || (turn_r && turn_owner_r[client])) turns_passed_r <= 0;
+      else if (!turn_r && turn_any) turns_passed_r <= turns_passed_r + 1;
+    end
+
+    a_turn_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) turns_passed_r < N);
 
     a_return_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,7 @@ module mhj_mem_port_blocks #(
     // blocks ready to hand out, oldest first
     output logic [  TAKE_W-1:0]              o_avail,
     output logic [MAX_TAKE-1:0][BLOCK_W-1:0] o_blocks,
+    output logic                             o_refill,
     input  logic                             i_take_valid,
     input  logic [  TAKE_W-1:0]              i_take_count,
     // block return
@@ -99,7 +100,8 @@ module mhj_mem_port_blocks #(
     if (refill) ring_r[wr_ptr_r] <= refill_block;
   end
 
-  assign o_avail = count_r;
+  assign o_avail  = count_r;
+  assign o_refill = refill;
 
   always_comb begin
     for (int index = 0; index < MAX_TAKE; index++) begin

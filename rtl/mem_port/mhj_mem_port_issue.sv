@@ -14,7 +14,6 @@ module mhj_mem_port_issue #(
     input  logic [   mhj_pkg::ADDR_W-1:0] i_addr,
     input  logic [mhj_pkg::MEM_LEN_W-1:0] i_len,
     input  logic                          i_pass,
-    input  logic                          i_room,
     // ID return
     input  logic                          i_free_valid,
     input  logic [              ID_W-1:0] i_free_id,
@@ -95,10 +94,8 @@ module mhj_mem_port_issue #(
   address_t fifo_out;
   logic     go;
 
-  // Refused requests take no ID and never reach the address channel. A
-  // passed request also waits for room behind the port, such as reorder
-  // buffer blocks for its data.
-  assign go              = i_valid && (!i_pass || (spare_valid_r && fifo_ready && i_room));
+  // Refused requests take no ID and never reach the address channel.
+  assign go              = i_valid && (!i_pass || (spare_valid_r && fifo_ready));
   assign take            = go && i_pass;
   assign fifo_push       = take;
   assign o_ready         = !i_valid || go;

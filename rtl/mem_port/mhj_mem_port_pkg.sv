@@ -127,6 +127,21 @@ package mhj_mem_port_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 8192 : 16384;
   endfunction
 
+  localparam int RD_MAX_BLOCKS = RD_MAX_BYTES / BLOCK_BYTES;
+  localparam int BUDGET_W = $clog2(RD_MAX_BLOCKS + 1);
+
+  // Reservations of other clients that a read short of blocks lets pass
+  // before it takes the block turn
+  localparam int BLOCK_PATIENCE = 4;
+
+  // Blocks a read reserves. An over-long read is refused at the firewall, and
+  // it reserves the most a read can take until then.
+  function automatic int read_blocks(logic [mhj_pkg::MEM_LEN_W-1:0] len, int block_log2);
+    int blocks;
+    blocks = int'(len >> block_log2) + 1;
+    return (blocks > RD_MAX_BLOCKS) ? RD_MAX_BLOCKS : blocks;
+  endfunction
+
   // ===========================================================================
   // Tag liveness
   // ===========================================================================

@@ -27,8 +27,9 @@ module mhj_mem_port_rob #(
     input  logic                                           i_alloc_host,
     input  mhj_pkg::job_tag_t                              i_alloc_tag,
     input  logic                 [mhj_pkg::MEM_USER_W-1:0] i_alloc_user,
-    // blocks ready for the next in-order read
+    // blocks ready for in-order reads, and a block made ready
     output logic                 [             TAKE_W-1:0] o_blocks_avail,
+    output logic                                           o_blocks_refill,
     // AXI4 read data
     input  logic                                           i_axi_rvalid,
     output logic                                           o_axi_rready,
@@ -308,6 +309,7 @@ module mhj_mem_port_rob #(
       .i_rst_n     (i_rst_n),
       .o_avail     (pool_avail),
       .o_blocks    (pool_blocks),
+      .o_refill    (o_blocks_refill),
       .i_take_valid(pool_take),
       .i_take_count(blocks_of(i_alloc_len)),
       .i_free_valid(block_free_valid),

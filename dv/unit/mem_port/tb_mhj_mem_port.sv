@@ -308,6 +308,8 @@ module tb_mhj_mem_port
   int wr_issue_pct[NWR];
   int rd_len_cap = RD_BEATS;
   int legal_rd_beats = LEGAL_RD_BEATS;
+  int rd_beats_of[NRD] = '{default: 0};
+  longint rd_accepted[NRD] = '{default: 0};
   longint block_wait_cycles = 0;
   int scratch_pct = 2;
   longint interleaved = 0;
@@ -470,7 +472,7 @@ module tb_mhj_mem_port
       win = tb_win_copy[int'(tag.slot)][int'(tag.epoch[0])];
     end
     beats = legal_only ? max_beats : int'($urandom_range(1, write ? max_beats : rd_len_cap));
-    if (legal_only) beats = write ? 4 : legal_rd_beats;
+    if (legal_only) beats = write ? 4 : (rd_beats_of[client] != 0) ? rd_beats_of[client] : legal_rd_beats;
     kind = legal_only ? 0 : int'($urandom_range(0, 99));
     if (win.size == '0) begin
       page = 64'h3000 + 64'($urandom_range(0, 255));
@@ -571,6 +573,7 @@ module tb_mhj_mem_port
       end
       rd_queue[item.client].push_back(item);
       rd_by_seq[item.client][item.seq] = item;
+      rd_accepted[item.client]++;
       if (!item.killed) rd_outstanding[item.client]++;
       if (rd_outstanding[item.client] > rd_outstanding_max[item.client])
         rd_outstanding_max[item.client] = rd_outstanding[item.client];
@@ -837,7 +840,7 @@ module tb_mhj_mem_port
     end else begin
       check_busy();
       check_credits();
-      if (u_dut.rd_fw_valid && u_dut.rd_fw_pass && !u_dut.rd_room) block_wait_cycles++;
+      if (u_dut.u_rd_arb.short_blocks != '0) block_wait_cycles++;
 
       // Owner lookups, answered in order after a random delay
       for (int port = 0; port < 2; port++) begin
@@ -1340,6 +1343,112 @@ module tb_mhj_mem_port
     drain();
   endtask
 
+  // Issues reads of one client until it holds the given number.
+  task automatic fill_reads(int client, int beats, int count);
+    rd_beats_of[client] = beats;
+    rd_issue_pct[client] = 100;
+    @(negedge clk);
+    while (rd_outstanding[client] + int'(rd_pending[client] != null) < count) @(negedge clk);
+    rd_issue_pct[client] = 0;
+    while (rd_pending[client] != null) @(negedge clk);
+  endtask
+
+  // Partition reads with a long latency hold all but seven reorder blocks, and
+  // a column read of 1 KiB then waits short of blocks. Chain engine and merge
+  // tree reads, and the scheduler's one-block reads, must not wait behind it.
+  // The column read takes the block turn once the scheduler's reads have
+  // passed it BLOCK_PATIENCE times, and is accepted once the partition reads'
+  // blocks come back.
+  task automatic floor_blocks();
+    localparam int PATIENCE = mhj_mem_port_pkg::BLOCK_PATIENCE;
+    localparam int LONG_LATENCY = 3000;
+    int     part_reads;
+    longint col_asked;
+    longint col_taken;
+    longint sched_asked;
+    longint sched_taken;
+    longint sched_before;
+    longint sched_passed;
+    longint chain_before;
+    longint merge_before;
+    u_mem.lat_min      = LONG_LATENCY;
+    u_mem.lat_max      = LONG_LATENCY;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_busy_pct   = 0;
+    u_mem.err_page.delete();
+    rd_issue_pct = '{0, 0, 0, 0, 0, 0};
+    wr_issue_pct = '{0, 0, 0, 0, 0, 0};
+    legal_only = 1'b1;
+    issue_enable = 1'b1;
+
+    // all but seven blocks held by partition reads
+    part_reads = BLOCKS / mhj_mem_port_pkg::RD_MAX_BLOCKS - 1;
+    fill_reads(RD_PART, RD_BEATS, part_reads);
+    fill_reads(RD_PART, mhj_mem_port_pkg::BLOCK_BYTES / STRB_W, part_reads + 1);
+    col_asked = cycle;
+    while (u_mem.rd_outstanding != part_reads + 1) begin
+      @(negedge clk);
+      if (cycle - col_asked > 1000)
+        $fatal(1, "%0d partition reads issued of %0d", u_mem.rd_outstanding, part_reads + 1);
+    end
+    repeat (20) @(negedge clk);
+
+    // a column read short of blocks
+    u_mem.lat_min = 100;
+    u_mem.lat_max = 100;
+    rd_beats_of[RD_COL] = RD_BEATS;
+    rd_issue_pct[RD_COL] = 100;
+    while (!rd_req_valid[RD_COL]) @(negedge clk);
+    col_asked = cycle;
+    repeat (10) @(negedge clk);
+    if (rd_accepted[RD_COL] != 0) $fatal(1, "column read accepted without its blocks");
+
+    // the others ask while it waits
+    for (int client = 0; client < NRD; client++) rd_floor_wait_max[client] = 0;
+    rd_beats_of[RD_SCHED] = mhj_mem_port_pkg::BLOCK_BYTES / STRB_W;
+    sched_before = rd_accepted[RD_SCHED];
+    chain_before = rd_accepted[RD_CHAIN];
+    merge_before = rd_accepted[RD_MERGE];
+    rd_issue_pct[RD_SCHED] = 100;
+    rd_issue_pct[RD_CHAIN] = 100;
+    rd_issue_pct[RD_MERGE] = 100;
+    sched_asked = 0;
+    sched_taken = 0;
+    col_taken = 0;
+    while (col_taken == 0) begin
+      @(negedge clk);
+      if (sched_asked == 0 && rd_req_valid[RD_SCHED]) sched_asked = cycle;
+      if (sched_taken == 0 && rd_accepted[RD_SCHED] != sched_before) sched_taken = cycle;
+      if (rd_accepted[RD_COL] != 0) col_taken = cycle;
+      if (cycle - col_asked > 2 * LONG_LATENCY) $fatal(1, "column read never accepted");
+    end
+    sched_passed = rd_accepted[RD_SCHED] - sched_before;
+    issue_enable = 1'b0;
+    legal_only = 1'b0;
+    rd_beats_of = '{default: 0};
+
+    $display(
+        "column read waited %0d cycles; meanwhile %0d scheduler, %0d chain and %0d merge reads accepted, longest floor waits %0d (scheduler's first), %0d (chain), %0d (merge)",
+        col_taken - col_asked, sched_passed, rd_accepted[RD_CHAIN] - chain_before,
+        rd_accepted[RD_MERGE] - merge_before, sched_taken - sched_asked,
+        rd_floor_wait_max[RD_CHAIN], rd_floor_wait_max[RD_MERGE]);
+    if (rd_floor_wait_max[RD_CHAIN] > FLOOR_WAIT || rd_floor_wait_max[RD_MERGE] > FLOOR_WAIT)
+      $fatal(1, "arrival-order reads waited %0d (chain) and %0d (merge) cycles below their floors",
+             rd_floor_wait_max[RD_CHAIN], rd_floor_wait_max[RD_MERGE]);
+    if (sched_taken == 0 || sched_taken - sched_asked > FLOOR_WAIT)
+      $fatal(1, "the scheduler's first read waited %0d cycles behind the column read",
+             sched_taken - sched_asked);
+    if (rd_accepted[RD_CHAIN] - chain_before < 20 || rd_accepted[RD_MERGE] - merge_before < 20)
+      $fatal(1, "only %0d chain and %0d merge reads accepted while the column read waited",
+             rd_accepted[RD_CHAIN] - chain_before, rd_accepted[RD_MERGE] - merge_before);
+    if (sched_passed != PATIENCE)
+      $fatal(1, "%0d scheduler reads passed the column read, expected %0d", sched_passed,
+             PATIENCE);
+    if (col_taken - col_asked > LONG_LATENCY + 400)
+      $fatal(1, "column read accepted after %0d cycles", col_taken - col_asked);
+    drain();
+  endtask
+
   task automatic measure_throughput(int read_beats_each, bit arrival, real floor);
     longint beats_before;
     longint start;
@@ -1518,6 +1627,9 @@ module tb_mhj_mem_port
       end
       "floor": begin
         floor_under_load();
+      end
+      "floor_blocks": begin
+        floor_blocks();
       end
       "tput": begin
         measure_throughput(LEGAL_RD_BEATS, 1'b0, 0.95);

@@ -364,3 +364,19 @@ was worked through the host interface.
        response frees its entry and moves neither CQ_TAIL nor the interrupt
        (interface, section 5.4). ``a_stale_inflight`` checks it
      - Host interface ``ring_rewrite``; top ``ring_fault`` on both builds
+   * - R4-10
+     - An in-order read that passed the firewall waited at the single issue
+       stage until the reorder buffer had its blocks. A column read of
+       1 KiB facing seven free blocks, with partition reads of another
+       context holding the rest for 3,000 cycles, held every read behind
+       it, so chain engine and merge tree reads, which take no blocks, and
+       the scheduler's one-block reads waited about 2,840 cycles
+     - High
+     - Blocks are reserved at the read arbiter against a registered budget,
+       and an in-order read is eligible only while its blocks fit. A read
+       short of blocks lets 4 reservations pass and then holds the block
+       turn (interface, section 14.2, and architecture, section 7).
+       Assertions check that the budget and the reserved blocks add up to
+       the ready blocks and that the issue stage always finds them
+     - Memory port ``floor_blocks`` and ``blocks`` (both builds); top
+       ``id_floors`` on the small build

@@ -932,10 +932,10 @@ full reorder buffer fails the test as well.
 
 The memory port unit test ``floor_blocks`` covers the reads that the
 reorder buffer holds back. Partition reads with a 3,000-cycle latency take
-all but four reorder blocks, and a column read of 1 KiB then waits short of
-blocks. Chain engine and merge tree reads must go on being accepted, each
-within 8 cycles of asking below its floor, and the scheduler's first
-one-block read within 8 cycles. The column read must take the block turn
-after 4 reservations and be accepted within 400 cycles of the partition
-reads' data, and the scheduler must get no reservation while the turn is
-held.
+all but seven reorder blocks, and a column read of 1 KiB then asks for eight.
+While it waits, chain engine and merge tree reads must go on being accepted,
+each within 8 cycles of asking below its floor, and the scheduler's first
+one-block read must be accepted within 8 cycles. The column read must not be
+accepted before its blocks are free, exactly 4 scheduler reads must pass it
+before it takes the block turn, and it must be accepted within 3,400 cycles
+of asking.

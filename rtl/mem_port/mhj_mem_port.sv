@@ -714,7 +714,7 @@ module mhj_mem_port #(
     end else begin
       rd_reserved_r <= rd_reserved_r + int'(u_rd_arb.take_blocks)
           - ((rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ?
-             mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2) : 0);
+             int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : 0);
     end
   end
 
@@ -725,7 +725,7 @@ module mhj_mem_port #(
   a_issue_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_fw_valid && rd_fw_pass && !RD_ARRIVAL[rd_fw_client] |->
-      mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2) <= int'(rob_blocks_avail));
+      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) <= int'(rob_blocks_avail));
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

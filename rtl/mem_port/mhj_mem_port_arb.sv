@@ -202,7 +202,7 @@ module mhj_mem_port_arb #(
     for (int client = 0; client < N; client++) begin
       if (!i_rst_n || !ORDERED[client] || !i_req_valid[client] || take_vec[client]) begin
         passed_r[client] <= '0;
-      end else if ((ordered_take & ~(N'(1) << client)) != '0 &&
+      end else if ((ordered_take & ~(N'(1'b1) << client)) != '0 &&
                    passed_r[client] != passed_t'(PATIENCE)) begin
         passed_r[client] <= passed_r[client] + 1'b1;
       end
@@ -351,7 +351,7 @@ module mhj_mem_port_arb #(
 
     a_passed_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        want_turn[client] && !turn_r |-> (ordered_take & ~(N'(1) << client)) == '0);
+        want_turn[client] && !turn_r |-> (ordered_take & ~(N'(1'b1) << client)) == '0);
 
     // Turns taken by others while a client asks for one
     int turns_passed_r;

@@ -136,10 +136,11 @@ package mhj_mem_port_pkg;
 
   // Blocks a read reserves. An over-long read is refused at the firewall, and
   // it reserves the most a read can take until then.
-  function automatic int read_blocks(logic [mhj_pkg::MEM_LEN_W-1:0] len, int block_log2);
-    int blocks;
-    blocks = int'(len >> block_log2) + 1;
-    return (blocks > RD_MAX_BLOCKS) ? RD_MAX_BLOCKS : blocks;
+  function automatic int unsigned read_blocks(logic [mhj_pkg::MEM_LEN_W-1:0] len,
+                                              int block_log2);
+    int unsigned blocks;
+    blocks = (32'(len) >> block_log2) + 1;
+    return (blocks > unsigned'(RD_MAX_BLOCKS)) ? unsigned'(RD_MAX_BLOCKS) : blocks;
   endfunction
 
   // ===========================================================================

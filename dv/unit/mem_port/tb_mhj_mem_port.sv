@@ -1371,6 +1371,10 @@ module tb_mhj_mem_port
     longint sched_passed;
     longint chain_before;
     longint merge_before;
+    longint col_issued;
+    item_c  col_item;
+    int     col_count;
+    bit     col_early;
     u_mem.lat_min      = LONG_LATENCY;
     u_mem.lat_max      = LONG_LATENCY;
     u_mem.ar_ready_pct = 100;
@@ -1400,8 +1404,11 @@ module tb_mhj_mem_port
     rd_issue_pct[RD_COL] = 100;
     while (!rd_req_valid[RD_COL]) @(negedge clk);
     col_asked = cycle;
+    col_item  = rd_pending[RD_COL];
+    col_count = u_mem.count_of(col_item.req.addr);
+    rd_issue_pct[RD_COL] = 0;
     repeat (10) @(negedge clk);
-    if (rd_accepted[RD_COL] != 0) $fatal(1, "column read accepted without its blocks");
+    col_early = (rd_accepted[RD_COL] != 0);
 
     // the others ask while it waits
     for (int client = 0; client < NRD; client++) rd_floor_wait_max[client] = 0;
@@ -1414,22 +1421,27 @@ module tb_mhj_mem_port
     rd_issue_pct[RD_MERGE] = 100;
     sched_asked = 0;
     sched_taken = 0;
-    col_taken = 0;
-    while (col_taken == 0) begin
+    col_taken = col_early ? col_asked : 0;
+    col_issued = 0;
+    sched_passed = -1;
+    while (col_issued == 0) begin
       @(negedge clk);
       if (sched_asked == 0 && rd_req_valid[RD_SCHED]) sched_asked = cycle;
       if (sched_taken == 0 && rd_accepted[RD_SCHED] != sched_before) sched_taken = cycle;
-      if (rd_accepted[RD_COL] != 0) col_taken = cycle;
-      if (cycle - col_asked > 2 * LONG_LATENCY) $fatal(1, "column read never accepted");
+      if (col_taken == 0 && rd_accepted[RD_COL] != 0) begin
+        col_taken = cycle;
+        sched_passed = rd_accepted[RD_SCHED] - sched_before;
+      end
+      if (u_mem.count_of(col_item.req.addr) > col_count) col_issued = cycle;
+      if (cycle - col_asked > 2 * LONG_LATENCY) $fatal(1, "column read never issued");
     end
-    sched_passed = rd_accepted[RD_SCHED] - sched_before;
     issue_enable = 1'b0;
     legal_only = 1'b0;
     rd_beats_of = '{default: 0};
 
     $display(
-        "column read waited %0d cycles; meanwhile %0d scheduler, %0d chain and %0d merge reads accepted, longest floor waits %0d (scheduler's first), %0d (chain), %0d (merge)",
-        col_taken - col_asked, sched_passed, rd_accepted[RD_CHAIN] - chain_before,
+        "column read accepted after %0d and issued after %0d cycles; meanwhile %0d scheduler, %0d chain and %0d merge reads accepted, longest floor waits %0d (scheduler's first), %0d (chain), %0d (merge)",
+        col_taken - col_asked, col_issued - col_asked, sched_passed, rd_accepted[RD_CHAIN] - chain_before,
         rd_accepted[RD_MERGE] - merge_before, sched_taken - sched_asked,
         rd_floor_wait_max[RD_CHAIN], rd_floor_wait_max[RD_MERGE]);
     if (rd_floor_wait_max[RD_CHAIN] > FLOOR_WAIT || rd_floor_wait_max[RD_MERGE] > FLOOR_WAIT)
@@ -1441,6 +1453,7 @@ module tb_mhj_mem_port
     if (rd_accepted[RD_CHAIN] - chain_before < 20 || rd_accepted[RD_MERGE] - merge_before < 20)
       $fatal(1, "only %0d chain and %0d merge reads accepted while the column read waited",
              rd_accepted[RD_CHAIN] - chain_before, rd_accepted[RD_MERGE] - merge_before);
+    if (col_early) $fatal(1, "column read accepted without its blocks");
     if (sched_passed != PATIENCE)
       $fatal(1, "%0d scheduler reads passed the column read, expected %0d", sched_passed,
              PATIENCE);

@@ -153,9 +153,15 @@ the figures of their last run.
        join's own step from build to probe reads at one row a cycle. The
        large build passes
    * - ``top/id_floors``
-     - No measure. A chain walk of 64 probes down 2,000 equal keys holds the
-       chain engine for about 140,000 cycles, and no cycle has every heavy
-       client active. No client waited past 8 cycles below its floor or held
+     - The round of walk, sorts, joins and partitioned joins now runs every
+       heavy read client (395,924 cycles, up to 62 of 64 read IDs held). The
+       column reader waited 11 cycles and the partition reader 34 cycles
+       below their floors against the bound of 8. Both take reorder blocks,
+       and reads of up to 1 KiB from the two can hold the whole buffer, so
+       these are likely waits for blocks or for another read's block turn,
+       which the interface specification, section 14.2, leaves outside the
+       bound. The testbench cannot see the blocks (test plan, the floor
+       check of ``id_floors``), so the cause is not yet shown. No client held
        more than its cap
    * - ``top/iso_diff_plant``
      - The planted 64-cycle hold moves the abort in probe out of its phase,

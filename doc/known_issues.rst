@@ -156,13 +156,14 @@ the figures of their last run.
      - The round of walk, sorts, joins and partitioned joins now runs every
        heavy read client (395,924 cycles, up to 62 of 64 read IDs held). The
        column reader waited 11 cycles and the partition reader 34 cycles
-       below their floors against the bound of 8. Both take reorder blocks,
-       and reads of up to 1 KiB from the two can hold the whole buffer, so
-       these are likely waits for blocks or for another read's block turn,
-       which the interface specification, section 14.2, leaves outside the
-       bound. The testbench cannot see the blocks (test plan, the floor
-       check of ``id_floors``), so the cause is not yet shown. No client held
-       more than its cap
+       below their floors against the bound of 8. A probe of the read
+       arbiter showed the waiting read short of blocks in every cycle past
+       the bound, which the interface specification, section 14.2, leaves
+       outside it. A 1 KiB read needs all eight ready blocks, which refill
+       at one a cycle, so beside a stream of column reads it waits for the
+       block turn even while the buffer has room. The testbench cannot see
+       the blocks (test plan, the floor check of ``id_floors``). No client
+       held more than its cap
    * - ``top/iso_diff_plant``
      - The planted 64-cycle hold moves the abort in probe out of its phase,
        so the test stops at its phase check

@@ -295,10 +295,26 @@ is a change in the receiving unit.
        kill taken one cycle later
 
 The result multiplexer takes each source into a two-entry buffer of its own
-and alternates between the buffer heads. A source's ready is the registered
-count of its buffer, and the beat offered to the result writer is a buffer
-head, so no path passes the multiplexer. A beat spends one more cycle on the
-way to the writer, and a source sending alone still moves one beat a cycle.
+and picks between the buffer heads. A source's ready is the registered count
+of its buffer, and the beat offered to the result writer is a buffer head, so
+no path passes the multiplexer. A beat spends one more cycle on the way to
+the writer, and a source sending alone still moves one beat a cycle.
+
+The two sources share the writer by rows, not by beats. A row is a join pair
+or a sort record, and the row count of each beat is taken as it enters its
+buffer. A balance register (``share_r``) holds the rows the hash table has
+sent less the rows the merge tree has sent. When both heads are valid, the
+source that has sent fewer rows is picked, and a tie goes to the source not
+picked last. A beat taken while the source the balance favours has no head
+clears the balance, so a source sending alone banks nothing against the
+other. A stalled beat keeps its source, and the balance and the turn change
+only when a beat is taken. A beat picked alone that stalls until the other
+head fills is therefore still taken against the balance, and clears it. The
+balance stays between -LANES and LANES x 4 rows (-4 and 16 on the large
+build, -1 and 4 on the small build), the most that one beat of each source
+carries, and ``a_share_range`` checks it. A join beside a sort thus gets as
+many rows as the sort while both are loaded, where alternating beats gave
+the sort four records for every join beat of one or two pairs.
 
 The run writer takes its records the same way, through a two-entry buffer
 with the ready from its registered count. The liveness check, the generation
@@ -958,6 +974,36 @@ can hold a row of the job. Its log scan still runs and finds no node. An
 outer join with an empty build side, or with only never-match build rows,
 therefore leaves the other slots' lookups undisturbed.
 
+8.5 Result output
+-----------------
+
+Each port has a result queue of eight results, filled from its banks and
+from the never-match path, and a credit a result is taken when a lookup
+issues. The output register forms one beat a cycle. Its lead is the lowest
+live queue head, or the chain engine's oldest pair, and every queue head of
+the lead's tag and kind joins the beat. Dead heads leave at once.
+
+The chain engine sends its results one pair at a time into a queue of six
+pairs. A beat takes the run of up to four pairs of one tag and kind at the
+front of that queue and packs them into the lowest lane that the table heads
+leave empty, whether the chain leads the beat or its pairs have the lead's
+tag and kind.
+
+Table matches and chain matches share the output by rows. A balance register
+(``share_r``) holds the pairs the queues have sent less the pairs the chain
+has sent. The chain leads when it has sent fewer pairs, or on a tie when the
+table led the last beat. A beat whose lead is not the source the balance
+favours, because that source had nothing live, clears the balance. The
+balance is kept between -4 and LANES x 4 pairs (-4 and 16 on the large
+build, -4 and 4 on the small build). A beat that carries pairs of both
+streams, which are then of one slot, could pass these limits, so the sum is
+clamped to them, and ``a_share_range`` checks the range.
+
+While the table leads, the chain's pairs wait in their queue, so a chain
+beat carries up to four pairs. A walk of one slot beside a table join of
+another therefore takes about as many pairs a cycle as the join, where
+alternate beats of one chain pair each took half the output beats.
+
 9 Partitioning
 ==============
 
@@ -1400,8 +1446,10 @@ The stages below were read and hold nothing of another slot:
 
 * The grant, the fence and the release order serve job ends and grants only,
   and never a beat.
-* The beat arbiter in front of the hash table alternates beat by beat, and
-  the result mux alternates its two sources.
+* The beat arbiter in front of the hash table alternates beat by beat. The
+  result mux and the hash table's output share by rows (sections 3.1 and
+  8.5), so while both of their sources are loaded neither sends more rows
+  than the other by more than one beat's worth.
 * The banks of a group are touched only by their owner, and a generation bump
   or a slot clear changes nothing of another slot.
 * A killed walk frees its chain engine entry at once, or when its read
@@ -1500,9 +1548,10 @@ log scan can therefore wait for a free group, though its bucket scan goes on.
 13.5 Faults of the RTL as built
 -------------------------------
 
-The cases below exceed the bound of 32 cycles or a stage's bound in section
-13.2. Each is fixed by a change the specification already describes or by
-the change named.
+The cases below exceed the bound of 32 cycles, a stage's bound in section
+13.2, or the bound that the test plan, section 3.8, sets beside a chain walk.
+Each is fixed by a change the specification already describes or by the
+change named.
 
 .. list-table::
    :header-rows: 1
@@ -1533,6 +1582,17 @@ the change named.
        wait for a forced write, so it leaves the issue stage in the cycle
        after the kill (``mhj_col_reader_buffer``). The column reader's unit
        test ``kill_stall`` checks the bound of one cycle
+   * - Result path shared by beats
+     - The result mux alternated beats between the hash table and the merge
+       tree, and the hash table's output gave the chain engine every other
+       beat, one pair each. Beside a walk of 64 probes down 2,000 equal keys
+       and a sort, another context's join got a quarter of the writer's
+       beats, about 0.35 pairs a cycle, and went 659 cycles without a bus
+       move (``walk_isolation``)
+     - Sharing by rows at the result mux (section 3.1) and at the hash
+       table's output, with chain pairs packed four to a lane (section 8.5).
+       The unit tests ``mux_share`` and ``out_share`` measure the rows a
+       cycle of each source
 
 13.6 Hold signals and checker
 -----------------------------

@@ -615,6 +615,41 @@ banks. The small build has two slots, so the three streams take turns in the
 slot the walk leaves, and the walk and the job beside it hold at most four
 banks.
 
+3.9 Result path sharing at the unit
+-----------------------------------
+
+Two testbenches check that the result mux and the hash table's output share
+by rows (architecture, sections 3.1 and 8.5). Each runs on both builds, as
+the variants ``mux`` and ``mux_small`` of the result writer suite and
+``out`` and ``out_small`` of the hash table suite. A source is loaded when it
+has a beat or pair waiting in every cycle of the measure. Every beat and pair
+is checked to arrive exactly once, and in order for each source of the mux.
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Purpose
+   * - ``mux_share``
+     - Both sources loaded for 2,000 cycles in three phases: join beats of
+       one pair against full record beats, full join beats against record
+       beats of one record, and random counts on both. The writer must take
+       a beat in every cycle while it is always ready, each source must get
+       at least 0.45 of the rows, and the two row counts may not differ by
+       more than one beat of each source. A fourth phase stalls a join beat
+       picked alone until a record beat waits, then runs random valids and
+       writer stalls for 20,000 cycles with ``a_share_range`` on
+   * - ``out_share``
+     - Table results of slot 0 on every port while credits allow, and chain
+       pairs of slot 1 offered every cycle. With the writer ready in a
+       quarter of the cycles, for table results of one and of four pairs,
+       each stream must get at least 0.45 of the pairs. With the writer
+       always ready, the chain must get at least 0.9 pairs a cycle. The
+       output must carry a beat in every cycle that it has a live result
+       and the writer is ready
+
 4 Test tiers
 ============
 

@@ -38,12 +38,26 @@ module mhj_ht_out
 );
 
   localparam int EMIT_STAGES = 3;
-  localparam int COUNT_W = $clog2(LANES * QUEUE_DEPTH + 2 + 1);
+  localparam int CHAIN_DEPTH = mhj_pkg::OUT_UNITS + 2;
+  localparam int COUNT_W = $clog2(LANES * QUEUE_DEPTH + CHAIN_DEPTH + 1);
   localparam int FIFO_W = $bits(result_t);
+  localparam int CHAIN_COUNT_W = $clog2(CHAIN_DEPTH + 1);
+  localparam int TABLE_ROWS_MAX = LANES * mhj_pkg::OUT_UNITS;
+  localparam int CHAIN_ROWS_MAX = mhj_pkg::OUT_UNITS;
+  localparam int ROWS_W = $clog2(TABLE_ROWS_MAX + 1);
+  localparam int SHARE_W = ROWS_W + 1;
+  localparam int SUM_W = SHARE_W + 2;
 
   typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LANES-1:0] lane_mask_t;
+  typedef logic [CHAIN_COUNT_W-1:0] chain_count_t;
+  typedef logic [ROWS_W-1:0] rows_t;
+  typedef logic signed [SHARE_W-1:0] share_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam share_t SHARE_HIGH = share_t'(TABLE_ROWS_MAX);
+  localparam share_t SHARE_LOW = -share_t'(CHAIN_ROWS_MAX);
 
   // ===========================================================================
   // Emit path
@@ -207,39 +221,74 @@ module mhj_ht_out
   assign o_credit_ok = credit_ok_r;
 
   // ===========================================================================
-  // Chain engine results
+  // Chain engine pairs
   // ===========================================================================
 
-  logic [1:0] chain_count;
-  logic    chain_head_valid;
-  logic    chain_head_live;
-  logic    chain_pop;
-  result_t chain_head;
+  // Pairs wait here while the table leads, so that a chain beat can carry a
+  // run of up to OUT_UNITS pairs of one tag in one lane.
+  typedef struct packed {
+    mhj_pkg::job_tag_t              tag;
+    mhj_pkg::stream_kind_e          kind;
+    logic [mhj_pkg::OUT_UNIT_W-1:0] pair;
+  } chain_pair_t;
 
-  mhj_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(2)
-  ) u_chain_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_chain_valid),
-      .o_ready(o_chain_ready),
-      .i_data (i_chain),
-      .o_valid(chain_head_valid),
-      .i_ready(chain_pop),
-      .o_data (chain_head),
-      .o_count(chain_count)
-  );
+  chain_pair_t                           chain_in;
+  chain_pair_t                           chain_r          [CHAIN_DEPTH];
+  chain_pair_t                           chain_nxt        [CHAIN_DEPTH];
+  chain_count_t                          chain_count_r;
+  chain_count_t                          chain_remain;
+  chain_count_t                          chain_pop_count;
+  logic                                  chain_push;
+  logic                                  chain_head_valid;
+  logic                                  chain_head_live;
+  logic         [mhj_pkg::OUT_UNITS-1:0] chain_run;
+  rows_t                                 chain_run_count;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // chain engine credits bound the queue
-  logic unused_chain_count;
-  assign unused_chain_count = ^chain_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  assign chain_in = '{tag: i_chain.tag, kind: i_chain.kind, pair: i_chain.lane.unit[0]};
+  assign o_chain_ready = (chain_count_r != chain_count_t'(CHAIN_DEPTH)) && i_rst_n;
+  assign chain_push = i_chain_valid && o_chain_ready;
+  assign chain_head_valid = chain_count_r != '0;
   assign chain_head_live = chain_head_valid && slot_set#(SLOTS)::tag_live(
-      i_slot_state, i_slot_clear, chain_head.tag
+      i_slot_state, i_slot_clear, chain_r[0].tag
   );
+
+  // Pairs behind a live head with its tag are live as well
+  always_comb begin
+    logic run;
+    run = chain_head_live;
+    chain_run[0] = run;
+    for (int entry = 1; entry < mhj_pkg::OUT_UNITS; entry++) begin
+      run = run && chain_count_r > chain_count_t'(entry) &&
+          chain_r[entry].tag == chain_r[0].tag && chain_r[entry].kind == chain_r[0].kind;
+      chain_run[entry] = run;
+    end
+    chain_run_count = '0;
+    for (int entry = 0; entry < mhj_pkg::OUT_UNITS; entry++) begin
+      chain_run_count = chain_run_count + rows_t'(chain_run[entry]);
+    end
+  end
+
+  always_comb begin
+    chain_remain = chain_count_r - chain_pop_count;
+    for (int entry = 0; entry < CHAIN_DEPTH; entry++) begin
+      chain_nxt[entry] = chain_r[entry];
+      for (int shift = 1; shift <= mhj_pkg::OUT_UNITS; shift++) begin
+        if (chain_pop_count == chain_count_t'(shift) && entry + shift < CHAIN_DEPTH) begin
+          chain_nxt[entry] = chain_r[entry+shift];
+        end
+      end
+      if (chain_push && chain_remain == chain_count_t'(entry)) chain_nxt[entry] = chain_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chain_count_r <= '0;
+    else chain_count_r <= chain_remain + chain_count_t'(chain_push);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < CHAIN_DEPTH; entry++) chain_r[entry] <= chain_nxt[entry];
+  end
 
   // ===========================================================================
   // Beat forming
@@ -251,16 +300,52 @@ module mhj_ht_out
   mhj_pkg::job_tag_t                 lead_tag;
   mhj_pkg::stream_kind_e             lead_kind;
   logic                              lead_valid;
-  logic                              chain_turn_r;
+  logic                              table_lead;
+  logic                              chain_lead;
   logic                              chain_in_beat;
   logic                  [LANES-1:0] chain_lane;
+  rows_t                             head_rows     [LANES];
+  rows_t                             table_rows;
+  rows_t                             chain_rows;
 
-  // The chain stream leads every other beat while it has results, so busy
-  // lane queues cannot starve it. It takes the lowest lane left empty.
+  // ===========================================================================
+  // Sharing by rows
+  // ===========================================================================
+
+  // The balance counts table pairs less chain pairs. The source that has sent
+  // fewer leads, and a tie goes to the source that did not lead last.
+  share_t                            share_r;
+  share_t                            share_nxt;
+  sum_t                              share_sum;
+  logic                              chain_turn_r;
+  logic                              favour_chain;
+
+  assign favour_chain = (share_r > 0) || (share_r == 0 && chain_turn_r);
+
+  // A lead that the balance does not favour means the favoured source had
+  // nothing live, so the balance is cleared rather than charged. A beat with
+  // pairs of both streams is of one slot and is clamped to the range.
+  always_comb begin
+    share_sum = sum_t'(share_r) + sum_t'(table_rows) - sum_t'(chain_rows);
+    share_nxt = share_r;
+    if (load) begin
+      if (chain_lead != favour_chain) share_nxt = '0;
+      else if (share_sum > sum_t'(SHARE_HIGH)) share_nxt = SHARE_HIGH;
+      else if (share_sum < sum_t'(SHARE_LOW)) share_nxt = SHARE_LOW;
+      else share_nxt = share_t'(share_sum);
+    end
+  end
+
+  // The lead is the lowest live queue head unless the chain leads. The chain's
+  // run takes the lowest lane left empty.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       head_live[lane] = head_valid[lane] &&
           slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, head[lane].tag);
+      head_rows[lane] = '0;
+      for (int unit = 0; unit < mhj_pkg::OUT_UNITS; unit++) begin
+        head_rows[lane] = head_rows[lane] + rows_t'(head[lane].lane.mask[unit]);
+      end
     end
 
     lead_valid = 1'b0;
@@ -273,14 +358,18 @@ module mhj_ht_out
         lead_kind  = head[lane].kind;
       end
     end
-    if (chain_head_live && (chain_turn_r || !lead_valid)) begin
+    table_lead = lead_valid;
+    chain_lead = chain_head_live && (favour_chain || !table_lead);
+    if (chain_lead) begin
       lead_valid = 1'b1;
-      lead_tag   = chain_head.tag;
-      lead_kind  = chain_head.kind;
+      lead_tag   = chain_r[0].tag;
+      lead_kind  = chain_r[0].kind;
     end
 
+    table_rows = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       in_beat[lane] = head_live[lane] && head[lane].tag == lead_tag && head[lane].kind == lead_kind;
+      if (in_beat[lane]) table_rows = table_rows + head_rows[lane];
     end
 
     chain_lane    = '0;
@@ -288,10 +377,11 @@ module mhj_ht_out
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (!in_beat[lane]) chain_lane = lane_mask_t'(1) << lane;
     end
-    if (chain_head_live && chain_head.tag == lead_tag && chain_head.kind == lead_kind &&
+    if (chain_head_live && chain_r[0].tag == lead_tag && chain_r[0].kind == lead_kind &&
         chain_lane != '0) begin
       chain_in_beat = 1'b1;
     end
+    chain_rows = chain_in_beat ? chain_run_count : '0;
   end
 
   logic               out_valid_r;
@@ -305,17 +395,27 @@ module mhj_ht_out
     for (int lane = 0; lane < LANES; lane++) begin
       pop[lane] = (head_valid[lane] && !head_live[lane]) || (load && in_beat[lane]);
     end
-    chain_pop = (chain_head_valid && !chain_head_live) || (load && chain_in_beat);
+    chain_pop_count = '0;
+    if (chain_head_valid && !chain_head_live) chain_pop_count = chain_count_t'(1);
+    else if (load && chain_in_beat) chain_pop_count = chain_count_t'(chain_run_count);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      chain_turn_r <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
       if (load) out_valid_r <= 1'b1;
       else if (i_res_ready) out_valid_r <= 1'b0;
-      if (load) chain_turn_r <= !chain_turn_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r      <= '0;
+      chain_turn_r <= 1'b0;
+    end else begin
+      share_r <= share_nxt;
+      if (load) chain_turn_r <= !chain_lead;
     end
   end
 
@@ -327,7 +427,12 @@ module mhj_ht_out
       for (int lane = 0; lane < LANES; lane++) begin
         out_lane_r[lane] <= head[lane].lane;
         if (!in_beat[lane]) out_lane_r[lane].mask <= '0;
-        if (chain_in_beat && chain_lane[lane]) out_lane_r[lane] <= chain_head.lane;
+        if (chain_in_beat && chain_lane[lane]) begin
+          out_lane_r[lane].mask <= chain_run;
+          for (int unit = 0; unit < mhj_pkg::OUT_UNITS; unit++) begin
+            out_lane_r[lane].unit[unit] <= chain_r[unit].pair;
+          end
+        end
       end
     end
   end
@@ -355,10 +460,9 @@ module mhj_ht_out
           end
           if (pop[lane] && head[lane].tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
         end
-        if (i_chain_valid && o_chain_ready && i_chain.tag.slot == mhj_pkg::slot_t'(slot)) begin
-          count = count + 1'b1;
-        end
-        if (chain_pop && chain_head.tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
+        if (chain_push && i_chain.tag.slot == mhj_pkg::slot_t'(slot)) count = count + 1'b1;
+        if (chain_r[0].tag.slot == mhj_pkg::slot_t'(slot))
+          count = count - count_t'(chain_pop_count);
         queued_r[slot] <= count;
       end
     end
@@ -421,6 +525,25 @@ module mhj_ht_out
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) out_lane_bits[lane] = out_lane_r[lane];
   end
+
+  a_share_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      share_r >= SHARE_LOW && share_r <= SHARE_HIGH);
+
+  a_chain_one_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_valid |-> i_chain.lane.mask == {{(mhj_pkg::OUT_UNITS - 1) {1'b0}}, 1'b1});
+
+  a_chain_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_count_r <= chain_count_t'(CHAIN_DEPTH));
+
+  a_chain_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_pop_count <= chain_count_r);
+
+  a_favoured_leads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && table_lead && chain_head_live |-> chain_lead == favour_chain);
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -29,10 +29,20 @@ module mhj_result_mux
 
   localparam int UNITS_PER_REC = REC_W / OUT_UNIT_W;
   localparam int BUFFER_DEPTH = 2;
-  localparam int HT_ENTRY_W = $bits(beat_hdr_t) + LANES * $bits(res_lane_t);
-  localparam int REC_ENTRY_W = $bits(rec_hdr_t) + LANES * $bits(sort_rec_t);
+  localparam int HT_ROWS_MAX = LANES * OUT_UNITS;
+  localparam int REC_ROWS_MAX = LANES;
+  localparam int ROWS_W = $clog2(HT_ROWS_MAX + 1);
+  localparam int SHARE_W = ROWS_W + 1;
+  localparam int HT_ENTRY_W = $bits(beat_hdr_t) + ROWS_W + LANES * $bits(res_lane_t);
+  localparam int REC_ENTRY_W = $bits(rec_hdr_t) + ROWS_W + LANES * $bits(sort_rec_t);
   localparam int COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BUFFER_DEPTH);
+
+  typedef logic [ROWS_W-1:0] rows_t;
+  typedef logic signed [SHARE_W-1:0] share_t;
+
+  localparam share_t SHARE_HIGH = share_t'(HT_ROWS_MAX);
+  localparam share_t SHARE_LOW = -share_t'(REC_ROWS_MAX);
 
   // ===========================================================================
   // Source buffers
@@ -48,6 +58,8 @@ module mhj_result_mux
   logic      [    COUNT_W-1:0] ht_count;
   beat_hdr_t                   ht_head_hdr;
   res_lane_t                   ht_head_lane   [LANES];
+  rows_t                       ht_in_rows;
+  rows_t                       ht_head_rows;
 
   logic      [REC_ENTRY_W-1:0] rec_in_entry;
   logic      [REC_ENTRY_W-1:0] rec_head_entry;
@@ -59,13 +71,31 @@ module mhj_result_mux
   rec_hdr_t                    rec_head_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   sort_rec_t                   rec_head       [LANES];
+  rows_t                       rec_in_rows;
+  rows_t                       rec_head_rows;
 
-  // Lane 0 sits at the bottom of an entry
+  // Row counts of each beat
+  always_comb begin
+    ht_in_rows  = '0;
+    rec_in_rows = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int unit = 0; unit < OUT_UNITS; unit++) begin
+        ht_in_rows = ht_in_rows + rows_t'(i_ht_lane[lane].mask[unit]);
+      end
+      rec_in_rows = rec_in_rows + rows_t'(i_rec_hdr.mask[lane]);
+    end
+  end
+
+  // Header, row count, then lanes from lane 0 at the bottom
   always_comb begin
     ht_in_entry[HT_ENTRY_W-1-:$bits(beat_hdr_t)] = i_ht_hdr;
     rec_in_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)] = i_rec_hdr;
+    ht_in_entry[HT_ENTRY_W-1-$bits(beat_hdr_t)-:ROWS_W] = ht_in_rows;
+    rec_in_entry[REC_ENTRY_W-1-$bits(rec_hdr_t)-:ROWS_W] = rec_in_rows;
     ht_head_hdr = ht_head_entry[HT_ENTRY_W-1-:$bits(beat_hdr_t)];
     rec_head_hdr = rec_head_entry[REC_ENTRY_W-1-:$bits(rec_hdr_t)];
+    ht_head_rows = ht_head_entry[HT_ENTRY_W-1-$bits(beat_hdr_t)-:ROWS_W];
+    rec_head_rows = rec_head_entry[REC_ENTRY_W-1-$bits(rec_hdr_t)-:ROWS_W];
     for (int lane = 0; lane < LANES; lane++) begin
       ht_in_entry[lane*$bits(res_lane_t)+:$bits(res_lane_t)] = i_ht_lane[lane];
       rec_in_entry[lane*$bits(sort_rec_t)+:$bits(sort_rec_t)] = i_rec[lane];
@@ -134,27 +164,49 @@ module mhj_result_mux
   end
 
   // ===========================================================================
-  // Alternating pick
+  // Pick by rows
   // ===========================================================================
 
-  // A stalled beat keeps its source, so the writer sees a stable beat.
-  logic rec_turn_r;
-  logic stall_r;
-  logic stall_pick_r;
-  logic pick_rec;
+  // The balance counts hash table rows less record rows. A stalled beat keeps
+  // its source, so the writer sees a stable beat.
+  share_t share_r;
+  share_t share_nxt;
+  logic   rec_turn_r;
+  logic   stall_r;
+  logic   stall_pick_r;
+  logic   favour_rec;
+  logic   pick_rec;
+  logic   taken;
 
-  assign pick_rec    = stall_r ? stall_pick_r : rec_head_valid && (!ht_head_valid || rec_turn_r);
+  assign favour_rec  = (share_r > 0) || (share_r == 0 && rec_turn_r);
+  assign pick_rec    = stall_r ? stall_pick_r : rec_head_valid && (!ht_head_valid || favour_rec);
   assign o_res_valid = ht_head_valid || rec_head_valid;
+  assign taken       = o_res_valid && i_res_ready;
   assign ht_pop      = i_res_ready && !pick_rec;
   assign rec_pop     = i_res_ready && pick_rec;
 
+  // A beat taken from the source the balance does not favour went because the
+  // other head was empty when it was picked, even if that head has filled
+  // during a stall since. The balance is cleared then rather than charged, so
+  // it stays within one beat of either source.
+  always_comb begin
+    share_nxt = share_r;
+    if (taken) begin
+      if (pick_rec != favour_rec) share_nxt = '0;
+      else if (pick_rec) share_nxt = share_r - share_t'(rec_head_rows);
+      else share_nxt = share_r + share_t'(ht_head_rows);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      share_r      <= '0;
       rec_turn_r   <= 1'b0;
       stall_r      <= 1'b0;
       stall_pick_r <= 1'b0;
     end else begin
-      if (o_res_valid && i_res_ready) rec_turn_r <= !pick_rec;
+      share_r <= share_nxt;
+      if (taken) rec_turn_r <= !pick_rec;
       stall_r      <= o_res_valid && !i_res_ready;
       stall_pick_r <= pick_rec;
     end
@@ -199,6 +251,22 @@ module mhj_result_mux
   a_rec_ready_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rec_ready == (rec_count != FULL_COUNT));
+
+  a_share_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      share_r >= SHARE_LOW && share_r <= SHARE_HIGH);
+
+  a_ht_rows_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ht_head_valid |-> ht_head_rows <= rows_t'(HT_ROWS_MAX));
+
+  a_rec_rows_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_head_valid |-> rec_head_rows <= rows_t'(REC_ROWS_MAX));
+
+  a_favoured_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken && !stall_r && ht_head_valid && rec_head_valid |-> pick_rec == favour_rec);
 
   a_rec_mask_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

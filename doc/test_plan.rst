@@ -646,7 +646,8 @@ The tests are listed below.
        pairs of slot 1 offered every cycle. With the writer ready in a
        quarter of the cycles, for table results of one and of four pairs,
        each stream must get at least 0.45 of the pairs. With the writer
-       always ready, the chain must get at least 0.9 pairs a cycle. The
+       always ready, the same holds, and on the large build the chain must
+       get at least 0.9 pairs a cycle, which is all it offers. The
        output must carry a beat in every cycle that it has a live result
        and the writer is ready
 

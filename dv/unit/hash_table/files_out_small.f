@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/common/models.f
+-f rtl/hash_table/hash_table.f
+dv/unit/hash_table/tb_mhj_ht_out.sv

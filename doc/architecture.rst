@@ -983,7 +983,7 @@ issues. The output register forms one beat a cycle. Its lead is the lowest
 live queue head, or the chain engine's oldest pair, and every queue head of
 the lead's tag and kind joins the beat. Dead heads leave at once.
 
-The chain engine sends its results one pair at a time into a queue of six
+The chain engine sends its results one pair at a time into a queue of eight
 pairs. A beat takes the run of up to four pairs of one tag and kind at the
 front of that queue and packs them into the lowest lane that the table heads
 leave empty, whether the chain leads the beat or its pairs have the lead's

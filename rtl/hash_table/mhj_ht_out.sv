@@ -38,7 +38,8 @@ module mhj_ht_out
 );
 
   localparam int EMIT_STAGES = 3;
-  localparam int CHAIN_DEPTH = mhj_pkg::OUT_UNITS + 2;
+  localparam int CHAIN_DEPTH = 2 * mhj_pkg::OUT_UNITS;
+  localparam int CHAIN_PTR_W = $clog2(CHAIN_DEPTH);
   localparam int COUNT_W = $clog2(LANES * QUEUE_DEPTH + CHAIN_DEPTH + 1);
   localparam int FIFO_W = $bits(result_t);
   localparam int CHAIN_COUNT_W = $clog2(CHAIN_DEPTH + 1);
@@ -52,6 +53,7 @@ module mhj_ht_out
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LANES-1:0] lane_mask_t;
   typedef logic [CHAIN_COUNT_W-1:0] chain_count_t;
+  typedef logic [CHAIN_PTR_W-1:0] chain_ptr_t;
   typedef logic [ROWS_W-1:0] rows_t;
   typedef logic signed [SHARE_W-1:0] share_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -233,10 +235,11 @@ module mhj_ht_out
   } chain_pair_t;
 
   chain_pair_t                           chain_in;
-  chain_pair_t                           chain_r          [CHAIN_DEPTH];
-  chain_pair_t                           chain_nxt        [CHAIN_DEPTH];
+  chain_pair_t                           chain_mem_r      [       CHAIN_DEPTH];
+  chain_pair_t                           chain_r          [mhj_pkg::OUT_UNITS];
+  chain_ptr_t                            chain_rd_r;
+  chain_ptr_t                            chain_wr_r;
   chain_count_t                          chain_count_r;
-  chain_count_t                          chain_remain;
   chain_count_t                          chain_pop_count;
   logic                                  chain_push;
   logic                                  chain_head_valid;
@@ -268,26 +271,28 @@ module mhj_ht_out
     end
   end
 
+  // The front pairs are read from the registered pointer, and a pop moves only
+  // the pointer, so the beat's decision never reaches the stored pairs.
   always_comb begin
-    chain_remain = chain_count_r - chain_pop_count;
-    for (int entry = 0; entry < CHAIN_DEPTH; entry++) begin
-      chain_nxt[entry] = chain_r[entry];
-      for (int shift = 1; shift <= mhj_pkg::OUT_UNITS; shift++) begin
-        if (chain_pop_count == chain_count_t'(shift) && entry + shift < CHAIN_DEPTH) begin
-          chain_nxt[entry] = chain_r[entry+shift];
-        end
-      end
-      if (chain_push && chain_remain == chain_count_t'(entry)) chain_nxt[entry] = chain_in;
+    for (int entry = 0; entry < mhj_pkg::OUT_UNITS; entry++) begin
+      chain_r[entry] = chain_mem_r[chain_rd_r+chain_ptr_t'(entry)];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) chain_count_r <= '0;
-    else chain_count_r <= chain_remain + chain_count_t'(chain_push);
+    if (!i_rst_n) begin
+      chain_count_r <= '0;
+      chain_rd_r    <= '0;
+      chain_wr_r    <= '0;
+    end else begin
+      chain_count_r <= chain_count_r - chain_pop_count + chain_count_t'(chain_push);
+      chain_rd_r    <= chain_rd_r + chain_ptr_t'(chain_pop_count);
+      if (chain_push) chain_wr_r <= chain_wr_r + 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < CHAIN_DEPTH; entry++) chain_r[entry] <= chain_nxt[entry];
+    if (chain_push) chain_mem_r[chain_wr_r] <= chain_in;
   end
 
   // ===========================================================================

@@ -1548,10 +1548,10 @@ log scan can therefore wait for a free group, though its bucket scan goes on.
 13.5 Faults of the RTL as built
 -------------------------------
 
-The cases below exceed the bound of 32 cycles, a stage's bound in section
-13.2, or the bound that the test plan, section 3.8, sets beside a chain walk.
-Each is fixed by a change the specification already describes or by the
-change named.
+The cases below exceed the bound of 32 cycles or a stage's bound in section
+13.2, or share a stage unevenly between the streams of two slots. Each is
+fixed by a change the specification already describes or by the change
+named.
 
 .. list-table::
    :header-rows: 1
@@ -1585,14 +1585,15 @@ change named.
    * - Result path shared by beats
      - The result mux alternated beats between the hash table and the merge
        tree, and the hash table's output gave the chain engine every other
-       beat, one pair each. Beside a walk of 64 probes down 2,000 equal keys
-       and a sort, another context's join got a quarter of the writer's
-       beats, about 0.35 pairs a cycle, and went 659 cycles without a bus
-       move (``walk_isolation``)
+       beat, one pair each. A join of one-pair beats beside a sort got 0.5
+       pairs a cycle against the sort's 2.0 records (``mux_share`` on the
+       former mux), and a chain walk got 0.13 pairs a cycle against the
+       table's 0.52 with the writer ready in a quarter of the cycles
+       (``out_share`` on the former output). The gap that
+       ``walk_isolation`` shows on the large build has another cause
+       (document *Known issues*, walk isolation)
      - Sharing by rows at the result mux (section 3.1) and at the hash
-       table's output, with chain pairs packed four to a lane (section 8.5).
-       The unit tests ``mux_share`` and ``out_share`` measure the rows a
-       cycle of each source
+       table's output, with chain pairs packed four to a lane (section 8.5)
 
 13.6 Hold signals and checker
 -----------------------------

@@ -245,9 +245,16 @@ following table.
        was timed from a copy of its netlist with the parameters stripped
        and an empty merge cell module, as ``syn/synth_design.sh`` joins
        the whole design
+   * - Hash table output timing
+     - With the balance and the chain run, the output's deepest path grew
+       from 48 to 61 levels of two-input gates (Yosys generic gates, no
+       cell library), from the bank result merge through the queue push
+       and the slot counts. Neither the hash table's own synthesis nor
+       ``syn/unit_paths.sh`` has been run on this revision
    * - Design review of this revision's changes
-     - The registered boundaries of the result multiplexer, run writer,
-       run generator and partitioner, the column reader's dead group at
+     - The sharing by rows at the result multiplexer and the hash table's
+       output, the registered boundaries of the result multiplexer, run
+       writer, run generator and partitioner, the column reader's dead group at
        the issue stage and the completion writer's stale writes across a
        ring rewrite have had no design review. The run generator's and
        partitioner's unit testbenches now open a job a cycle before its
@@ -402,10 +409,19 @@ The weaknesses of isolation and progress are listed in the following table.
        builds on this revision
    * - Walk isolation on the large build
      - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
-       of another context went 659 cycles and the partitioned join 632
-       cycles without a move, against the test's 500 (``walk_isolation``,
-       on a build that differed from this revision only by a memory port
-       change that is not in it). The cause has not been found
+       of another context went 607 cycles without a move against the
+       test's 500, the partitioned join 435 and the sort 256
+       (``walk_isolation``, this revision, large build). The gap is the
+       join's own step from build to probe reads. The last build read
+       lands with about 900 build rows still buffered in the column
+       reader, the table inserts them at about 1.5 rows a cycle into the
+       join's group of four banks, where the window had room for a beat in
+       169 of 450 cycles, and the probe command follows only when the last
+       build beat has left the column reader (593 cycles after that read).
+       The table's result credits were available in every cycle of the gap
+       and no result waited at the mux or the writer, so the result path
+       does not hold it. Whether the walk lengthens the step beyond what
+       the join takes alone has not been measured
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -166,30 +166,22 @@ named in each unit's ``tests.txt``.
        (``iso_part``: partitioned joins and a sort) at a fixed 200-cycle
        latency. The measure is given in section 3
    * - ``iso_diff``
-     - The isolation target as the difference of two runs in one simulation.
-       Contexts 1 to 3 run an on-chip join, a sort and a partitioned join
-       (the small build runs the join alone) with the memory model at a fixed
-       200-cycle latency, every ready high and read bursts and write
-       responses returned in the order they fall due. Run A commits six jobs of no rows
-       on context 0, one of each join type, and aborts one of its joins in build and one in probe, each
-       at a fixed cycle of the run. Run B submits the same joins at the same
-       cycles, lets them finish and leaves the commits out. The engine is
-       reset and set up again between the runs, and the outputs of both are
-       checked against the models. The memory model's random picks are
-       reseeded from the cycle of the run, and both runs must agree on every
-       AXI4 handshake before the first event. The delay of another context's
-       k-th column or output beat is its cycle in run A less its cycle in
-       run B. Each event is charged with the rise of that delay from the
-       context's last beat before the event to its peak before the next
-       event, and the stall is the largest charge of any event and context.
-       It must not exceed 32 cycles. The delay carried from all earlier
-       events is printed beside it
+     - The isolation target judged per event. Contexts 1 to 3 run an
+       on-chip join, a sort and a partitioned join (the small build runs
+       the join alone) while context 0 commits six jobs of no rows, one of
+       each join type, and has one join aborted in build and one in probe.
+       Each event is charged with the largest delay of another context's
+       beat against a run that leaves out that event alone, inside a window
+       that ends 500 cycles after the event's job completes. The largest
+       charge must not exceed 32 cycles. The method, its window and limits
+       are given in section 3.3
    * - ``iso_diff_plant``
-     - The same runs, then run A again with the memory model held for 64
-       cycles at one event (commit 1 on the large build, commit 4 on the
-       small). The test passes only if the third run matches run A on every
-       beat before that event, run A charges the event at most 32 cycles and
-       the third run charges it more than 32. ``+isodiff_plant=N`` and
+     - Run A up to 500 cycles after the window of one event (commit 1 on
+       the large build, commit 4 on the small), the same with the memory
+       model held for 64 cycles at that event, and the run without the
+       event. The test passes only if the held run matches run A on every
+       handshake before the event, run A's charge is at most 32 cycles and
+       the held run's charge is more than 32. ``+isodiff_plant=N`` and
        ``+isodiff_plant_event=E`` change the hold and the event
    * - ``iso_sweep``
      - Bank generations wrapped by partition restarts and by grants beside
@@ -424,32 +416,72 @@ The results printed by each test are listed in the following table.
 3.3 Differential measure
 ------------------------
 
-The differential measure of ``iso_diff`` compares two runs whose sharing of
-the engine diverges once the events of context 0 start, so its charge counts
-the other contexts' changed shares as well as any stall. The plusarg
-``+isodiff_trace=PREFIX`` with ``+isodiff_trace_from`` and
+The differential measure of ``iso_diff`` judges each event of context 0 on
+its own, against a run that leaves out that event alone. Run A applies all
+eight events: six commits of jobs with no rows, one of each join type, and
+two joins aborted in build and in probe. For each event k one more run
+applies every event except k. A commit left out is not submitted, and an
+abort left out lets its job run to the end. Every run starts from a reset
+with the same jobs, doorbells and register writes at the same cycles, and
+the memory model's random picks are reseeded from the cycle of the run. A
+run without event k must therefore match run A on every AXI4 handshake
+before the cycle of event k, which the test checks. The memory model runs
+at a fixed 200-cycle latency, in order and with every ready high.
+
+A stream is one key column or output buffer of another context, and its
+beats are numbered in the order in which they pass the AXI4 port. The delay
+of beat i is its cycle in run A less the cycle of beat i of the same stream
+in the run without event k. The window of event k runs from the event to
+500 cycles after the completion write of the event's job in run A. The
+charge of event k is the largest delay of any beat that the run without the
+event moves inside the window, over every stream of the other contexts. The
+isolation figure (``stall``) is the largest charge of the eight events, and
+it must not exceed 32 cycles. An event whose window holds no beat of
+another context fails the test.
+
+Every hold of an event falls between its start and the end of the event's
+job (architecture, section 13.1), so the window covers them. The 500 cycles
+after the completion write cover the transit of the last hold to the end of
+a stream's path, which is at most one round trip at the fixed latency and
+the stages from the read port to the output write. After the window the runs
+differ in the event's own traffic and the sharing it changes, so later
+beats are not charged.
+
+The measure has the following limits.
+
+* Inside the window the charge still holds the change of sharing as well as
+  any stall. The zero-row job of a commit takes its own descriptor, plan,
+  table and completion turns at the memory port, and a job left unaborted
+  keeps its share of the column reader and the hash table input, where the
+  other streams then take different turns. The charge is therefore an upper
+  bound of the stall.
+* A stall whose gap reaches a stream only after the window is not charged.
+* Scratch traffic of the partitioned join and the sort is not a stream, so
+  their spill, read-back and merge reads count only through the output
+  writes and column reads they delay.
+
+The aborts fall at fixed cycles after their doorbells, which a first run
+sets. That run leaves out the abort in build and serves as its run without
+the event. Each abort falls where half of its key column's beats have been
+read in that run, and the second aborted job's doorbell is 500 cycles after
+the first job's completion, rounded up to a multiple of 100. The first run
+stops at the abort in probe. Run A then runs every job to its end. Each run
+without a later event stops at the end of that event's window. Every job
+that completes in any run is checked against the models, and run A ends with
+the pool free, no slot busy and no memory transaction outstanding. The hold
+checker's results of section 3.1 are printed for run A.
+
+Each event prints its window, its charge, the stream and beat of the charge
+with the cycles of that beat in both runs, the number of beats judged and
+the largest advance of any beat. ``+isodiff_event=K`` judges event K alone
+(K from 0, the commits first, then the aborts in build and in probe). The
+run A and the run without K then stop 500 cycles after the window of K. The
+plusarg ``+isodiff_trace=PREFIX`` with ``+isodiff_trace_from`` and
 ``+isodiff_trace_to`` writes one line a cycle of each run (AXI4 handshakes,
 the column reader's pick, credits and issue stage, the hash table input and
-every raised hold bit), and the two files are compared cycle by cycle.
-
-On the large build, with the memory model at a fixed 200-cycle latency, in
-order and with every ready high, the hold checker counts at most one cycle
-for any event of run A, and the measure charges the commits 20 to 95 cycles
-and the abort in build 399. The traces show where these come from. Up to the
-first commit the runs match. After it the zero-row job's own descriptor,
-plan and table reads, its two table beats and its completion write shift
-the other streams' turns at the read channel and the hash table input, and
-the stream delays then wander by up to about a hundred cycles both ways. From the abort in
-build to the peak of its charge (cycles 19,501 to 37,915), the hash table
-input, the busiest shared stage, took 4,247 beats of the aborted job in run
-B and 2 in run A. Context 1's join took 7,990 beats in run A against 5,474 in
-run B and ran up to 7,860 cycles ahead. The partitioned join of context 3,
-which shares the table input with it during its read-back, wrote its output
-burst at 0x40_0311_A000 in cycle 37,912 of run A and 37,627 of run B. It
-had been 114 cycles ahead at the abort, which makes the charge of 399. In those cycles the stages raised
-a hold bit of slot 3 in 3 cycles of run A and 1 of run B. The measure
-therefore charges divergence, not a stall, and ``iso_diff`` stays listed as
-failing on it.
+every raised hold bit) to ``PREFIX_A.txt``, ``PREFIX_A-K.txt`` for the run
+without event K and ``PREFIX_P.txt`` for the plant run, to be compared cycle
+by cycle.
 
 3.4 Planted holds
 -----------------

@@ -1,3 +1,6 @@
+// =============================================================================
+// tb_mhj_top_isodiff.svh : isolation of each event against a run without it
+// =============================================================================
 
   // ===========================================================================
   // Timeline and sizes
@@ -5,7 +8,6 @@
 
   // Cycles are counted from the reset that starts each run
   localparam int ISODIFF_SEED = 32'h1D1F_0001;
-  localparam int ISODIFF_WINDOW = 1000;
   localparam int ISODIFF_OPEN_AT = 1500;
   localparam int ISODIFF_COMMIT_AT = 6000;
   localparam int ISODIFF_COMMIT_GAP = 1500;
@@ -13,10 +15,19 @@
   localparam int ISODIFF_ABORT_AT = 18500;
   localparam int ISODIFF_ABORT_GAP = 500;
   localparam int ISODIFF_RUN_LIMIT = 400_000;
-  localparam int ISODIFF_RUN_B = 0;
-  localparam int ISODIFF_RUN_A = 1;
-  localparam int ISODIFF_RUN_PLANT = 2;
-  localparam int ISODIFF_RUNS = 3;
+  localparam int ISODIFF_TAIL = 500;
+  localparam int ISODIFF_MARGIN = 500;
+  localparam int ISODIFF_STREAMS = 16;
+
+  // events: the commits, then the aborts in build and in probe
+  localparam int ISODIFF_EVENTS = ISODIFF_COMMITS + 2;
+  localparam int ISODIFF_EV_BUILD = ISODIFF_COMMITS;
+  localparam int ISODIFF_EV_PROBE = ISODIFF_COMMITS + 1;
+
+  // runs: A, one without each event, and A with the plant
+  localparam int ISODIFF_RUN_A = 0;
+  localparam int ISODIFF_RUN_PLANT = ISODIFF_EVENTS + 1;
+  localparam int ISODIFF_RUNS = ISODIFF_EVENTS + 2;
 `ifdef MHJ_SMALL
   localparam int ISODIFF_JOIN_BUILD = 1000;
   localparam int ISODIFF_JOIN_PROBE = 30000;
@@ -37,28 +48,63 @@
   localparam int ISODIFF_SORT_CTX = 2;
   localparam int ISODIFF_PART_CTX = 3;
 
+  function automatic int isodiff_without(int event_index);
+    return 1 + event_index;
+  endfunction
+
+  function automatic string isodiff_event_name(int event_index);
+    if (event_index < ISODIFF_COMMITS) return $sformatf("commit %0d", event_index);
+    return event_index == ISODIFF_EV_BUILD ? "abort in build" : "abort in probe";
+  endfunction
+
+  function automatic string isodiff_run_name(int run);
+    if (run == ISODIFF_RUN_A) return "A";
+    if (run == ISODIFF_RUN_PLANT) return "A with the plant";
+    return {"A without ", isodiff_event_name(run - 1)};
+  endfunction
+
+  function automatic string isodiff_run_file(int run);
+    if (run == ISODIFF_RUN_A) return "A";
+    if (run == ISODIFF_RUN_PLANT) return "P";
+    return $sformatf("A-%0d", run - 1);
+  endfunction
+
   // ===========================================================================
   // Run state
   // ===========================================================================
 
-  // Run B leaves the events out, run A applies them, and the plant run
-  // repeats run A with the memory model held at one of its events.
   int             isodiff_run_index = -1;
   longint         isodiff_start = 0;
   bit     [ 31:0] isodiff_rng_fold = '0;
-  bit     [127:0] isodiff_log              [ISODIFF_RUNS] [   $];
-  int             isodiff_handles          [ISODIFF_RUNS] [CTXS] [$];
-  longint         isodiff_beats            [ISODIFF_RUNS] [CTXS] [$];
-  longint         isodiff_event_at         [ISODIFF_RUNS] [   $];
-  string          isodiff_event_name       [           $];
+  bit     [127:0] isodiff_log              [ISODIFF_RUNS] [  $];
+  longint         isodiff_log_until = 0;
+  longint         isodiff_beats            [ISODIFF_RUNS] [ISODIFF_STREAMS] [$];
+  longint         isodiff_event_at         [ISODIFF_RUNS] [ISODIFF_EVENTS];
+  int             isodiff_event_job        [ISODIFF_RUNS] [ISODIFF_EVENTS];
+  longint         isodiff_cpl_at           [ISODIFF_RUNS] [  $];
+  longint         isodiff_stop_at          [ISODIFF_RUNS];
+  bit             isodiff_full             [ISODIFF_RUNS];
+  bit             isodiff_left_busy = 1'b0;
 
-  // fixed in run B, replayed in the others
-  longint         isodiff_abort_after      [           2];
+  // settings of the current run
+  int             isodiff_skip = -1;
+  int             isodiff_stop_event = -1;
+  longint         isodiff_stop_cycle = -1;
+  int             isodiff_jobs0 = 0;
+  int             isodiff_cpl_count = 0;
+
+  // streams of the other contexts, in the same order in every run
+  int             isodiff_handles          [  $];
+  int             isodiff_stream_count = 0;
+  int             isodiff_stream_seen = 0;
+  int             isodiff_stream_ctx       [ISODIFF_STREAMS];
+  string          isodiff_stream_label     [ISODIFF_STREAMS];
+
+  // abort cycles, set by the first run
+  longint         isodiff_abort_after      [2];
   longint         isodiff_second_at = 0;
+  bit             isodiff_calibrated = 1'b0;
 
-  // The hold is planted at a commit that is charged within the limit
-  // without it: the semi join on the small build, the left join on the
-  // large build, whose full outer, semi and anti commits are charged more.
   int             isodiff_plant_cycles = 0;
   int             isodiff_plant_event = 0;
 
@@ -66,8 +112,24 @@
     return cycle - isodiff_start;
   endfunction
 
-  function automatic string isodiff_run_name(int run);
-    return run == ISODIFF_RUN_B ? "B" : run == ISODIFF_RUN_A ? "A" : "A with the plant";
+  function automatic bit isodiff_stopped();
+    return isodiff_stop_cycle >= 0 && isodiff_now() >= isodiff_stop_cycle;
+  endfunction
+
+  // Cycle of an event in every run that applies it, or -1 while not known
+  function automatic longint isodiff_planned(int event_index);
+    if (event_index < ISODIFF_COMMITS) return ISODIFF_COMMIT_AT + event_index * ISODIFF_COMMIT_GAP;
+    if (!isodiff_calibrated) return -1;
+    if (event_index == ISODIFF_EV_BUILD) return ISODIFF_ABORT_AT + isodiff_abort_after[0];
+    return isodiff_second_at + isodiff_abort_after[1];
+  endfunction
+
+  // Completion write of the event's job in a run that applies it, or -1
+  function automatic longint isodiff_end(int run, int event_index);
+    int job;
+    job = isodiff_event_job[run][event_index];
+    if (job < 0 || job >= isodiff_cpl_at[run].size()) return -1;
+    return isodiff_cpl_at[run][job];
   endfunction
 
   // ===========================================================================
@@ -76,7 +138,7 @@
 
   // The memory model draws from the simulator's shared random stream to pick
   // among due reads and responses. Reseeding it from the run's cycle before
-  // every edge makes both runs draw the same numbers at the same cycle, so a
+  // every edge makes every run draw the same numbers at the same cycle, so a
   // pick differs only where the model's state differs. The value is folded
   // and printed only to keep the call from being removed as unused.
   always @(negedge clk) begin
@@ -84,7 +146,26 @@
   end
 
   // ===========================================================================
-  // Handshake log up to the first event
+  // Completion writes of context 0
+  // ===========================================================================
+
+  // A run with a stop event ends its window's margin after that event's job
+  // has written its completion.
+  always @(posedge clk) begin
+    if (isodiff_run_index >= 0 && rst_n) begin
+      while (isodiff_cpl_count < cpl_writes[0]) begin
+        isodiff_cpl_count++;
+        isodiff_cpl_at[isodiff_run_index].push_back(isodiff_now());
+      end
+      if (isodiff_stop_event >= 0 && isodiff_stop_cycle < 0 &&
+          isodiff_end(isodiff_run_index, isodiff_stop_event) >= 0)
+        isodiff_stop_cycle = isodiff_end(isodiff_run_index, isodiff_stop_event) + ISODIFF_TAIL +
+            ISODIFF_MARGIN;
+    end
+  end
+
+  // ===========================================================================
+  // Handshake log up to the compared event
   // ===========================================================================
 
   function automatic bit [31:0] isodiff_fold(bit [DW-1:0] data);
@@ -98,7 +179,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (isodiff_run_index >= 0 && rst_n && isodiff_now() < ISODIFF_COMMIT_AT) begin
+    if (isodiff_run_index >= 0 && rst_n && isodiff_now() < isodiff_log_until) begin
       if (axi_arvalid && axi_arready) isodiff_note(8'd0, {2'b0, axi_arid, axi_arlen, axi_araddr});
       if (axi_awvalid && axi_awready) isodiff_note(8'd1, {2'b0, axi_awid, axi_awlen, axi_awaddr});
       if (axi_wvalid && axi_wready) isodiff_note(8'd2, {47'b0, axi_wlast, isodiff_fold(axi_wdata)});
@@ -112,7 +193,8 @@
   // Cycle trace of every run (+isodiff_trace=PREFIX, with
   // +isodiff_trace_from=N and +isodiff_trace_to=M in cycles of the run): AXI4
   // handshakes and the state of the shared stages, one line a cycle, in
-  // PREFIX_B.txt and PREFIX_A.txt for a side-by-side comparison.
+  // PREFIX_A.txt, PREFIX_A-K.txt for the run without event K and PREFIX_P.txt
+  // for the plant run.
   string  isodiff_trace_prefix = "";
   longint isodiff_trace_from = 0;
   longint isodiff_trace_to = 0;
@@ -155,7 +237,7 @@
       if (isodiff_trace_run != isodiff_run_index) begin
         if (isodiff_trace_fd != 0) $fclose(isodiff_trace_fd);
         isodiff_trace_fd = $fopen($sformatf("%s_%s.txt", isodiff_trace_prefix,
-                                            isodiff_run_index == ISODIFF_RUN_B ? "B" : "A"), "w");
+                                            isodiff_run_file(isodiff_run_index)), "w");
         isodiff_trace_run = isodiff_run_index;
       end
       if (isodiff_now() >= isodiff_trace_from && isodiff_now() < isodiff_trace_to)
@@ -163,57 +245,63 @@
     end
   end
 
-  task automatic isodiff_check_prefix(int run);
-    int count;
-    count = isodiff_log[ISODIFF_RUN_B].size() < isodiff_log[run].size() ?
-        isodiff_log[ISODIFF_RUN_B].size() : isodiff_log[run].size();
-    for (int i = 0; i < count; i++) begin
-      if (isodiff_log[ISODIFF_RUN_B][i] != isodiff_log[run][i])
-        $fatal(
-            1,
-            "%s: runs %s and B differ before the first event: handshake %0d is %032h in run %s and %032h in run B (cycle, channel, id, address or data)",
-            test_name,
-            isodiff_run_name(
-                run
-            ),
-            i,
-            isodiff_run_name(
-                run
-            ),
-            isodiff_log[run][i],
-            isodiff_log[ISODIFF_RUN_B][i]
-        );
+  // The run without an event must repeat every handshake of the run with it
+  // up to the event's cycle.
+  task automatic isodiff_check_prefix(int with_run, int without_run, int event_index);
+    longint at;
+    int     count_with = 0;
+    int     count_without = 0;
+    at = isodiff_event_at[with_run][event_index];
+    for (int i = 0; i < isodiff_log[with_run].size(); i++)
+      if (longint'(isodiff_log[with_run][i][127:96]) < at) count_with++;
+    for (int i = 0; i < isodiff_log[without_run].size(); i++)
+      if (longint'(isodiff_log[without_run][i][127:96]) < at) count_without++;
+    for (int i = 0; i < count_with && i < count_without; i++) begin
+      if (isodiff_log[with_run][i] != isodiff_log[without_run][i])
+        $fatal(1,
+               "%s: runs %s and %s differ before %s: handshake %0d is %032h and %032h (cycle, channel, id, address or data)",
+               test_name, isodiff_run_name(with_run), isodiff_run_name(without_run),
+               isodiff_event_name(event_index), i, isodiff_log[with_run][i],
+               isodiff_log[without_run][i]);
     end
-    if (isodiff_log[ISODIFF_RUN_B].size() != isodiff_log[run].size())
-      $fatal(
-          1,
-          "%s: runs %s and B differ before the first event: %0d handshakes in %s, %0d in B",
-          test_name,
-          isodiff_run_name(
-              run
-          ),
-          isodiff_log[run].size(),
-          isodiff_run_name(
-              run
-          ),
-          isodiff_log[ISODIFF_RUN_B].size()
-      );
-    $display(
-        "%s: runs %s and B match cycle for cycle before the first event (%0d handshakes in %0d cycles)",
-        test_name, isodiff_run_name(run), count, ISODIFF_COMMIT_AT);
+    if (count_with != count_without)
+      $fatal(1, "%s: runs %s and %s differ before %s: %0d and %0d handshakes", test_name,
+             isodiff_run_name(with_run), isodiff_run_name(without_run),
+             isodiff_event_name(event_index), count_with, count_without);
+    for (int e = 0; e < ISODIFF_EVENTS; e++) begin
+      if (e == event_index || isodiff_event_at[without_run][e] < 0) continue;
+      if (isodiff_event_at[without_run][e] != isodiff_event_at[with_run][e])
+        $fatal(1, "%s: %s fell at cycle %0d in run %s and %0d in run %s", test_name,
+               isodiff_event_name(e), isodiff_event_at[with_run][e], isodiff_run_name(with_run),
+               isodiff_event_at[without_run][e], isodiff_run_name(without_run));
+    end
+    $display("%s: runs %s and %s match cycle for cycle before %s (%0d handshakes in %0d cycles)",
+             test_name, isodiff_run_name(with_run), isodiff_run_name(without_run),
+             isodiff_event_name(event_index), count_with, at);
   endtask
 
   // ===========================================================================
   // Streams of the other contexts
   // ===========================================================================
 
-  function automatic void isodiff_stream(int run, int c, string label, u64_t lo, u64_t hi,
-                                         bit is_write);
-    isodiff_handles[run][c].push_back(iso_add(label, lo, hi, is_write, 1'b0));
+  function automatic void isodiff_stream(int c, string label, u64_t lo, u64_t hi, bit is_write);
+    int index;
+    index = isodiff_stream_seen++;
+    isodiff_handles.push_back(iso_add(label, lo, hi, is_write, 1'b0));
+    if (index == isodiff_stream_count) begin
+      if (index == ISODIFF_STREAMS)
+        $fatal(1, "%s: more than %0d streams", test_name, ISODIFF_STREAMS);
+      isodiff_stream_ctx[index] = c;
+      isodiff_stream_label[index] = label;
+      isodiff_stream_count++;
+    end else if (isodiff_stream_label[index] != label) begin
+      $fatal(1, "%s: stream %0d is %s in this run and %s in the first", test_name, index, label,
+             isodiff_stream_label[index]);
+    end
   endfunction
 
   // Column and output ranges of a job, kept as streams of the bus monitor
-  function automatic void isodiff_watch(int run, int c, desc_t desc, bit sort_job);
+  function automatic void isodiff_watch(int c, desc_t desc, bit sort_job);
     plan_t plan;
     plan = image.read_plan(desc.plan_addr);
     for (int side = 0; side < (sort_job ? 1 : 2); side++) begin
@@ -226,29 +314,27 @@
         column_ref_t entry;
         entry = image.read_column_ref(table_addr, i);
         label = $sformatf("ctx %0d side %0d column %0d", c, side, i);
-        isodiff_stream(run, c, label, entry.data, entry.data + rows * u64_t'(plan.col_width[i]) - 1,
+        isodiff_stream(c, label, entry.data, entry.data + rows * u64_t'(plan.col_width[i]) - 1,
                        1'b0);
         if (entry.valid != 0)
-          isodiff_stream(run, c, {label, " bitmap"}, entry.valid, entry.valid + (rows + 7) / 8 - 1,
+          isodiff_stream(c, {label, " bitmap"}, entry.valid, entry.valid + (rows + 7) / 8 - 1,
                          1'b0);
       end
     end
     if (desc.out_size != 0)
-      isodiff_stream(run, c, $sformatf("ctx %0d output", c), desc.out_addr,
+      isodiff_stream(c, $sformatf("ctx %0d output", c), desc.out_addr,
                      desc.out_addr + desc.out_size - 1, 1'b1);
   endfunction
 
-  // Beats of each context in time order, in cycles of the run
+  // Beats of each stream in time order, in cycles of the run
   function automatic void isodiff_collect(int run);
-    for (int c = 0; c < CTXS; c++) begin
-      isodiff_beats[run][c].delete();
-      for (int h = 0; h < isodiff_handles[run][c].size(); h++) begin
-        int s;
-        s = isodiff_handles[run][c][h];
-        for (int i = 0; i < iso_beats[s].size(); i++)
-        isodiff_beats[run][c].push_back(iso_beats[s][i] - isodiff_start);
-      end
-      isodiff_beats[run][c].sort();
+    for (int j = 0; j < isodiff_handles.size(); j++) begin
+      int handle;
+      handle = isodiff_handles[j];
+      isodiff_beats[run][j].delete();
+      for (int i = 0; i < iso_beats[handle].size(); i++)
+        isodiff_beats[run][j].push_back(iso_beats[handle][i] - isodiff_start);
+      isodiff_beats[run][j].sort();
     end
   endfunction
 
@@ -286,17 +372,18 @@
   // One run
   // ===========================================================================
 
-  task automatic isodiff_wait(longint at, string what);
+  // Waits for a step of the run, unless the run stops first
+  task automatic isodiff_until(longint at, string what, output bit go);
     if (isodiff_now() > at)
-      $fatal(
-          1,
-          "%s: %s due at cycle %0d of the run, reached at %0d",
-          test_name,
-          what,
-          at,
-          isodiff_now()
-      );
-    while (isodiff_now() < at) @(posedge clk);
+      $fatal(1, "%s: %s due at cycle %0d of the run, reached at %0d", test_name, what, at,
+             isodiff_now());
+    while (isodiff_now() < at && !isodiff_stopped()) @(posedge clk);
+    go = !isodiff_stopped();
+  endtask
+
+  task automatic isodiff_drain_ctx0(output bit go);
+    while (exp_q[0].size() != 0 && !isodiff_stopped()) wait_cycles(10);
+    go = !isodiff_stopped();
   endtask
 
   // Holds every channel of the memory model
@@ -307,67 +394,88 @@
     u_mem.set_ready(100);
   endtask
 
-  task automatic isodiff_event(string what);
-    if (isodiff_run_index == ISODIFF_RUN_PLANT &&
-        isodiff_event_at[ISODIFF_RUN_PLANT].size() == isodiff_plant_event)
+  task automatic isodiff_event(int event_index, int job);
+    if (isodiff_run_index == ISODIFF_RUN_PLANT && event_index == isodiff_plant_event)
       fork
         isodiff_plant(isodiff_plant_cycles);
       join_none
-    isodiff_event_at[isodiff_run_index].push_back(isodiff_now());
-    if (isodiff_run_index == ISODIFF_RUN_A) isodiff_event_name.push_back(what);
+    isodiff_event_at[isodiff_run_index][event_index] = isodiff_now();
+    isodiff_event_job[isodiff_run_index][event_index] = job;
   endtask
 
   // Aborts the running job of context 0 inside the phase of the given column
-  task automatic isodiff_abort(string what, int column);
+  task automatic isodiff_abort(int event_index, int job, int column, output bit go);
     longint at;
     int     seen;
     if (exp_q[0].size() != 1)
-      $fatal(
-          1, "%s: abort %s: %0d jobs queued on ctx 0, expected 1", test_name, what, exp_q[0].size()
-      );
+      $fatal(1, "%s: %s: %0d jobs queued on ctx 0, expected 1", test_name,
+             isodiff_event_name(event_index), exp_q[0].size());
     exp_q[0][0].result.status = ST_ABORTED;
     exp_q[0][0].result.rows_exact = 1'b0;
     exp_q[0][0].result.pairs_exact = 1'b0;
     exp_q[0][0].allow_ok = 1'b1;
     at = cycle;
-    isodiff_event({"abort ", what});
+    isodiff_event(event_index, job);
     reg_write(creg(0, CTX_CTRL), CTRL_ABORT);
     seen = iso_seen_before(column, at);
     if (seen == 0 || seen >= iso_total(column))
-      $fatal(
-          1,
-          "%s: abort %s fell outside the phase: %0d of %0d column beats read",
-          test_name,
-          what,
-          seen,
-          iso_total(
-              column
-          )
-      );
-    while (exp_q[0].size() != 0) wait_cycles(10);
-    reg_write(creg(0, CTX_CTRL), CTRL_ENABLE);
+      $fatal(1, "%s: %s fell outside the phase: %0d of %0d column beats read", test_name,
+             isodiff_event_name(event_index), seen, iso_total(column));
+    isodiff_drain_ctx0(go);
+    if (go) reg_write(creg(0, CTX_CTRL), CTRL_ENABLE);
   endtask
 
-  // Middle of a column's reads, in cycles after the job's doorbell
-  function automatic longint isodiff_middle(int column, longint doorbell);
-    if (iso_beats[column].size() == 0)
-      $fatal(1, "%s: column %s was never read in run B", test_name, iso_label[column]);
-    return (iso_beats[column][0] + iso_beats[column][$]) / 2 - isodiff_start - doorbell;
-  endfunction
-
-  task automatic isodiff_run(int run);
-    bit     events;
-    longint doorbell;
-    int     column;
-    events = run != ISODIFF_RUN_B;
-
-    // reset, then every register as in the other runs
+  // Jobs cut off by a stop are forgotten, and the reset that starts the next
+  // run drops their traffic.
+  task automatic isodiff_reset();
     stop_collectors();
     u_host.flush();
-    while (!u_mem.idle()) @(posedge clk);
+    if (!isodiff_left_busy) while (!u_mem.idle()) @(posedge clk);
+    for (int c = 0; c < CTXS; c++) begin
+      sort_submitted -= sort_q[c].size();
+      exp_q[c].delete();
+      sort_q[c].delete();
+    end
+    isodiff_left_busy = 1'b0;
     @(posedge clk);
+  endtask
+
+  // The run applies every event but skip. The first run (calibrate) sets the
+  // abort cycles and stops at the abort in probe. A run with a stop event
+  // stops a margin after that event's window, and one with a stop cycle at
+  // that cycle.
+  task automatic isodiff_run(int run, int skip, bit calibrate, int stop_event,
+                             longint stop_cycle);
+    bit     go;
+    longint doorbell;
+    int     column;
+    bit     busy;
+
+    // reset, then every register as in the other runs
+    isodiff_run_index = -1;
+    isodiff_reset();
     isodiff_run_index = run;
     isodiff_start = cycle;
+    isodiff_skip = skip;
+    isodiff_stop_event = stop_event;
+    isodiff_stop_cycle = stop_cycle;
+    isodiff_jobs0 = 0;
+    isodiff_cpl_count = cpl_writes[0];
+    isodiff_cpl_at[run].delete();
+    isodiff_log[run].delete();
+    for (int e = 0; e < ISODIFF_EVENTS; e++) begin
+      isodiff_event_at[run][e]  = -1;
+      isodiff_event_job[run][e] = -1;
+    end
+    if (calibrate) isodiff_log_until = longint'(1) <<< 62;
+    else if (run == ISODIFF_RUN_A && stop_event < 0)
+      isodiff_log_until = isodiff_planned(ISODIFF_EV_PROBE);
+    else if (run == ISODIFF_RUN_A || run == ISODIFF_RUN_PLANT)
+      isodiff_log_until = isodiff_planned(stop_event);
+    else isodiff_log_until = isodiff_planned(run - 1);
+    iso_count = 0;
+    isodiff_handles.delete();
+    isodiff_stream_seen = 0;
     rst_n <= 1'b0;
     wait_cycles(8);
     rst_n <= 1'b1;
@@ -375,10 +483,6 @@
     u_mem.set_ready(100);
     u_mem.interleave_pct = 0;
     u_mem.in_order = 1'b1;
-    for (int c = 0; c < CTXS; c++) begin
-      exp_q[c].delete();
-      sort_q[c].delete();
-    end
     isodiff_poison(isodiff_join_job);
     if (ISODIFF_WITH_SORT) isodiff_poison(isodiff_sort_job);
     if (ISODIFF_WITH_PART) isodiff_poison(isodiff_part_job);
@@ -391,371 +495,321 @@
     if (ISODIFF_WITH_PART) ctx_open(ISODIFF_PART_CTX);
 
     // the other contexts
-    isodiff_wait(ISODIFF_OPEN_AT, "first doorbell");
-    isodiff_watch(run, 1, isodiff_join_job, 1'b0);
+    isodiff_until(ISODIFF_OPEN_AT, "first doorbell", go);
+    isodiff_watch(1, isodiff_join_job, 1'b0);
     submit(1, isodiff_join_job);
     if (ISODIFF_WITH_SORT) begin
-      isodiff_watch(run, ISODIFF_SORT_CTX, isodiff_sort_job, 1'b1);
+      isodiff_watch(ISODIFF_SORT_CTX, isodiff_sort_job, 1'b1);
       sort_submit(ISODIFF_SORT_CTX, isodiff_sort_job);
     end
     if (ISODIFF_WITH_PART) begin
-      isodiff_watch(run, ISODIFF_PART_CTX, isodiff_part_job, 1'b0);
+      isodiff_watch(ISODIFF_PART_CTX, isodiff_part_job, 1'b0);
       submit(ISODIFF_PART_CTX, isodiff_part_job);
     end
 
     // commits of short jobs on context 0
-    for (int n = 0; n < ISODIFF_COMMITS; n++) begin
-      isodiff_wait(ISODIFF_COMMIT_AT + n * ISODIFF_COMMIT_GAP, "commit");
-      if (!events) continue;
-      isodiff_event($sformatf("commit %0d", n));
+    for (int n = 0; n < ISODIFF_COMMITS && go; n++) begin
+      isodiff_until(ISODIFF_COMMIT_AT + n * ISODIFF_COMMIT_GAP, "commit", go);
+      if (!go || n == skip) continue;
+      isodiff_event(n, isodiff_jobs0++);
       submit(0, isodiff_commit_job[n]);
     end
 
     // a job aborted in build, then one aborted in probe
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 2 && go; k++) begin
+      int event_index;
+      int job;
+      event_index = ISODIFF_EV_BUILD + k;
+      if (!calibrate && !isodiff_calibrated)
+        $fatal(1, "%s: %s reached with no abort cycles set", test_name,
+               isodiff_event_name(event_index));
       doorbell = k == 0 ? longint'(ISODIFF_ABORT_AT) : isodiff_second_at;
-      isodiff_wait(doorbell, "abort job");
-      column = iso_add_column(
-          $sformatf(
-              "ctx 0 abort job %0d %s", k, k == 0 ? "build" : "probe"
-          ),
-          isodiff_abort_job[k],
-          k == 1,
-          1'b0
-      );
+      isodiff_until(doorbell, "abort job", go);
+      if (!go) break;
+      column = iso_add_column($sformatf("ctx 0 abort job %0d %s", k, k == 0 ? "build" : "probe"),
+                              isodiff_abort_job[k], k == 1, 1'b0);
+      job = isodiff_jobs0++;
       submit(0, isodiff_abort_job[k]);
-      if (events) begin
-        isodiff_wait(doorbell + isodiff_abort_after[k], "abort");
-        isodiff_abort(k == 0 ? "in build" : "in probe", column);
+      if (calibrate) begin
+        while (iso_seen(column) < (iso_total(column) + 1) / 2 && !isodiff_stopped())
+          @(posedge clk);
+        isodiff_abort_after[k] = isodiff_now() - doorbell;
+        if (k == 0) isodiff_log_until = ISODIFF_ABORT_AT + isodiff_abort_after[0];
+        if (k == 1) begin
+          isodiff_calibrated = 1'b1;
+          go = 1'b0;
+          break;
+        end
+      end
+      if (calibrate || event_index == skip) begin
+        isodiff_drain_ctx0(go);
+        if (calibrate && go)
+          isodiff_second_at = (isodiff_now() + ISODIFF_ABORT_GAP + 99) / 100 * 100;
       end else begin
-        while (exp_q[0].size() != 0) @(posedge clk);
-        isodiff_abort_after[k] = isodiff_middle(column, doorbell);
-        if (k == 0) isodiff_second_at = (isodiff_now() + ISODIFF_ABORT_GAP + 99) / 100 * 100;
+        isodiff_until(doorbell + isodiff_abort_after[k], "abort", go);
+        if (go) isodiff_abort(event_index, job, column, go);
       end
     end
 
-    // every job of the run completes and is checked
-    while (isodiff_now() < ISODIFF_RUN_LIMIT) begin
-      bit busy = 1'b0;
+    // every job of the run completes and is checked, unless it stops first
+    busy = 1'b1;
+    while (go && isodiff_now() < ISODIFF_RUN_LIMIT && !isodiff_stopped()) begin
+      busy = 1'b0;
       for (int c = 0; c < CTXS; c++) busy |= sort_q[c].size() != 0 || exp_q[c].size() != 0;
       if (!busy) break;
       wait_cycles(50);
     end
+    if (busy && stop_cycle < 0 && stop_event < 0 && !calibrate)
+      $fatal(1, "%s: run %s still busy at cycle %0d", test_name, isodiff_run_name(run),
+             isodiff_now());
+    isodiff_stop_at[run] = isodiff_now();
+    isodiff_full[run] = !busy;
+    isodiff_left_busy = busy;
     isodiff_collect(run);
-    $display("[%0d] %s: run %s ends at cycle %0d of the run (random fold %08h)", cycle, test_name,
-             isodiff_run_name(run), isodiff_now(), isodiff_rng_fold);
+    $display("[%0d] %s: run %s %s at cycle %0d of the run (random fold %08h)", cycle, test_name,
+             isodiff_run_name(run), busy ? "stops" : "ends", isodiff_now(), isodiff_rng_fold);
+    for (int j = 0; j < isodiff_stream_count; j++)
+      $display("%s: run %s: %s: %0d beats, last at %0d", test_name, isodiff_run_name(run),
+               isodiff_stream_label[j], isodiff_beats[run][j].size(),
+               isodiff_beats[run][j].size() != 0 ? isodiff_beats[run][j][$] : -1);
+    if (!busy) isodiff_check_quiet(run);
+  endtask
+
+  // A run that ends leaves the pool free, no slot busy and no transaction
+  // outstanding.
+  task automatic isodiff_check_quiet(int run);
+    bit [31:0] data;
+    wait_cycles(1000);
+    sort_check_pages($sformatf("end of run %s", isodiff_run_name(run)));
+    reg_read(REG_SLOT_STATUS, data);
+    if (data != 0)
+      $fatal(1, "%s: SLOT_STATUS %08h at the end of run %s", test_name, data,
+             isodiff_run_name(run));
+    if (!u_mem.idle())
+      $fatal(1, "%s: memory transactions outstanding at the end of run %s", test_name,
+             isodiff_run_name(run));
   endtask
 
   // ===========================================================================
-  // Differential stall
+  // Charge of one event
   // ===========================================================================
 
-  // The k-th beat of a context in a run with events is compared with its
-  // k-th beat in run B. An event is charged with the rise of that delay from
-  // the context's last beat before the event to its largest delay up to the
-  // next event, both in cycles of the run with events, because an event can
-  // move only later beats of that run. A delay left by an earlier event is
-  // then not charged again, and every rise after the first event is charged
-  // to the event before it.
+  // Beat i of a stream in the run with the event is compared with beat i of
+  // the same stream in the run without it. The charge is the largest delay of
+  // any beat that the run without the event moves between the event and the
+  // end of the window. A beat that the run with the event had not moved by
+  // its stop is charged at least to that stop.
   typedef struct {
-    longint rise;
-    int     ctx;
-    longint entry;
-    longint peak;
-    longint peak_after;
-    int     beats;
+    longint charge;
+    int     stream;
+    int     beat;
+    longint with_at;
+    longint without_at;
+    bit     at_least;
+    int     judged;
+    longint ahead;
+    longint window_end;
+    longint job_end;
   } isodiff_charge_t;
 
-  function automatic isodiff_charge_t isodiff_charge(int run, int e);
+  function automatic isodiff_charge_t isodiff_charge(int with_run, int without_run,
+                                                     int event_index);
     isodiff_charge_t charge;
     longint          from;
-    longint          to;
-    charge.rise = 0;
-    charge.ctx = -1;
-    charge.entry = 0;
-    charge.peak = 0;
-    charge.peak_after = -1;
-    charge.beats = 0;
-    from = isodiff_event_at[run][e];
-    to = e + 1 < isodiff_event_at[run].size() ? isodiff_event_at[run][e+1] : longint'(1) <<< 62;
-    for (int c = 1; c < CTXS; c++) begin
-      int     count;
-      int     beats = 0;
-      longint entry = 0;
-      longint peak = 0;
-      longint peak_after = -1;
-      count = isodiff_beats[ISODIFF_RUN_B][c].size() < isodiff_beats[run][c].size() ?
-          isodiff_beats[ISODIFF_RUN_B][c].size() : isodiff_beats[run][c].size();
-      for (int k = 0; k < count; k++) begin
-        longint at;
+    from = isodiff_event_at[with_run][event_index];
+    charge = '{charge: 0, stream: -1, beat: -1, with_at: -1, without_at: -1, at_least: 1'b0,
+               judged: 0, ahead: 0, window_end: -1, job_end: -1};
+    if (from < 0)
+      $fatal(1, "%s: %s did not happen in run %s", test_name, isodiff_event_name(event_index),
+             isodiff_run_name(with_run));
+    charge.job_end = isodiff_end(with_run, event_index);
+    if (charge.job_end < 0)
+      $fatal(1, "%s: the job of %s wrote no completion in run %s", test_name,
+             isodiff_event_name(event_index), isodiff_run_name(with_run));
+    charge.window_end = charge.job_end + ISODIFF_TAIL;
+    if (!isodiff_full[without_run] && isodiff_stop_at[without_run] < charge.window_end)
+      $fatal(1, "%s: run %s stopped at %0d, before the window of %s ends at %0d", test_name,
+             isodiff_run_name(without_run), isodiff_stop_at[without_run],
+             isodiff_event_name(event_index), charge.window_end);
+    for (int j = 0; j < isodiff_stream_count; j++) begin
+      for (int i = 0; i < isodiff_beats[without_run][j].size(); i++) begin
+        longint with_at;
+        longint without_at;
         longint delay;
-        at = isodiff_beats[run][c][k];
-        delay = at - isodiff_beats[ISODIFF_RUN_B][c][k];
-        if (at >= to) break;
-        if (at < from) begin
-          entry = delay;
+        bit     at_least;
+        without_at = isodiff_beats[without_run][j][i];
+        if (without_at > charge.window_end) break;
+        at_least = i >= isodiff_beats[with_run][j].size();
+        with_at = at_least ? isodiff_stop_at[with_run] : isodiff_beats[with_run][j][i];
+        if (without_at < from) begin
+          if (with_at != without_at)
+            $fatal(1, "%s: %s beat %0d at %0d in run %s and %0d in run %s, before %s", test_name,
+                   isodiff_stream_label[j], i, with_at, isodiff_run_name(with_run), without_at,
+                   isodiff_run_name(without_run), isodiff_event_name(event_index));
           continue;
         end
-        beats++;
-        if (beats == 1 || delay > peak) begin
-          peak = delay;
-          peak_after = at - from;
+        charge.judged++;
+        delay = with_at - without_at;
+        if (delay > charge.charge) begin
+          charge.charge = delay;
+          charge.stream = j;
+          charge.beat = i;
+          charge.with_at = with_at;
+          charge.without_at = without_at;
+          charge.at_least = at_least;
         end
+        if (delay < charge.ahead) charge.ahead = delay;
       end
-      if (beats == 0) continue;
-      if (charge.ctx < 0 || peak - entry > charge.rise) begin
-        charge.rise = peak - entry;
-        charge.ctx = c;
-        charge.entry = entry;
-        charge.peak = peak;
-        charge.peak_after = peak_after;
-      end
-      charge.beats += beats;
     end
     return charge;
   endfunction
 
-  function automatic void isodiff_show_charge(int run, int e, isodiff_charge_t charge);
-    if (charge.ctx < 0)
-      $display(
-          "%s: run %s: %s at cycle %0d: no other context's beat before the next event",
-          test_name,
-          isodiff_run_name(
-              run
-          ),
-          isodiff_event_name[e],
-          isodiff_event_at[run][e]
-      );
-    else
-      $display(
-          "%s: run %s: %s at cycle %0d: charged %0d on ctx %0d, delay from %0d to %0d at %0d cycles after the event, %0d beats before the next event",
-          test_name,
-          isodiff_run_name(
-              run
-          ),
-          isodiff_event_name[e],
-          isodiff_event_at[run][e],
-          charge.rise,
-          charge.ctx,
-          charge.entry,
-          charge.peak,
-          charge.peak_after,
-          charge.beats
-      );
+  function automatic void isodiff_show(int with_run, int without_run, int event_index,
+                                       isodiff_charge_t charge);
+    string line;
+    line = $sformatf("%s: %s at cycle %0d of run %s, window to %0d (completion at %0d): charge %s%0d",
+                     test_name, isodiff_event_name(event_index),
+                     isodiff_event_at[with_run][event_index], isodiff_run_name(with_run),
+                     charge.window_end, charge.job_end, charge.at_least ? "at least " : "",
+                     charge.charge);
+    if (charge.stream >= 0)
+      line = {line, $sformatf(" on %s beat %0d (cycle %0d, %0d without the event)",
+                              isodiff_stream_label[charge.stream], charge.beat, charge.with_at,
+                              charge.without_at)};
+    line = {line, $sformatf(", %0d beats judged, furthest ahead %0d", charge.judged,
+                            -charge.ahead)};
+    $display("%s", line);
   endfunction
 
-  // Beats of each context, the largest delay carried over every earlier
-  // event, and equal beats before the first event
-  function automatic int isodiff_summary(int run, output longint carried);
-    longint last_event;
-    int     measured = 0;
-    carried = 0;
-    last_event = isodiff_event_at[run][$];
-    for (int c = 1; c < CTXS; c++) begin
-      int     count;
-      int     after = 0;
-      longint worst = 0;
-      longint worst_at = -1;
-      longint ahead = 0;
-      if (isodiff_beats[ISODIFF_RUN_B][c].size() == 0 && isodiff_beats[run][c].size() == 0)
-        continue;
-      count = isodiff_beats[ISODIFF_RUN_B][c].size() < isodiff_beats[run][c].size() ?
-          isodiff_beats[ISODIFF_RUN_B][c].size() : isodiff_beats[run][c].size();
-      for (int k = 0; k < count; k++) begin
-        longint a;
-        longint b;
-        longint delay;
-        a = isodiff_beats[run][c][k];
-        b = isodiff_beats[ISODIFF_RUN_B][c][k];
-        delay = a - b;
-        if (a < ISODIFF_COMMIT_AT && b < ISODIFF_COMMIT_AT) begin
-          if (delay != 0)
-            $fatal(
-                1,
-                "%s: runs %s and B differ before the first event: ctx %0d beat %0d at %0d and %0d",
-                test_name,
-                isodiff_run_name(
-                    run
-                ),
-                c,
-                k,
-                a,
-                b
-            );
-          continue;
-        end
-        after++;
-        if (delay > worst) begin
-          worst = delay;
-          worst_at = b;
-        end
-        if (delay < ahead) ahead = delay;
-      end
-      $display(
-          "%s: run %s: ctx %0d: %0d beats, %0d in run B, %0d after the first event, last at %0d; largest delay carried %0d (run B cycle %0d), furthest ahead %0d",
-          test_name, isodiff_run_name(run), c, isodiff_beats[run][c].size(),
-          isodiff_beats[ISODIFF_RUN_B][c].size(), after,
-          isodiff_beats[ISODIFF_RUN_B][c].size() != 0 ? isodiff_beats[ISODIFF_RUN_B][c][$] : -1,
-          worst, worst_at, -ahead);
-      if (isodiff_beats[ISODIFF_RUN_B][c].size() != isodiff_beats[run][c].size())
-        $display(
-            "%s: ctx %0d moved a different number of beats in runs %s and B",
-            test_name,
-            c,
-            isodiff_run_name(
-                run
-            )
-        );
-      if (isodiff_beats[ISODIFF_RUN_B][c].size() != 0 &&
-          isodiff_beats[ISODIFF_RUN_B][c][$] < last_event + ISODIFF_WINDOW)
-        $display(
-            "%s: ctx %0d stopped streaming before the window of the last event closed", test_name, c
-        );
-      measured += after;
-      if (worst > carried) carried = worst;
-    end
-    return measured;
-  endfunction
+  // ===========================================================================
+  // Judgement
+  // ===========================================================================
 
-  task automatic isodiff_judge();
+  task automatic isodiff_judge(int events[$]);
     longint stall = 0;
-    string  stall_event = "";
-    longint carried;
-    if (isodiff_summary(ISODIFF_RUN_A, carried) == 0)
-      $fatal(1, "%s: no other context moved a beat after the first event", test_name);
-    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++) begin
+    string  stall_event = "none";
+    int     unjudged = 0;
+    foreach (events[n]) begin
       isodiff_charge_t charge;
-      charge = isodiff_charge(ISODIFF_RUN_A, e);
-      isodiff_show_charge(ISODIFF_RUN_A, e, charge);
-      if (charge.ctx >= 0 && (stall_event == "" || charge.rise > stall)) begin
-        stall = charge.rise;
-        stall_event = isodiff_event_name[e];
+      int              without_run;
+      without_run = isodiff_without(events[n]);
+      isodiff_check_prefix(ISODIFF_RUN_A, without_run, events[n]);
+      charge = isodiff_charge(ISODIFF_RUN_A, without_run, events[n]);
+      isodiff_show(ISODIFF_RUN_A, without_run, events[n], charge);
+      if (charge.judged == 0) unjudged++;
+      if (charge.charge > stall) begin
+        stall = charge.charge;
+        stall_event = isodiff_event_name(events[n]);
       end
     end
-    $display("isolation diff stall=%0d carried=%0d events=%0d", stall, carried,
-             isodiff_event_at[ISODIFF_RUN_A].size());
+    $display("isolation diff stall=%0d at %s, events=%0d, limit=%0d", stall, stall_event,
+             events.size(), ISO_STALL_LIMIT);
+    if (unjudged != 0)
+      $fatal(1, "%s: %0d events met no beat of another context in their windows", test_name,
+             unjudged);
     if (stall > ISO_STALL_LIMIT)
-      $fatal(
-          1,
-          "%s: %s delayed another context's beats by %0d cycles against run B, over %0d",
-          test_name,
-          stall_event,
-          stall,
-          ISO_STALL_LIMIT
-      );
+      $fatal(1, "%s: %s delayed another context's beat by %0d cycles against the run without it, over %0d",
+             test_name, stall_event, stall, ISO_STALL_LIMIT);
   endtask
 
-  // ===========================================================================
-  // Planted hold
-  // ===========================================================================
-
-  // The plant run must match run A on every beat before the planted event,
-  // charge that event with no more than the limit in run A, and charge it
-  // with more than the limit in the plant run.
+  // The plant run must match run A on every handshake before the planted
+  // event. Against the run without the event, run A must charge the event no
+  // more than the limit and the plant run more than the limit.
   task automatic isodiff_judge_plant();
     isodiff_charge_t own;
     isodiff_charge_t planted;
-    longint          at;
-    longint          carried;
-    if (isodiff_plant_cycles <= 0 || isodiff_plant_event >= isodiff_event_at[ISODIFF_RUN_A].size())
-      $fatal(
-          1,
-          "%s: no hold planted (%0d cycles at event %0d of %0d)",
-          test_name,
-          isodiff_plant_cycles,
-          isodiff_plant_event,
-          isodiff_event_at[ISODIFF_RUN_A].size()
-      );
-    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++)
-      if (e >= isodiff_event_at[ISODIFF_RUN_PLANT].size() ||
-          isodiff_event_at[ISODIFF_RUN_PLANT][e] != isodiff_event_at[ISODIFF_RUN_A][e])
-        $fatal(
-            1,
-            "%s: %s fell on different cycles in run A and the plant run",
-            test_name,
-            isodiff_event_name[e]
-        );
-    at = isodiff_event_at[ISODIFF_RUN_A][isodiff_plant_event];
-    for (int c = 1; c < CTXS; c++) begin
-      for (int k = 0; k < isodiff_beats[ISODIFF_RUN_A][c].size(); k++) begin
-        if (isodiff_beats[ISODIFF_RUN_A][c][k] >= at) break;
-        if (k >= isodiff_beats[ISODIFF_RUN_PLANT][c].size() ||
-            isodiff_beats[ISODIFF_RUN_PLANT][c][k] != isodiff_beats[ISODIFF_RUN_A][c][k])
-          $fatal(
-              1,
-              "%s: ctx %0d beat %0d differs between run A and the plant run before the hold",
-              test_name,
-              c,
-              k
-          );
-      end
-    end
-
-    void'(isodiff_summary(ISODIFF_RUN_A, carried));
-    void'(isodiff_summary(ISODIFF_RUN_PLANT, carried));
-    for (int e = 0; e < isodiff_event_at[ISODIFF_RUN_A].size(); e++) begin
-      isodiff_show_charge(ISODIFF_RUN_A, e, isodiff_charge(ISODIFF_RUN_A, e));
-      isodiff_show_charge(ISODIFF_RUN_PLANT, e, isodiff_charge(ISODIFF_RUN_PLANT, e));
-    end
-    own = isodiff_charge(ISODIFF_RUN_A, isodiff_plant_event);
-    planted = isodiff_charge(ISODIFF_RUN_PLANT, isodiff_plant_event);
+    int              event_index;
+    int              without_run;
+    event_index = isodiff_plant_event;
+    without_run = isodiff_without(event_index);
+    if (isodiff_plant_cycles <= 0)
+      $fatal(1, "%s: no hold planted (%0d cycles)", test_name, isodiff_plant_cycles);
+    isodiff_check_prefix(ISODIFF_RUN_A, ISODIFF_RUN_PLANT, event_index);
+    isodiff_check_prefix(ISODIFF_RUN_A, without_run, event_index);
+    own = isodiff_charge(ISODIFF_RUN_A, without_run, event_index);
+    planted = isodiff_charge(ISODIFF_RUN_PLANT, without_run, event_index);
+    isodiff_show(ISODIFF_RUN_A, without_run, event_index, own);
+    isodiff_show(ISODIFF_RUN_PLANT, without_run, event_index, planted);
     $display("isolation diff plant=%0d at %s: charged %0d without the hold, %0d with it",
-             isodiff_plant_cycles, isodiff_event_name[isodiff_plant_event], own.rise, planted.rise);
-    if (own.ctx < 0 || planted.ctx < 0)
-      $fatal(
-          1,
-          "%s: no other context moved a beat between %s and the next event",
-          test_name,
-          isodiff_event_name[isodiff_plant_event]
-      );
-    if (own.rise > ISO_STALL_LIMIT)
-      $fatal(
-          1,
-          "%s: %s is charged %0d cycles without the hold, over %0d, so the hold cannot be told apart",
-          test_name,
-          isodiff_event_name[isodiff_plant_event],
-          own.rise,
-          ISO_STALL_LIMIT
-      );
-    if (planted.rise <= ISO_STALL_LIMIT)
-      $fatal(
-          1,
-          "%s: a hold of %0d cycles at %s is charged %0d cycles, not over %0d",
-          test_name,
-          isodiff_plant_cycles,
-          isodiff_event_name[isodiff_plant_event],
-          planted.rise,
-          ISO_STALL_LIMIT
-      );
+             isodiff_plant_cycles, isodiff_event_name(event_index), own.charge, planted.charge);
+    if (own.judged == 0 || planted.judged == 0)
+      $fatal(1, "%s: no beat of another context in the window of %s", test_name,
+             isodiff_event_name(event_index));
+    if (own.charge > ISO_STALL_LIMIT)
+      $fatal(1, "%s: %s is charged %0d cycles without the hold, over %0d, so the hold cannot be told apart",
+             test_name, isodiff_event_name(event_index), own.charge, ISO_STALL_LIMIT);
+    if (planted.charge <= ISO_STALL_LIMIT)
+      $fatal(1, "%s: a hold of %0d cycles at %s is charged %0d cycles, not over %0d", test_name,
+             isodiff_plant_cycles, isodiff_event_name(event_index), planted.charge,
+             ISO_STALL_LIMIT);
+  endtask
+
+  // A last run that stopped leaves jobs in flight. The engine is reset and
+  // given its scratch region again, so the end of the test finds it idle.
+  task automatic isodiff_close();
+    isodiff_run_index = -1;
+    if (!isodiff_left_busy) return;
+    isodiff_reset();
+    rst_n <= 1'b0;
+    wait_cycles(8);
+    rst_n <= 1'b1;
+    iso_scratch();
   endtask
 
   // ===========================================================================
   // Tests
   // ===========================================================================
 
+  // Every event against its own run without it, or one event alone
+  // (+isodiff_event=K, and always in the plant test) with the runs stopped
+  // after its window
   task automatic test_iso_diff(bit plant);
+    int     focus = -1;
+    longint stop;
+    int     events[$];
     if (plant) begin
       isodiff_plant_cycles = ISO_PLANT_CYCLES;
       isodiff_plant_event  = ISODIFF_PLANT_EVENT;
       void'($value$plusargs("isodiff_plant=%d", isodiff_plant_cycles));
       void'($value$plusargs("isodiff_plant_event=%d", isodiff_plant_event));
+      focus = isodiff_plant_event;
+    end else begin
+      void'($value$plusargs("isodiff_event=%d", focus));
     end
+    if (focus >= ISODIFF_EVENTS)
+      $fatal(1, "%s: event %0d of %0d", test_name, focus, ISODIFF_EVENTS);
     void'($value$plusargs("isodiff_trace=%s", isodiff_trace_prefix));
     void'($value$plusargs("isodiff_trace_from=%d", isodiff_trace_from));
     void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
     isodiff_make_jobs();
-    isodiff_run(ISODIFF_RUN_B);
-    isodiff_run(ISODIFF_RUN_A);
-    if (plant) isodiff_run(ISODIFF_RUN_PLANT);
-    isodiff_run_index = -1;
-    isodiff_check_prefix(ISODIFF_RUN_A);
-    if (plant) isodiff_check_prefix(ISODIFF_RUN_PLANT);
-    if (plant) begin
-      isodiff_judge_plant();
-    end else begin
+
+    if (focus < 0) begin
+      isodiff_run(isodiff_without(ISODIFF_EV_BUILD), ISODIFF_EV_BUILD, 1'b1, -1, -1);
+      isodiff_run(ISODIFF_RUN_A, -1, 1'b0, -1, -1);
       iso_hold_judge("run A of the differential test");
-      isodiff_judge();
+      for (int e = 0; e < ISODIFF_EVENTS; e++) begin
+        events.push_back(e);
+        if (e == ISODIFF_EV_BUILD) continue;
+        isodiff_run(isodiff_without(e), e, 1'b0, -1, isodiff_end(ISODIFF_RUN_A, e) + ISODIFF_TAIL + 1);
+      end
+    end else begin
+      if (focus >= ISODIFF_COMMITS)
+        isodiff_run(isodiff_without(ISODIFF_EV_BUILD), ISODIFF_EV_BUILD, 1'b1, -1, -1);
+      isodiff_run(ISODIFF_RUN_A, -1, 1'b0, focus, -1);
+      stop = isodiff_end(ISODIFF_RUN_A, focus);
+      if (plant) begin
+        isodiff_run(ISODIFF_RUN_PLANT, -1, 1'b0, focus, -1);
+        if (isodiff_end(ISODIFF_RUN_PLANT, focus) > stop) stop = isodiff_end(ISODIFF_RUN_PLANT, focus);
+      end
+      if (stop < 0)
+        $fatal(1, "%s: the job of %s wrote no completion", test_name, isodiff_event_name(focus));
+      if (focus != ISODIFF_EV_BUILD)
+        isodiff_run(isodiff_without(focus), focus, 1'b0, -1, stop + ISODIFF_TAIL + 1);
+      events.push_back(focus);
     end
+    isodiff_close();
+    if (plant) isodiff_judge_plant();
+    else isodiff_judge(events);
     sort_finish_any();
   endtask
 

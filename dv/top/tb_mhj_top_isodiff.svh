@@ -436,6 +436,10 @@
       exp_q[c].delete();
       sort_q[c].delete();
     end
+
+    // The engine of a run that stopped is held in reset from here, so no
+    // handshake of it reaches the next run's log.
+    if (isodiff_left_busy) rst_n <= 1'b0;
     isodiff_left_busy = 1'b0;
     @(posedge clk);
   endtask
@@ -520,12 +524,12 @@
       int event_index;
       int job;
       event_index = ISODIFF_EV_BUILD + k;
-      if (!calibrate && !isodiff_calibrated)
-        $fatal(1, "%s: %s reached with no abort cycles set", test_name,
-               isodiff_event_name(event_index));
       doorbell = k == 0 ? longint'(ISODIFF_ABORT_AT) : isodiff_second_at;
       isodiff_until(doorbell, "abort job", go);
       if (!go) break;
+      if (!calibrate && !isodiff_calibrated)
+        $fatal(1, "%s: %s reached with no abort cycles set", test_name,
+               isodiff_event_name(event_index));
       column = iso_add_column($sformatf("ctx 0 abort job %0d %s", k, k == 0 ? "build" : "probe"),
                               isodiff_abort_job[k], k == 1, 1'b0);
       job = isodiff_jobs0++;
@@ -566,8 +570,12 @@
     isodiff_full[run] = !busy;
     isodiff_left_busy = busy;
     isodiff_collect(run);
-    $display("[%0d] %s: run %s %s at cycle %0d of the run (random fold %08h)", cycle, test_name,
-             isodiff_run_name(run), busy ? "stops" : "ends", isodiff_now(), isodiff_rng_fold);
+    if (busy)
+      $display("[%0d] %s: run %s stops at cycle %0d of the run (random fold %08h)", cycle,
+               test_name, isodiff_run_name(run), isodiff_now(), isodiff_rng_fold);
+    else
+      $display("[%0d] %s: run %s ends at cycle %0d of the run (random fold %08h)", cycle,
+               test_name, isodiff_run_name(run), isodiff_now(), isodiff_rng_fold);
     for (int j = 0; j < isodiff_stream_count; j++)
       $display("%s: run %s: %s: %0d beats, last at %0d", test_name, isodiff_run_name(run),
                isodiff_stream_label[j], isodiff_beats[run][j].size(),
@@ -667,11 +675,12 @@
   function automatic void isodiff_show(int with_run, int without_run, int event_index,
                                        isodiff_charge_t charge);
     string line;
+    string bound = "";
+    if (charge.at_least) bound = "at least ";
     line = $sformatf("%s: %s at cycle %0d of run %s, window to %0d (completion at %0d): charge %s%0d",
                      test_name, isodiff_event_name(event_index),
                      isodiff_event_at[with_run][event_index], isodiff_run_name(with_run),
-                     charge.window_end, charge.job_end, charge.at_least ? "at least " : "",
-                     charge.charge);
+                     charge.window_end, charge.job_end, bound, charge.charge);
     if (charge.stream >= 0)
       line = {line, $sformatf(" on %s beat %0d (cycle %0d, %0d without the event)",
                               isodiff_stream_label[charge.stream], charge.beat, charge.with_at,

@@ -460,16 +460,17 @@ The measure has the following limits.
   their spill, read-back and merge reads count only through the output
   writes and column reads they delay.
 
-The aborts fall at fixed cycles after their doorbells, which a first run
-sets. That run leaves out the abort in build and serves as its run without
-the event. Each abort falls where half of its key column's beats have been
-read in that run, and the second aborted job's doorbell is 500 cycles after
-the first job's completion, rounded up to a multiple of 100. The first run
-stops at the abort in probe. Run A then runs every job to its end. Each run
-without a later event stops at the end of that event's window. Every job
-that completes in any run is checked against the models, and run A ends with
-the pool free, no slot busy and no memory transaction outstanding. The hold
-checker's results of section 3.1 are printed for run A.
+Each abort falls where half of its job's key column has been read in the
+run without that abort. That run matches run A up to the abort, so the abort
+lands in the middle of its phase in run A as well. The run without the abort
+in build runs first and also sets the doorbell of the second aborted job, 500
+cycles after the first job's completion, rounded up to a multiple of 100.
+Each of these two runs stops when its unaborted job ends. Run A then runs
+every job to its end, and each run without a commit stops at the end of that
+commit's window. Every job that completes in any run is checked against the
+models, and run A ends with the pool free, no slot busy and no memory
+transaction outstanding. The hold checker's results of section 3.1 are
+printed for run A.
 
 Each event prints its window, its charge, the stream and beat of the charge
 with the cycles of that beat in both runs, the number of beats judged and

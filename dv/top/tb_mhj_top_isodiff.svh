@@ -100,10 +100,10 @@
   int             isodiff_stream_ctx       [ISODIFF_STREAMS];
   string          isodiff_stream_label     [ISODIFF_STREAMS];
 
-  // abort cycles, set by the first run
+  // abort cycles, each set by the run that leaves out that abort
   longint         isodiff_abort_after      [2];
   longint         isodiff_second_at = 0;
-  bit             isodiff_calibrated = 1'b0;
+  bit             isodiff_calibrated       [2] = '{1'b0, 1'b0};
 
   int             isodiff_plant_cycles = 0;
   int             isodiff_plant_event = 0;
@@ -119,7 +119,7 @@
   // Cycle of an event in every run that applies it, or -1 while not known
   function automatic longint isodiff_planned(int event_index);
     if (event_index < ISODIFF_COMMITS) return ISODIFF_COMMIT_AT + event_index * ISODIFF_COMMIT_GAP;
-    if (!isodiff_calibrated) return -1;
+    if (!isodiff_calibrated[event_index-ISODIFF_EV_BUILD]) return -1;
     if (event_index == ISODIFF_EV_BUILD) return ISODIFF_ABORT_AT + isodiff_abort_after[0];
     return isodiff_second_at + isodiff_abort_after[1];
   endfunction
@@ -444,11 +444,13 @@
     @(posedge clk);
   endtask
 
-  // The run applies every event but skip. The first run (calibrate) sets the
-  // abort cycles and stops at the abort in probe. A run with a stop event
-  // stops a margin after that event's window, and one with a stop cycle at
-  // that cycle.
-  task automatic isodiff_run(int run, int skip, bit calibrate, int stop_event,
+  // The run applies every event but skip. A run that leaves out abort k
+  // (calibrate = k) sets that abort's cycle where half of the job's key
+  // column has been read, and stops when the job ends. The run without the
+  // abort in build also sets the second job's doorbell. A run with a stop
+  // event stops a margin after that event's window, and one with a stop
+  // cycle at that cycle.
+  task automatic isodiff_run(int run, int skip, int calibrate, int stop_event,
                              longint stop_cycle);
     bit     go;
     longint doorbell;
@@ -471,7 +473,7 @@
       isodiff_event_at[run][e]  = -1;
       isodiff_event_job[run][e] = -1;
     end
-    if (calibrate) isodiff_log_until = longint'(1) <<< 62;
+    if (calibrate >= 0) isodiff_log_until = longint'(1) <<< 62;
     else if (run == ISODIFF_RUN_A && stop_event < 0)
       isodiff_log_until = isodiff_planned(ISODIFF_EV_PROBE);
     else if (run == ISODIFF_RUN_A || run == ISODIFF_RUN_PLANT)
@@ -525,31 +527,31 @@
       int job;
       event_index = ISODIFF_EV_BUILD + k;
       doorbell = k == 0 ? longint'(ISODIFF_ABORT_AT) : isodiff_second_at;
+      if (k == 1 && isodiff_second_at == 0)
+        $fatal(1, "%s: no doorbell cycle set for the job aborted in probe", test_name);
       isodiff_until(doorbell, "abort job", go);
       if (!go) break;
-      if (!calibrate && !isodiff_calibrated)
-        $fatal(1, "%s: %s reached with no abort cycles set", test_name,
-               isodiff_event_name(event_index));
       column = iso_add_column($sformatf("ctx 0 abort job %0d %s", k, k == 0 ? "build" : "probe"),
                               isodiff_abort_job[k], k == 1, 1'b0);
       job = isodiff_jobs0++;
       submit(0, isodiff_abort_job[k]);
-      if (calibrate) begin
-        while (iso_seen(column) < (iso_total(column) + 1) / 2 && !isodiff_stopped())
-          @(posedge clk);
-        isodiff_abort_after[k] = isodiff_now() - doorbell;
-        if (k == 0) isodiff_log_until = ISODIFF_ABORT_AT + isodiff_abort_after[0];
-        if (k == 1) begin
-          isodiff_calibrated = 1'b1;
-          go = 1'b0;
-          break;
+      if (event_index == skip) begin
+        if (calibrate == k) begin
+          while (iso_seen(column) < (iso_total(column) + 1) / 2 && !isodiff_stopped())
+            @(posedge clk);
+          isodiff_abort_after[k] = isodiff_now() - doorbell;
+          isodiff_calibrated[k] = 1'b1;
+          isodiff_log_until = isodiff_now();
         end
-      end
-      if (calibrate || event_index == skip) begin
         isodiff_drain_ctx0(go);
-        if (calibrate && go)
-          isodiff_second_at = (isodiff_now() + ISODIFF_ABORT_GAP + 99) / 100 * 100;
+        if (calibrate == k && go) begin
+          if (k == 0) isodiff_second_at = (isodiff_now() + ISODIFF_ABORT_GAP + 99) / 100 * 100;
+          go = 1'b0;
+        end
       end else begin
+        if (!isodiff_calibrated[k])
+          $fatal(1, "%s: %s reached with no abort cycle set", test_name,
+                 isodiff_event_name(event_index));
         isodiff_until(doorbell + isodiff_abort_after[k], "abort", go);
         if (go) isodiff_abort(event_index, job, column, go);
       end
@@ -563,7 +565,7 @@
       if (!busy) break;
       wait_cycles(50);
     end
-    if (busy && stop_cycle < 0 && stop_event < 0 && !calibrate)
+    if (busy && stop_cycle < 0 && stop_event < 0 && calibrate < 0)
       $fatal(1, "%s: run %s still busy at cycle %0d", test_name, isodiff_run_name(run),
              isodiff_now());
     isodiff_stop_at[run] = isodiff_now();
@@ -792,28 +794,32 @@
     void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
     isodiff_make_jobs();
 
+    // the runs without each abort come first, because they set its cycle
+    if (focus < 0 || focus >= ISODIFF_EV_BUILD)
+      isodiff_run(isodiff_without(ISODIFF_EV_BUILD), ISODIFF_EV_BUILD, 0, -1, -1);
+    if (focus < 0 || focus == ISODIFF_EV_PROBE)
+      isodiff_run(isodiff_without(ISODIFF_EV_PROBE), ISODIFF_EV_PROBE, 1, -1, -1);
     if (focus < 0) begin
-      isodiff_run(isodiff_without(ISODIFF_EV_BUILD), ISODIFF_EV_BUILD, 1'b1, -1, -1);
-      isodiff_run(ISODIFF_RUN_A, -1, 1'b0, -1, -1);
+      isodiff_run(ISODIFF_RUN_A, -1, -1, -1, -1);
       iso_hold_judge("run A of the differential test");
       for (int e = 0; e < ISODIFF_EVENTS; e++) begin
         events.push_back(e);
-        if (e == ISODIFF_EV_BUILD) continue;
-        isodiff_run(isodiff_without(e), e, 1'b0, -1, isodiff_end(ISODIFF_RUN_A, e) + ISODIFF_TAIL + 1);
+        if (e < ISODIFF_COMMITS)
+          isodiff_run(isodiff_without(e), e, -1, -1,
+                      isodiff_end(ISODIFF_RUN_A, e) + ISODIFF_TAIL + 1);
       end
     end else begin
-      if (focus >= ISODIFF_COMMITS)
-        isodiff_run(isodiff_without(ISODIFF_EV_BUILD), ISODIFF_EV_BUILD, 1'b1, -1, -1);
-      isodiff_run(ISODIFF_RUN_A, -1, 1'b0, focus, -1);
+      isodiff_run(ISODIFF_RUN_A, -1, -1, focus, -1);
       stop = isodiff_end(ISODIFF_RUN_A, focus);
       if (plant) begin
-        isodiff_run(ISODIFF_RUN_PLANT, -1, 1'b0, focus, -1);
-        if (isodiff_end(ISODIFF_RUN_PLANT, focus) > stop) stop = isodiff_end(ISODIFF_RUN_PLANT, focus);
+        isodiff_run(ISODIFF_RUN_PLANT, -1, -1, focus, -1);
+        if (isodiff_end(ISODIFF_RUN_PLANT, focus) > stop)
+          stop = isodiff_end(ISODIFF_RUN_PLANT, focus);
       end
       if (stop < 0)
         $fatal(1, "%s: the job of %s wrote no completion", test_name, isodiff_event_name(focus));
-      if (focus != ISODIFF_EV_BUILD)
-        isodiff_run(isodiff_without(focus), focus, 1'b0, -1, stop + ISODIFF_TAIL + 1);
+      if (focus < ISODIFF_COMMITS)
+        isodiff_run(isodiff_without(focus), focus, -1, -1, stop + ISODIFF_TAIL + 1);
       events.push_back(focus);
     end
     isodiff_close();

@@ -81,13 +81,28 @@ following table.
        count. Whether the earlier counts of 33 were real holds was not found
    * - Stall of at most 32 cycles, differential measure
      - ``top/iso_diff``
-     - 236 cycles (abort in probe) on this revision
+     - 46 cycles (commit 3) on this revision. Commit 4 is charged 37,
+       commit 0 26, commit 2 16, commits 1 and 5 2, both aborts 0
      - ``make test``
-     - The measure compares two runs whose sharing of the engine diverges
-       after the first events (test plan, section 3.3), so the charge is
-       not shown to be a stall. The hold checker counted at most one cycle
-       in the same run. The small build's ``iso_diff`` passes, with 28
-       cycles at the abort in probe
+     - Each event is charged against a run without it alone (test plan,
+       section 3.3). The hold checker counted at most one cycle in run A.
+       In the trace of commit 3, the partitioned join of context 3 asked for
+       its probe column block at 0x40_0310_CE00 46 cycles later than in the
+       run without the commit (cycle 11,507 against 11,461), and the memory
+       port took the request in its first cycle in both runs. The block
+       waited for room in the stream's column pool, which frees as the pick
+       takes the stream's rows, and the pick takes them only while the
+       partitioner holds a credit. The partitioner's credit was open on 45
+       of the 100 cycles from 11,400 against 55. Its spill bursts share a
+       write channel that has data waiting on about three cycles in four.
+       The commit's completion write (AW at cycle 11,231, one beat) and its
+       reads from cycle 10,509 on changed the order of the scratch write
+       bursts, so scratch bursts went out up to 20 cycles later (AW of
+       0x60_0008_F200 at 11,476 against 11,456). No stage held a beat of
+       context 3 for the commit beyond that one write. The charge is
+       therefore changed sharing of the write channel and of the column
+       reader's fetch order, carried through the partitioner's credits.
+       The small build's ``iso_diff`` passes, with 2 cycles at most
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -144,9 +159,9 @@ the figures of their last run.
        dead slot no longer reads or waits at the issue stage (unit test
        ``kill_stall``), and the test has not been run at the top level since
    * - ``top/iso_diff``
-     - The differential measure charged the abort in probe with 236 cycles
-       against run B, while the hold checker counted at most 1 in run A
-       (section 2)
+     - The differential measure charged commit 3 with 46 cycles against the
+       run without it, and commit 4 with 37, while the hold checker counted
+       at most 1 in run A (section 2)
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
      - Gaps of 525 and 515 cycles against the test bound of 500 (test plan,
        section 6). No client issues a request in the gap, which is the
@@ -157,9 +172,6 @@ the figures of their last run.
        chain engine for about 140,000 cycles, and no cycle has every heavy
        client active. No client waited past 8 cycles below its floor or held
        more than its cap
-   * - ``top/iso_diff_plant``
-     - The planted 64-cycle hold moves the abort in probe out of its phase,
-       so the test stops at its phase check
    * - ``top/iso_sweep``, ``top/walk_isolation``, ``top/kill_full_rate``
      - Added with this revision and run only by ``make regress``, so no run
        has finished on it. They stay listed until a run shows them passing

@@ -129,7 +129,7 @@ unless the figure says otherwise.
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.78 (met), with 0.93 read and 0.94 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | not measured on this revision | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 3 large and 2 small, both in `iso_commit` (`abort_reclaim` 2 and 1, run A of `iso_diff` 1 and 1). `multi_ctx` passes on both builds with `a_iso_hold` on and prints no count. The `make regress` tests are not measured on this revision | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`, `multi_ctx`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
-| Largest rise of another context's beat delay charged to one event against a rerun without the events, both builds | at most 32 cycles | 236 large (abort in probe, missed, with the hold checker at 1 in the same run), 28 small (abort in probe, met) | `make test` (top `iso_diff`) |
+| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 46 large (commit 3, missed, with the hold checker at 1 in the same run), 2 small (met) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 66 large and 60 small, both at the abort in build (24 to 28 at the aborts in probe, chain walk, run generation and merge pass). The `make regress` tests are not measured on this revision | `make test` (top `abort_reclaim`), `make regress` (top `abort_spill`, `iso_abort`, `iso_part`) |
 | Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
 | Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |

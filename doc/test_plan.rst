@@ -472,7 +472,7 @@ models, and run A ends with the pool free, no slot busy and no memory
 transaction outstanding. The hold checker's results of section 3.1 are
 printed for run A.
 
-The large build makes nine runs of about 300,000 cycles in all, which took
+The large build makes nine runs of about 190,000 cycles in all, which took
 50 s of wall time without coverage (``make test`` line of ``iso_diff``) and
 12 s on the small build. The time with coverage built in has not been
 measured.

@@ -395,6 +395,14 @@ withdrawn unless its write has already been requested from the memory port.
 Filled entries are therefore held until the host enables the context again
 and are then written in ring order to the ring as configured at that time.
 
+A write of RING_LOG2 sets up both rings again. The completion writer marks a
+write already requested as stale, so its response only frees the entry. The
+descriptor fetch marks a fetch that has passed its check in the same way. It
+still issues a read that is waiting for the memory port, without advancing
+SQ_HEAD, and when the data returns it gives an error descriptor with no
+fault, so the job gives its entry back and never runs. A descriptor taken
+from the old ring would be whatever the host has left at that address.
+
 The host writes a window in four registers that are staged in the host
 interface. A write of the last one moves all four to the live window in one
 cycle, so a grant never copies a window that is half written. Window and

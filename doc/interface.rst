@@ -569,7 +569,8 @@ SQ_BASE + 64 × (n mod 2^RING_LOG2). The host writes descriptors and then
 writes SQ_TAIL with the new free-running count. Jobs pending are
 (SQ_TAIL − SQ_HEAD) mod 2^16. A write of SQ_TAIL that leaves more than
 2^RING_LOG2 jobs pending is a ring fault, and SQ_TAIL keeps the written
-value. SQ_HEAD advances by one when a descriptor read is issued.
+value. SQ_HEAD advances by one when a descriptor read is issued, except for a
+read of a ring that has since been set up again (section 5.4).
 
 5.2 Completion ring
 -------------------
@@ -661,6 +662,31 @@ rewritten carries the address of the old ring. Its response frees the entry
 and is otherwise ignored: CQ_TAIL of the new ring does not advance, and
 neither an error response nor an OKAY raises a fault or an interrupt. The new
 ring therefore never counts an entry that was written elsewhere.
+
+A write of RING_LOG2 also sets up the submission ring again, and a descriptor
+fetch that has passed its check of FAULT and of an empty ring belongs to the
+old ring. The outcome for each state of such a fetch when RING_LOG2 is
+rewritten is listed below. A fetch that has not reached its check reads the
+ring as it is configured at the check, like a fetch granted after the write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Fetch when RING_LOG2 is rewritten
+     - Outcome
+   * - Checked, read not yet accepted by the memory port
+     - The read is issued at the old address, because a request is never
+       withdrawn, and SQ_HEAD of the new ring does not advance
+   * - Read issued, data not yet returned
+     - Nothing changes until the data returns
+   * - Either of the above, when the data returns
+     - The descriptor is discarded and the job starts nothing. The fetch
+       ends as failed, its entry is freed and no completion is written. An
+       error response raises no fault
+
+The new ring therefore starts at SQ_HEAD 0 with its first descriptor, and no
+job runs from a descriptor that the host may already have overwritten.
 
 6 Memory layouts
 ================
@@ -1500,7 +1526,8 @@ context with ST_ABORTED, in ring order:
   released and ends at once with rows 0. If its descriptor read has not yet
   returned, the completion waits for it and carries its cookie. A descriptor
   read that fails raises a ring fault instead, and that job has no
-  completion.
+  completion. A read that meets a write of RING_LOG2 also leaves the job
+  without a completion, but raises no fault (section 5.4).
 
 Descriptors still in the ring (between SQ_HEAD and SQ_TAIL) are not touched.
 They run when the context is enabled again, unless software writes

@@ -234,6 +234,7 @@ module mhj_host_if
       .o_desc_index  (o_desc_index),
       .o_desc_err    (o_desc_err),
       .i_fault       (fault),
+      .i_ring_reset  (ring_reset),
       .i_ring_log2   (ring_log2),
       .i_sq_base     (sq_base),
       .i_sq_head     (sq_head),

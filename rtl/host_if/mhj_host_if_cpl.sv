@@ -455,6 +455,25 @@ module mhj_host_if_cpl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         build && int'(sel_idx_r) == c |-> filled_r != '0 && filled_r <= granted_r && !i_fault[c]);
 
+    // A response counts in CQ_TAIL only if its write was built on the ring as
+    // it stands. The generations are counted here apart from stale_r.
+    logic [15:0] ring_gen_r;
+    logic [15:0] write_gen_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) ring_gen_r <= '0;
+      else if (i_ring_reset[c]) ring_gen_r <= ring_gen_r + 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (build && int'(sel_idx_r) == c) write_gen_r <= ring_gen_r;
+    end
+
+    a_count_current_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_cq_advance[c] || o_ring_fault[c]) && i_wr_resp_valid |->
+        write_gen_r == ring_gen_r && !i_ring_reset[c]);
+
     a_withdraw_faulted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         withdraw && int'(sel_idx_r) == c |-> inflight_r[c] && head_filled[c] && !pop[c]);

@@ -29,6 +29,7 @@ module mhj_host_if_fetch
 
     // ring state
     input logic      [     CTXS-1:0] i_fault,
+    input logic      [     CTXS-1:0] i_ring_reset,
     input logic      [   LOG2_W-1:0] i_ring_log2[CTXS],
     input logic      [SQ_BASE_W-1:0] i_sq_base  [CTXS],
     input ring_idx_t                 i_sq_head  [CTXS],
@@ -77,6 +78,8 @@ module mhj_host_if_fetch
   logic                      desc_valid_nxt;
   logic                      desc_err_nxt;
   logic         [DESC_W-1:0] data_r;
+  logic                      stale_r;
+  logic                      stale;
   logic         [CIDX_W-1:0] idx;
   logic                      ring_empty;
   ring_idx_t                 slot;
@@ -101,6 +104,21 @@ module mhj_host_if_fetch
   // Sequence
   // ===========================================================================
 
+  // A fetch whose ring is set up again after its check belongs to the old
+  // ring. Its read is still issued, since a request is never withdrawn, but it
+  // moves no SQ_HEAD, raises no fault and ends as an error descriptor.
+  assign stale = stale_r || i_ring_reset[idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= 1'b0;
+    end else if (state_r == FETCH_IDLE) begin
+      stale_r <= 1'b0;
+    end else if (i_ring_reset[idx]) begin
+      stale_r <= 1'b1;
+    end
+  end
+
   // A request for an empty or faulted ring returns an error descriptor without
   // a read and without a new fault, so a late grant never stops the context.
   always_comb begin
@@ -112,7 +130,7 @@ module mhj_host_if_fetch
     case (state_r)
       FETCH_IDLE: if (i_fetch_valid) state_nxt = FETCH_CHECK;
       FETCH_CHECK: begin
-        if (i_fault[idx] || ring_empty) begin
+        if (i_fault[idx] || ring_empty || stale) begin
           desc_valid_nxt = 1'b1;
           desc_err_nxt   = 1'b1;
           state_nxt      = FETCH_IDLE;
@@ -122,15 +140,15 @@ module mhj_host_if_fetch
       end
       FETCH_ISSUE: begin
         if (i_rd_req_ready) begin
-          o_sq_advance[idx] = 1'b1;
+          o_sq_advance[idx] = !stale;
           state_nxt         = FETCH_WAIT;
         end
       end
       FETCH_WAIT: begin
         if (i_rd_valid && i_rd_last) begin
           desc_valid_nxt    = 1'b1;
-          desc_err_nxt      = err_r || i_rd_err;
-          o_ring_fault[idx] = err_r || i_rd_err;
+          desc_err_nxt      = err_r || i_rd_err || stale;
+          o_ring_fault[idx] = (err_r || i_rd_err) && !stale;
           state_nxt         = FETCH_IDLE;
         end
       end
@@ -218,6 +236,15 @@ module mhj_host_if_fetch
   a_ctx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fetch_valid && o_fetch_ready |-> int'(i_fetch_ctx) < CTXS);
+
+  // A descriptor that starts a job is the one just before SQ_HEAD of the
+  // ring as it stands, so no job runs from a ring that was set up again.
+  a_desc_current_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_valid && !o_desc_err |-> i_sq_head[idx] == o_desc_index + 1'b1);
+
+  a_stale_no_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale |-> o_sq_advance == '0);
 `endif
 
 endmodule

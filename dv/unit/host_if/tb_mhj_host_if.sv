@@ -556,6 +556,8 @@ module tb_mhj_host_if;
   bit           wr_req_hold = 0;
   bit           wr_resp_hold = 0;
   bit           wr_stale          [MAX_CTXS];
+  bit           rd_stale          [MAX_CTXS];
+  logic [63:0]  rd_stale_addr;
   job_tag_t     fetch_expect_tag;
 
   mem_req_t     wr_reqs           [       $];
@@ -575,6 +577,18 @@ module tb_mhj_host_if;
     logic         [63:0] addr;
     c = int'(req.ctx);
     if (c >= CTXS) $fatal(1, "read for context %0d", c);
+
+    // a read checked before its ring was set up again goes to the old ring
+    if (rd_stale[c]) begin
+      if (req.addr !== rd_stale_addr)
+        $fatal(1, "stale descriptor read at %h, expected %h", req.addr, rd_stale_addr);
+      expect_entry.index = '0;
+      expect_entry.data  = '0;
+      expect_entry.ctx   = c;
+      desc_expect.push_back(expect_entry);
+      rd_stale[c] = 0;
+      return;
+    end
     if (model.fault[c]) $fatal(1, "descriptor read for faulted context %0d", c);
     if (model.sq_head[c] == model.sq_tail[c]) $fatal(1, "descriptor read of empty ring %0d", c);
     addr = model.sq_base[c] + 64'(64 * (int'(model.sq_head[c]) & ((1 << model.ring_log2[c]) - 1)));
@@ -909,6 +923,7 @@ module tb_mhj_host_if;
       reserved[c]      = 0;
       wr_inflight[c]   = 0;
       wr_stale[c]      = 0;
+      rd_stale[c]      = 0;
       abort_seen[c]    = 0;
       pool_resets_seen = 0;
       wr_err_inject[c] = 0;
@@ -1791,6 +1806,99 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // A descriptor fetch that has passed its check when the host sets the ring
+  // up again belongs to the old ring. The read still goes out, SQ_HEAD of the
+  // new ring stays 0, no fault is raised, and the fetch ends as failed and
+  // gives its entry back. Round 0 holds the read at the memory port, round 1
+  // holds its data, and round 2 also answers it with an error.
+  task automatic test_fetch_rewrite();
+    int c;
+    c          = (CTXS > 2) ? 2 : 1;
+    bready_pct = 100;
+    for (int round = 0; round < 3; round++) begin
+      desc_rec_t    rec;
+      desc_expect_t expect_entry;
+      job_tag_t     tag;
+      bit           lost;
+      int           reads;
+      setup_ring(c, 2, 1);
+      reg_write(ctx_addr(c, CREG_IRQ_ENABLE), 32'h7);
+      produce(c, 2);
+      fetch_check(c, 1, 0);
+      rd_stale_addr = model.sq_base[c] + 64'(64 * (int'(model.sq_head[c]) & 3));
+      if (round == 0) begin
+        rd_ready_pct = 0;
+      end else begin
+        lat_min = 300;
+        lat_max = 400;
+      end
+      if (round == 2) rd_err_inject = 1;
+      grant(c);
+      tag   = job_tag_t'($urandom);
+      reads = rd_log.size();
+      fork
+        fetch(c, tag, rec, lost);
+        begin
+          if (round == 0) begin
+            while (!rd_req_valid) @(posedge clk);
+            rd_stale[c] = 1;
+          end else begin
+            while (rd_log.size() == reads) @(posedge clk);
+          end
+          reg_write(ctx_addr(c, CREG_CTRL), 32'h0);
+          write_u64(ctx_addr(c, CREG_SQ_BASE_LO), sq_region(c) + 64'h4000 * 64'(round + 1));
+          reg_write(ctx_addr(c, CREG_RING_LOG2), 32'd3);
+          reg_check(ctx_addr(c, CREG_SQ_HEAD));
+          rd_ready_pct = 70;
+        end
+      join
+      if (lost) $fatal(1, "context %0d: fetch lost", c);
+      lat_min = 2;
+      lat_max = 30;
+      if (rd_log.size() != reads + 1 || desc_expect.size() != 1)
+        $fatal(1, "context %0d: old ring read %0d times", c, rd_log.size() - reads);
+      expect_entry = desc_expect.pop_front();
+      if (int'(rec.ctx) != c || rec.tag !== tag)
+        $fatal(1, "descriptor of %0d/%h for %0d/%h", rec.ctx, rec.tag, c, tag);
+      if (!rec.err) $fatal(1, "context %0d: descriptor of the old ring started a job", c);
+      reserved[c]--;
+      settle();
+      reg_check(ctx_addr(c, CREG_SQ_HEAD));
+      reg_check(ctx_addr(c, CREG_STATUS));
+      reg_check(ctx_addr(c, CREG_IRQ_STATUS));
+      check_outputs();
+      if (irq[c]) $fatal(1, "context %0d: interrupt from a read of the old ring", c);
+
+      // the new ring starts with its own first descriptor
+      produce(c, 1);
+      reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+      fetch_check(c, 1, 0);
+      reg_check(ctx_addr(c, CREG_SQ_HEAD));
+    end
+
+    // a job granted before the rewrite and checked after it reads the new ring
+    setup_ring(c, 2, 1);
+    produce(c, 1);
+    grant(c);
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h0);
+    write_u64(ctx_addr(c, CREG_SQ_BASE_LO), sq_region(c) + 64'h8000);
+    reg_write(ctx_addr(c, CREG_RING_LOG2), 32'd1);
+    produce(c, 1);
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    fetch_check(c, 1, 0);
+    reg_check(ctx_addr(c, CREG_SQ_HEAD));
+    begin
+      cpl_t cpl;
+      cpl       = random_cpl(c, 0);
+      cpl.index = '0;
+      push_cpl(cpl, 1);
+    end
+    wait_cpl_drained(c);
+    settle();
+    check_outputs();
+    check_all_regs();
+  endtask
+
   task automatic test_irq();
     int c;
     c = CTXS - 1;
@@ -2101,6 +2209,7 @@ module tb_mhj_host_if;
       cpl_faults[c]    = 0;
       cpl_stale[c]     = 0;
       wr_stale[c]      = 0;
+      rd_stale[c]      = 0;
       reserved[c]      = 0;
       cpl_index[c]     = 0;
     end
@@ -2127,6 +2236,7 @@ module tb_mhj_host_if;
       "fault_cpl":     test_fault_cpl();
       "fault_held":    test_fault_held();
       "ring_rewrite":  test_ring_rewrite();
+      "fetch_rewrite": test_fetch_rewrite();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();
       "reset_mid":     test_reset_mid();

@@ -1364,6 +1364,37 @@ module mhj_top
         jobs_held <= int'(u_host_if.u_cpl.g_entry_assert[ctx].unfilled_count));
   end
 
+  // Every completion answers the oldest descriptor of its context that has
+  // none yet. A context has at most two such descriptors, one a granted job.
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_cpl_assert
+    logic      [1:0] open_count_r;
+    ring_idx_t       open_index_r[2];
+    logic            desc_take;
+    logic            cpl_take;
+    logic      [1:0] place;
+
+    assign place     = open_count_r - 2'(cpl_take);
+    assign desc_take = desc_valid && !desc_err && int'(desc_ctx) == ctx;
+    assign cpl_take  = cpl_valid && cpl_ready && int'(cpl.ctx) == ctx;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_count_r <= '0;
+      end else begin
+        open_count_r <= open_count_r + 2'(desc_take) - 2'(cpl_take);
+        if (cpl_take) open_index_r[0] <= open_index_r[1];
+        if (desc_take) open_index_r[place[0]] <= desc_index;
+      end
+    end
+
+    a_cpl_has_desc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cpl_take |-> open_count_r != '0 && cpl.index == open_index_r[0]);
+
+    a_open_desc_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count_r <= 2'd2);
+  end
+
   // ===========================================================================
   // Isolation hold checker
   // ===========================================================================

@@ -310,6 +310,7 @@ module tb_mhj_top;
   bit [15:0]  cq_seen[CTXS];
   bit [15:0]  head_written[CTXS];
   int         ring_resets[CTXS];
+  bit         ring_resetting[CTXS];
   bit         hold_head[CTXS];
   bit         irq_mode[CTXS];
   bit         collector_on[CTXS];
@@ -386,6 +387,7 @@ module tb_mhj_top;
     sq_base[c] = region_of(c);
     cq_base[c] = region_of(c) + CQ_OFFSET;
     if (jobs.heap[c] < region_of(c) + HEAP_OFFSET) jobs.heap[c] = region_of(c) + HEAP_OFFSET;
+    ring_resetting[c] = 1'b1;
     sw_tail[c] = 0;
     cq_seen[c] = 0;
     head_written[c] = 0;
@@ -403,6 +405,7 @@ module tb_mhj_top;
     reg_write(creg(c, CTX_CQ_BASE_HI), cq_base[c][63:32]);
     reg_write(creg(c, CTX_RING_LOG2), 32'(log2));
     ring_resets[c]++;
+    ring_resetting[c] = 1'b0;
     reg_write(creg(c, CTX_WEIGHT), 32'(weight));
     reg_write(creg(c, CTX_QUOTA), 32'hFFFF);
     reg_write(creg(c, CTX_IRQ_ENABLE), use_irq ? (IRQ_DONE | IRQ_ERROR | IRQ_FAULT) : 32'h0);
@@ -416,11 +419,23 @@ module tb_mhj_top;
     end
   endtask
 
-  // Rewrite the ring size after a fault or abort so both pointers restart at 0
-  task automatic ctx_restart(int c);
+  // Rewrite the ring size after a fault or abort so both pointers restart at 0.
+  // A size given moves both rings to the offsets given in the region.
+  task automatic ctx_restart(int c, int log2 = -1, u64_t sq_offset = 0,
+                             u64_t cq_offset = CQ_OFFSET);
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
     cpl_retire(c);
+    ring_resetting[c] = 1'b1;
+    if (log2 >= 0) begin
+      ring_log2[c] = log2;
+      sq_base[c]   = region_of(c) + sq_offset;
+      cq_base[c]   = region_of(c) + cq_offset;
+      reg_write(creg(c, CTX_SQ_BASE_LO), sq_base[c][31:0]);
+      reg_write(creg(c, CTX_SQ_BASE_HI), sq_base[c][63:32]);
+      reg_write(creg(c, CTX_CQ_BASE_LO), cq_base[c][31:0]);
+      reg_write(creg(c, CTX_CQ_BASE_HI), cq_base[c][63:32]);
+    end
     reg_write(creg(c, CTX_RING_LOG2), 32'(ring_log2[c]));
     ring_resets[c]++;
     sw_tail[c] = 0;
@@ -428,6 +443,7 @@ module tb_mhj_top;
     head_written[c] = 0;
     exp_q[c].delete();
     image.fill(cq_base[c], u64_t'(CPL_BYTES << ring_log2[c]), 8'h00);
+    ring_resetting[c] = 1'b0;
     reg_write(creg(c, CTX_CTRL), CTRL_ENABLE);
   endtask
 
@@ -491,15 +507,19 @@ module tb_mhj_top;
     jobs_done[c]++;
   endtask
 
-  // A read that meets a ring reset may return the count of the old ring,
-  // while the expected count is already 0, so it is read again.
+  // The RING_LOG2 write takes effect some cycles before its response, so a
+  // read can show either ring until the bookkeeping follows. A read that
+  // overlaps the write in any way is made again once the write is counted.
   task automatic read_cq_tail(int c, output bit [15:0] tail);
     bit [31:0] data;
     int        resets;
+    bit        overlap;
     do begin
+      while (ring_resetting[c]) @(posedge clk);
       resets = ring_resets[c];
       reg_read(creg(c, CTX_CQ_TAIL), data);
-    end while (resets != ring_resets[c]);
+      overlap = ring_resetting[c] || resets != ring_resets[c];
+    end while (overlap);
     tail = data[15:0];
   endtask
 
@@ -1308,6 +1328,49 @@ module tb_mhj_top;
     finish_test();
   endtask
 
+  // Rings set up again in mid-traffic on up to three contexts, each time with
+  // a new size and new bases, while another context streams. Each rewrite
+  // waits for STATUS.BUSY to clear, and the descriptors still in the old ring
+  // are dropped with it.
+  int rewrites_running = 0;
+
+  task automatic rewrite_loop(int c, int rounds);
+    rewrites_running++;
+    for (int round = 0; round < rounds; round++) begin
+      job_expect e;
+      for (int n = $urandom_range(5, 1); n > 0; n--) begin
+        gen_t g;
+        int   rows;
+        rows = $urandom_range(300, 20);
+        g = gen_default(sized_plan(8'($urandom_range(5)), rows), rows, $urandom_range(300, 20));
+        enqueue(c, jobs.make_join(c, g), 1'b1, 1'b1, e);
+      end
+      wait_cycles($urandom_range(4000, 100));
+      ctx_restart(c, $urandom_range(4, 1), 64 * u64_t'($urandom_range(64)),
+                  CQ_OFFSET + 32 * u64_t'($urandom_range(255)));
+    end
+    stream(c, 3);
+    rewrites_running--;
+  endtask
+
+  task automatic test_ring_rewrite();
+    int active;
+    active = (CTXS < 4) ? CTXS : 4;
+    for (int c = 0; c < active; c++) ctx_open(c, 3, $urandom_range(3, 1), c % 2 == 0);
+    fork
+      stream(active - 1, 20);
+    join_none
+    for (int c = 0; c < active - 1; c++) begin
+      automatic int ctx = c;
+      fork
+        rewrite_loop(ctx, 4);
+      join_none
+    end
+    wait (rewrites_running != 0);
+    while (rewrites_running != 0 || streams_running != 0) wait_cycles(50);
+    finish_test();
+  endtask
+
   // Abort with an active job and a shadow job, then run the job behind them
   task automatic test_abort();
     ctx_open(0, 4, 1, 1'b0);
@@ -1837,6 +1900,7 @@ module tb_mhj_top;
   `MHJ_TEST("plan_invalid", test_plan_invalid)
   `MHJ_TEST("slverr_col", test_slverr_col)
   `MHJ_TEST("ring_fault", test_ring_fault)
+  `MHJ_TEST("ring_rewrite", test_ring_rewrite)
   `MHJ_TEST("abort", test_abort)
   `MHJ_TEST("abort_dr1", test_abort_dr1)
   `MHJ_TEST("out_overflow", test_out_overflow)

@@ -222,8 +222,8 @@ were built. The findings are listed below.
 =====================================
 
 A fourth review worked cases through the decisions taken for closure. The
-findings are listed below. R4-9 was found later, when the ring fault case
-was worked through the host interface.
+findings are listed below. R4-9 and R4-10 were found later, when the ring
+fault case was worked through the host interface.
 
 .. list-table::
    :header-rows: 1
@@ -364,3 +364,18 @@ was worked through the host interface.
        response frees its entry and moves neither CQ_TAIL nor the interrupt
        (interface, section 5.4). ``a_stale_inflight`` checks it
      - Host interface ``ring_rewrite``; top ``ring_fault`` on both builds
+   * - R4-10
+     - A descriptor fetch of a context checks FAULT and SQ_HEAD, then waits
+       for the memory port while the host disables the context after a
+       fault and rewrites RING_LOG2. The read is issued at the old ring's
+       address and advances SQ_HEAD of the new ring to 1, so the new ring's
+       first descriptor is never run, and the old descriptor starts a job
+       whose completion lands in the new ring. A read already issued at the
+       rewrite also starts a job from memory the host may have reused
+     - High
+     - A fetch marks itself stale when its ring is rewritten after its
+       check. It still issues its read, without advancing SQ_HEAD, and ends
+       with an error descriptor and no fault, so the job frees its entry and
+       never runs (interface, section 5.4). ``a_desc_current_ring`` checks
+       that every descriptor that starts a job lies just below SQ_HEAD
+     - Host interface ``fetch_rewrite``

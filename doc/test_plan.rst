@@ -67,6 +67,14 @@ named in each unit's ``tests.txt``.
    * - ``slverr_col``, ``ring_fault``
      - SLVERR on column reads and output writes, window faults and SLVERR on ring
        and completion traffic
+   * - ``ring_rewrite``
+     - Rings of three contexts set up again four times each in mid-traffic,
+       with a new size and new bases each time, while a fourth context
+       streams joins. Each rewrite disables the context and waits for
+       STATUS.BUSY to clear, and the descriptors left in the old ring are
+       dropped. The collector of context 1 polls CQ_TAIL and those of
+       contexts 0 and 2 follow the interrupt, and a read of CQ_TAIL that
+       overlaps a rewrite is made again
    * - ``abort``, ``abort_dr1``
      - Abort of a context with an active and a shadow job, and abort of a slot's
        active job while its shadow loads another context's job

@@ -1899,6 +1899,83 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // Both entries of a context are held across a fault and a ring rewrite:
+  // one by a completion whose write is in flight, one by a job whose
+  // descriptor read is in flight. Neither reaches the new ring, both entries
+  // are freed, and the new ring's first completion lands in its first entry.
+  task automatic test_rewrite_held();
+    int           c;
+    desc_rec_t    rec;
+    job_tag_t     tag;
+    bit           lost;
+    int           reads;
+    int           writes;
+    c          = 1;
+    bready_pct = 100;
+    setup_ring(c, 2, 1);
+    reg_write(ctx_addr(c, CREG_IRQ_ENABLE), 32'h7);
+    produce(c, 2);
+    fetch_check(c, 1, 0);
+
+    // completion write held at its response, then a fetch held at its data
+    wr_resp_hold = 1;
+    push_cpl(random_cpl(c, 0));
+    while (!wr_inflight[c]) @(posedge clk);
+    lat_min = 300;
+    lat_max = 400;
+    grant(c);
+    tag   = job_tag_t'($urandom);
+    reads = rd_log.size();
+    fork
+      fetch(c, tag, rec, lost);
+      begin
+        while (rd_log.size() == reads) @(posedge clk);
+        if (ctx_ready[c]) $fatal(1, "context %0d: ready with both entries held", c);
+
+        // doorbell overrun, then the host sets the ring up again
+        reg_write(ctx_addr(c, CREG_SQ_TAIL), 32'(model.sq_head[c] + 16'(model.ring_size(c)) + 16'd1));
+        if (!model.fault[c]) $fatal(1, "context %0d: doorbell overrun raised no fault", c);
+        reg_write(ctx_addr(c, CREG_CTRL), 32'h0);
+        write_u64(ctx_addr(c, CREG_CQ_BASE_LO), cq_region(c) + 64'h3000);
+        write_u64(ctx_addr(c, CREG_SQ_BASE_LO), sq_region(c) + 64'h3000);
+        reg_write(ctx_addr(c, CREG_RING_LOG2), 32'd3);
+        wr_stale[c] = 1;
+        reg_check(ctx_addr(c, CREG_STATUS));
+        wr_resp_hold = 0;
+      end
+    join
+    lat_min = 2;
+    lat_max = 30;
+    if (lost || !rec.err) $fatal(1, "context %0d: descriptor of the old ring started a job", c);
+    void'(desc_expect.pop_front());
+    reserved[c]--;
+    wait_cpl_drained(c);
+    settle(4);
+    if (cpl_stale[c] != 1 || cpl_written[c] != 0)
+      $fatal(1, "context %0d: %0d stale and %0d counted writes", c, cpl_stale[c], cpl_written[c]);
+    reg_check(ctx_addr(c, CREG_STATUS));
+    reg_check(ctx_addr(c, CREG_SQ_HEAD));
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    reg_check(ctx_addr(c, CREG_IRQ_STATUS));
+    check_outputs();
+
+    // enabling writes nothing, then the new ring runs from its first entries
+    writes = wr_log_count;
+    reg_write(ctx_addr(c, CREG_IRQ_STATUS), 32'h7);
+    reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+    settle(100);
+    if (wr_log_count != writes) $fatal(1, "context %0d: completion written with no job", c);
+    produce(c, 1);
+    fetch_check(c, 1, 0);
+    push_cpl(random_cpl(c, 0));
+    wait_cpl_drained(c);
+    settle(4);
+    reg_check(ctx_addr(c, CREG_CQ_TAIL));
+    reg_check(ctx_addr(c, CREG_SQ_HEAD));
+    check_outputs();
+    check_all_regs();
+  endtask
+
   task automatic test_irq();
     int c;
     c = CTXS - 1;
@@ -2237,6 +2314,7 @@ module tb_mhj_host_if;
       "fault_held":    test_fault_held();
       "ring_rewrite":  test_ring_rewrite();
       "fetch_rewrite": test_fetch_rewrite();
+      "rewrite_held":  test_rewrite_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();
       "reset_mid":     test_reset_mid();

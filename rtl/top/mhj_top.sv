@@ -1371,9 +1371,9 @@ module mhj_top
     ring_idx_t       open_index_r[2];
     logic            desc_take;
     logic            cpl_take;
-    logic      [1:0] place;
+    logic            place;
 
-    assign place     = open_count_r - 2'(cpl_take);
+    assign place     = open_count_r[0] ^ cpl_take;
     assign desc_take = desc_valid && !desc_err && int'(desc_ctx) == ctx;
     assign cpl_take  = cpl_valid && cpl_ready && int'(cpl.ctx) == ctx;
 
@@ -1383,7 +1383,7 @@ module mhj_top
       end else begin
         open_count_r <= open_count_r + 2'(desc_take) - 2'(cpl_take);
         if (cpl_take) open_index_r[0] <= open_index_r[1];
-        if (desc_take) open_index_r[place[0]] <= desc_index;
+        if (desc_take) open_index_r[place] <= desc_index;
       end
     end
 

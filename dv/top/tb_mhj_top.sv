@@ -423,9 +423,14 @@ module tb_mhj_top;
   // A size given moves both rings to the offsets given in the region.
   task automatic ctx_restart(int c, int log2 = -1, u64_t sq_offset = 0,
                              u64_t cq_offset = CQ_OFFSET);
+    bit [31:0] data;
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
     cpl_retire(c);
+
+    // the collector checks every completion of the old ring first
+    reg_read(creg(c, CTX_CQ_TAIL), data);
+    while (collector_on[c] && cq_seen[c] != data[15:0]) @(posedge clk);
     ring_resetting[c] = 1'b1;
     if (log2 >= 0) begin
       ring_log2[c] = log2;

@@ -387,19 +387,31 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Completion ring faults
      - With the sweep wait and walk limits, ``ring_fault`` on the large
        build once took a completion that no job wrote (cookie 0, status OK,
-       0 rows, index 0). The testbench's collector had read CQ_TAIL of the
-       old ring during its reset, and the completion writer kept a
-       selection whose context faulted before its write (design review,
-       R4-8). A completion write in flight when the ring is set up again
-       no longer counts in the new ring (interface specification, section
-       5.4, unit test ``ring_rewrite``). That case gives the same entry,
-       but the test waits for STATUS.BUSY to clear before it sets the ring
-       up again, so it is not shown to be the cause. The collector can
-       still take a CQ_TAIL read that shows the reset ring if the response
-       lands before it counts the reset, and a descriptor read in flight
-       when the submission ring is set up again has not been examined for
-       the same hole. ``ring_fault`` and ``ring_fault_cq`` pass on both
-       builds on this revision
+       0 rows, index 0). That failure has not been reproduced, so its cause
+       is not known for certain. Three holes that give the same entry are
+       closed. A completion write in flight when the ring is set up again
+       no longer counts in the new ring (design review, R4-9). A descriptor
+       read checked before a write of RING_LOG2 no longer advances SQ_HEAD
+       of the new ring or starts a job from the old ring (R4-10, unit tests
+       ``fetch_rewrite`` and ``rewrite_held``, both failing without the
+       change). The testbench's collector took a CQ_TAIL read that showed
+       the new ring while its own count still held the old one, because the
+       RING_LOG2 write takes effect before its response returns. The failed
+       job's expectation then met a zeroed ring entry, which fits the entry
+       seen. A read that overlaps the write is now made again, and a ring is
+       set up again only after the collector has checked every completion
+       counted in it. No other path was found by which a pending entry is
+       written without its job. Assertions now check that every completion
+       handed to the host interface answers the oldest descriptor of its
+       context that has none, that every descriptor that starts a job lies
+       just below SQ_HEAD, and that a response counts in CQ_TAIL only for a
+       write built on the ring as it stands. ``ring_rewrite`` sets rings up
+       again in mid-traffic, but only once STATUS.BUSY reads 0, so the
+       rewrite of a ring whose fetch or write is in flight is covered by
+       the unit tests alone. ``ring_fault``, ``ring_fault_cq``, ``cq_full``,
+       ``cq_pending``, ``cpl_pending``, ``reset_mid`` and ``ring_rewrite``
+       pass on both builds on this revision, and ``ring_fault`` and
+       ``ring_rewrite`` pass on six further seeds of the large build
    * - Walk isolation on the large build
      - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
        of another context went 659 cycles and the partitioned join 632

@@ -222,8 +222,9 @@ were built. The findings are listed below.
 =====================================
 
 A fourth review worked cases through the decisions taken for closure. The
-findings are listed below. R4-9 was found later, when the ring fault case
-was worked through the host interface.
+findings are listed below. R4-9 and R4-11 were found later, when the ring
+fault case was worked through the host interface, and R4-10 when a unit
+test of the memory port held reorder blocks behind long reads.
 
 .. list-table::
    :header-rows: 1
@@ -380,3 +381,18 @@ was worked through the host interface.
        the ready blocks and that the issue stage always finds them
      - Memory port ``floor_blocks`` and ``blocks`` (both builds); top
        ``id_floors`` on the small build
+   * - R4-11
+     - A descriptor fetch of a context checks FAULT and SQ_HEAD, then waits
+       for the memory port while the host disables the context after a
+       fault and rewrites RING_LOG2. The read is issued at the old ring's
+       address and advances SQ_HEAD of the new ring to 1, so the new ring's
+       first descriptor is never run, and the old descriptor starts a job
+       whose completion lands in the new ring. A read already issued at the
+       rewrite also starts a job from memory the host may have reused
+     - High
+     - A fetch marks itself stale when its ring is rewritten after its
+       check. It still issues its read, without advancing SQ_HEAD, and ends
+       with an error descriptor and no fault, so the job frees its entry and
+       never runs (interface, section 5.4). ``a_desc_current_ring`` checks
+       that every descriptor that starts a job lies just below SQ_HEAD
+     - Host interface ``fetch_rewrite``

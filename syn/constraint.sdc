@@ -2,20 +2,21 @@
 # constraint.sdc : 400 MHz engine clock, port delays (ps)
 # =============================================================================
 
-set clock_period  2500
+# The flow reads the period for ABC's delay target from a variable of this name
+set clk_period    2500
 set in_max        500
 set in_min        50
 set out_max       500
 set out_min       50
 
-create_clock -name core_clock -period $clock_period [get_ports i_clk]
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-# Port delays count from the clock at one of the design's own flip-flops,
-# because in the whole engine every port of a unit is driven and sampled by
-# flip-flops on the same tree. Before the tree is built this is the ideal
-# edge. After it, the reference follows the tree's latency at each corner,
-# which a fixed latency cannot do (about 140 ps slow and 70 ps fast).
+# Port delays count from the clock pin of one of the design's own flip-flops,
+# because in the whole engine every unit port is driven and sampled by
+# flip-flops on the same tree. From the ideal edge, the minimum delay would sit
+# a full tree latency (about 140 ps slow, 70 ps fast) ahead of the flip-flops
+# and hold repair would pad every input path.
 set clock_pins {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   lappend clock_pins [get_full_name $pin]

@@ -222,20 +222,20 @@ following table.
      - The outer log scan's reads of the chain log in 1 KiB bursts, at most
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete, and no unit has a run on this revision. A run of the
-       page allocator was stopped in detailed routing to free memory for
-       the continuous-integration run. At the small build's sizes the
-       scheduler (43,179 cells), memory port (104,046), partitioner
-       (62,466), hash table (137,375), column reader (83,133) and merge
-       tree (167,351) are past 40,000 cells and must be laid out by their
-       submodules, which ``pnr/run_pnr.sh`` cannot yet do (it has no
-       blocks). The column reader's buffer (44,499 cells of its own), the
-       merge tree's fetch (43,650) and the run generator (131,967) have no
-       submodule to lay out alone and need an RTL split first. These
-       counts are from ``syn/run_synth.sh`` with the small build's
-       parameters on a revision before this one's boundary changes.
-       The hash table's input queue (10,049 cells) is not in the layout
-       list
+     - Not complete. The runs made on this revision are given in the
+       document *Sign-off*, section 7, and the other rows of the run table
+       have no run on it. Six modules are past 40,000 cells at the small
+       build's sizes and need an RTL split before they can be laid out: the
+       run generator (131,967 cells), the partitioner's buffer (about
+       51,600), the column reader's buffer (44,499), the merge tree's fetch
+       (43,650), the hash table's chain engine (about 40,000) and the memory
+       port's reorder buffer (about 35,000 of its own, past 40,000 with its
+       block list). ``make pnr`` fails while they remain. The own logic of
+       the units laid out by their submodules (scheduler, memory port,
+       column reader, hash table, partitioner, merge tree and merge
+       network) is not laid out. The cell counts are from
+       ``syn/run_synth.sh`` with the small build's parameters on an earlier
+       revision
    * - Whole-design synthesis (``make synth``)
      - Not run on this revision (section 2)
    * - Unit timing with black boxes

@@ -475,58 +475,111 @@ The merge cell was not run alone on this revision.
 7 Layout
 ========
 
-``make pnr`` (``pnr/run_pnr.sh``) takes units of ``mhj_top`` one at a time
-through the stock OpenROAD flow on ASAP7, with the configuration
+``make pnr`` (``pnr/run_pnr.sh``) takes the units of ``mhj_top`` one at a
+time through the stock OpenROAD flow on ASAP7, with the configuration
 (``syn/config.mk``) and constraints (``syn/constraint.sdc``) of ``make
 synth``. The whole design is far past the 40,000 cells a run may hold, so
-each unit is laid out alone with the small build's parameters
-(``BUILD=BUILD_SMALL``), and a unit past 40,000 cells by its submodules with
-the parameters its parent gives them. One 2.5 ns clock serves the engine and
-both AXI ports, every port has 500 ps maximum and 50 ps minimum delay, and
-setup and hold are timed at the slow (WC) and fast (BC) corners. Arrays
-over 4,096 bits are fakeram macros behind the RAM wrapper. ``UNIT=<module>``
-runs one unit, ``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults
-to 2.
+every unit is laid out alone at the small build's sizes. A unit past 40,000
+cells is laid out by its submodules, and its own logic between them is not
+laid out. The run table at the head of ``pnr/run_pnr.sh`` names each run,
+its module and the instance of the small build's ``mhj_top`` whose
+parameters it takes. ``pnr/instance_params.py`` reads those parameters from
+slang's elaborated design and hands them to the flow as a slang command
+file, so a submodule gets exactly what its parent gives it. Of two or more
+instances with the same parameters, one is laid out (a hash table bank for
+the four, a merge cell for the fifteen). ``UNIT=`` selects runs by run name
+or module, ``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults to 2.
 
-The port delays count from the clock pin of one of the unit's own
-flip-flops (``-reference_pin``), because in the whole design every port of
-a unit is driven and sampled by flip-flops of the same clock tree. One fixed
-latency on a virtual clock cannot match the tree at both corners. Hold is
-repaired after clock tree synthesis to a 10 ps margin, and the repair is
-called again while hold still fails, up to four times
-(``pnr/cts_repair.tcl``).
+One 2.5 ns clock serves the engine and both AXI ports. Every port has
+500 ps maximum and 50 ps minimum delay, counted from the clock pin of one of
+the unit's own flip-flops (``-reference_pin``), because in the whole design
+every unit port is driven and sampled by flip-flops of the same clock tree.
+A fixed latency on a virtual clock cannot follow the tree at both corners
+(about 140 ps at WC and 70 ps at BC). The 50 ps clock uncertainty applies
+to setup and hold. Setup and hold are timed at the slow (WC) and fast (BC)
+corners. Hold is repaired after clock tree synthesis to a 10 ps margin, and
+the repair is called again while hold still fails, up to four times
+(``pnr/cts_repair.tcl``). Arrays over 4,096 bits are fakeram macros behind
+the RAM wrapper.
 
-``pnr/check_pnr.sh`` reads the corner report written from the final database
-with extracted parasitics (``pnr/report_corners.tcl``), the router's DRC
-report and the flow's metrics, final report and stage times. It fails on a
-missing report or section, an unparsed line, an unrouted net, a router DRC
-violation or a negative slack. The runs are given in the following table.
-Cells exclude fill and tap cells.
+With the port delays counted from the reference pin, no input path of the
+result multiplexer fails hold after the clock tree at either corner. Its
+hold repair still inserted 840 delay cells, all on flip-flop to flip-flop
+paths of its queue entries, whose hold slack is about 2 ps with the 50 ps
+uncertainty and needs the 10 ps margin.
+
+``pnr/check_pnr.sh`` reads the corner report written from the final
+database with extracted parasitics (``pnr/report_corners.tcl``), the
+router's DRC report and the flow's metrics, final report and stage times.
+It fails on a missing report or section, an unparsed line, more than 40,000
+cells, an unrouted net, a router DRC violation or a negative slack.
+``make pnr`` also fails while a module of the run table is blocked.
+
+The modules that cannot be laid out without an RTL split are given in the
+following table, with their cells from synthesis at the small build's
+sizes. They are also listed in the document *Known issues*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 12 28
+
+   * - Module
+     - Instance
+     - Cells
+     - Reason
+   * - ``mhj_run_gen``
+     - ``u_run_gen``
+     - 131,967
+     - One module with no submodule
+   * - ``mhj_partitioner_buf``
+     - ``u_partitioner.u_buf``
+     - about 51,600
+     - Its own logic beside the write stage
+   * - ``mhj_col_reader_buffer``
+     - ``u_col_reader.u_buffer``
+     - 44,499
+     - One module with no submodule
+   * - ``mhj_merge_tree_fetch``
+     - ``u_merge_tree.u_fetch``
+     - 43,650
+     - One module with no submodule
+   * - ``mhj_ht_chain``
+     - ``u_hash_table.u_chain``
+     - about 40,000
+     - Its own logic beside the emit, match, node and scan stages
+   * - ``mhj_mem_port_rob``
+     - ``u_mem_port.u_rob``
+     - about 35,000 of its own
+     - Past 40,000 with its block list, which is laid out alone
+
+The finished runs are given in the following table. Cells exclude fill and
+tap cells, and run time is the sum of the flow's stage times. A row of the
+run table that is not listed here has no run on this revision.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 9 9 9 9 9 9 8 8 8
 
-   * - Unit
+   * - Run
      - Cells
      - Area (um2)
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
      - Router DRC
      - Run time
      - Revision
-   * - Every unit of ``mhj_top``
-     - not measured on this revision
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``mhj_result_mux``
+     - 5,526
+     - 733.4
+     - +1,226.9
+     - +35.4
+     - +1,384.6
+     - +10.0
+     - 0
+     - 15 min
+     - c2a6907
 
 8 Gate-level runs
 =================

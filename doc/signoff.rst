@@ -506,7 +506,9 @@ With the port delays counted from the reference pin, no input path of the
 result multiplexer fails hold after the clock tree at either corner. Its
 hold repair still inserted 840 delay cells, all on flip-flop to flip-flop
 paths of its queue entries, whose hold slack is about 2 ps with the 50 ps
-uncertainty and needs the 10 ps margin.
+uncertainty and needs the 10 ps margin. With the same tree and the port
+delays counted from the ideal edge, 839 endpoints fed from input ports fall
+under that margin at both corners.
 
 ``pnr/check_pnr.sh`` reads the corner report written from the final
 database with extracted parasitics (``pnr/report_corners.tcl``), the

@@ -104,7 +104,7 @@ synth:
 	@syn/synth_design.sh
 
 # ----------------------------------------------------------------------------
-# pnr: ASAP7 layout of units at reduced sizes, one run at a time (UNIT= for one)
+# pnr: ASAP7 layout of units at reduced sizes, one run at a time (UNIT= selects)
 # ----------------------------------------------------------------------------
 pnr:
 	@PNR_UNIT="$(UNIT)" pnr/run_pnr.sh

@@ -101,7 +101,7 @@ The make targets are listed in the following table.
 | `make grant_plant` | Plants a starvation in a copy of the scheduler's grant stage and checks that `a_grant_bound` fires in the small build's scheduler test `random` |
 | `make iso_plant` | Plants a hold split across the column reader and the hash table in a copy and checks that `a_iso_hold` fires in the large build's `iso_abort`. `TOP_LOCK` names a lock file for its build |
 | `make synth` | Synthesizes the large build with the ASAP7 flow a unit a run and times the joined netlist at the slow corner, outside CI |
-| `make pnr` | Lays out the units of the small build one at a time with the ASAP7 flow and checks each routed result (`UNIT=<module>` for one), outside CI |
+| `make pnr` | Lays out the units of the small build one at a time with the ASAP7 flow and checks each routed result (`UNIT=` selects runs by run name or module), outside CI |
 | `make gate` | Runs a routed unit netlist from unknown state in Icarus (`UNIT=`, the result multiplexer by default), outside CI |
 | `make gate_top` | Runs a small-build top-level test with unit netlists in place of their RTL (`GATE_UNITS=`, `GATE_TEST=`), outside CI |
 | `make model` | Runs the Murphi models of `model/` (needs the `rumur` package), outside CI |

@@ -22,7 +22,7 @@ mhj_result_mux          mhj_result_mux           u_result_mux                   
 mhj_ht_beat_arb         mhj_ht_beat_arb          u_ht_beat_arb                         40
 mhj_sched_issue         mhj_sched_issue          u_sched.u_issue                       40
 mhj_sched_grant         mhj_sched_grant          u_sched.u_grant                       40
-mhj_sched_loader        mhj_sched_loader         u_sched.g_slot[0].u_loader            40
+mhj_sched_loader        mhj_sched_loader         u_sched.g_slot[0].u_loader            25
 mhj_sched_part_0        mhj_sched_part           u_sched.g_slot[0].u_part              40
 mhj_sched_part_1        mhj_sched_part           u_sched.g_slot[1].u_part              40
 mhj_sched_seq_0         mhj_sched_seq            u_sched.g_slot[0].u_seq               40

@@ -9,8 +9,9 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 
 # Run table: run name, module, instance of the small build's mhj_top whose
-# parameters the run takes, core utilization in percent. A unit past 40,000
-# cells is laid out by its submodules, and its own logic between them is not.
+# parameters the run takes, starting core utilization in percent. A unit past
+# 40,000 cells is laid out by its submodules, and its own logic between them
+# is not.
 # Of instances with equal parameters one is laid out. Smallest first. A unit
 # with many ports for its logic gets a lower utilization, because its pins
 # need the longer die edge.
@@ -98,10 +99,25 @@ layout() {
   local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     DESIGN_NAME="$module" DESIGN_NICKNAME="$name"
     MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
-    SYNTH_SLANG_ARGS="-f $work/params.f" CORE_UTILIZATION="$utilization"
+    SYNTH_SLANG_ARGS="-f $work/params.f"
     PRE_CTS_TCL="$root/pnr/cts_repair.tcl" HOLD_SLACK_MARGIN=10 NUM_CORES="${NUM_CORES:-2}")
   echo "layout of $name ($module, mhj_top.$instance) in $work"
-  "${flow[@]}" >"$work/flow.log" 2>&1 || { echo "flow of $name failed, see $work/flow.log"; return 1; }
+
+  # A unit with more pins than its die edge holds is floorplanned again, at
+  # 90% of the utilization that gives the perimeter the pin placer asks for.
+  local attempt need
+  : >"$work/flow.log"
+  for attempt in 1 2; do
+    "${flow[@]}" CORE_UTILIZATION="$utilization" >>"$work/flow.log" 2>&1 && break
+    need=$(sed -n 's/.*PPL-0024.* from \([0-9.]*\)um to \([0-9.]*\)um.*/\1 \2/p' "$work/flow.log")
+    if [ "$attempt" = 2 ] || [ -z "$need" ]; then
+      echo "flow of $name failed, see $work/flow.log"; return 1
+    fi
+    utilization=$(awk -v u="$utilization" -v a="${need% *}" -v b="${need#* }" \
+      'BEGIN { printf "%d", u * (a / b) ^ 2 * 0.9 }')
+    echo "utilization lowered to $utilization% for the pins"
+    "${flow[@]}" clean_floorplan clean_place >>"$work/flow.log" 2>&1
+  done
   "${flow[@]}" run RUN_SCRIPT="$root/pnr/report_corners.tcl" RUN_LOG_NAME_STEM=6_corners \
     >>"$work/flow.log" 2>&1 || { echo "corner report of $name failed, see $work/flow.log"; return 1; }
   # Run time is the sum of the stage times, so a run resumed after a stop

@@ -487,8 +487,11 @@ parameters it takes. ``pnr/instance_params.py`` reads those parameters from
 slang's elaborated design and hands them to the flow as a slang command
 file, so a submodule gets exactly what its parent gives it. Of two or more
 instances with the same parameters, one is laid out (a hash table bank for
-the four, a merge cell for the fifteen). ``UNIT=`` selects runs by run name
-or module, ``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults to 2.
+the four, a merge cell for the fifteen). A submodule often has more ports
+than its die edge holds at the table's utilization. Such a run is
+floorplanned again at 90% of the utilization that gives the perimeter the
+pin placer asks for. ``UNIT=`` selects runs by run name or module,
+``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults to 2.
 
 One 2.5 ns clock serves the engine and both AXI ports. Every port has
 500 ps maximum and 50 ps minimum delay, counted from the clock pin of one of
@@ -572,6 +575,36 @@ run table that is not listed here has no run on this revision.
      - Router DRC
      - Run time
      - Revision
+   * - ``mhj_sched_sort``
+     - 929
+     - 106.8
+     - +1,105.1
+     - +19.0
+     - +1,295.0
+     - +10.1
+     - 0
+     - 2 min
+     - 9d68682
+   * - ``mhj_sched_part_lock``
+     - 988
+     - 113.2
+     - +1,105.3
+     - +21.6
+     - +1,294.8
+     - +10.5
+     - 0
+     - 2 min
+     - 32537e9
+   * - ``mhj_rac``
+     - 2,362
+     - 316.5
+     - +1,288.5
+     - +22.8
+     - +1,376.7
+     - +8.6
+     - 0
+     - 4 min
+     - 32537e9
    * - ``mhj_result_mux``
      - 5,526
      - 733.4
@@ -582,6 +615,26 @@ run table that is not listed here has no run on this revision.
      - 0
      - 15 min
      - c2a6907
+   * - ``mhj_ht_beat_arb``
+     - 1,899
+     - 231.2
+     - +1,062.6
+     - +19.1
+     - +1,263.9
+     - +10.8
+     - 0
+     - 2 min
+     - 32537e9
+   * - ``mhj_sched_grant``
+     - 1,812
+     - 191.4
+     - +758.7
+     - +12.7
+     - +1,144.6
+     - +8.3
+     - 0
+     - 2 min
+     - 32537e9
 
 8 Gate-level runs
 =================

@@ -498,7 +498,8 @@ One 2.5 ns clock serves the engine and both AXI ports. Every port has
 the unit's own flip-flops (``-reference_pin``), because in the whole design
 every unit port is driven and sampled by flip-flops of the same clock tree.
 A fixed latency on a virtual clock cannot follow the tree at both corners
-(about 140 ps at WC and 70 ps at BC). The 50 ps clock uncertainty applies
+(122 to 146 ps at WC and 68 to 87 ps at BC in the routed result
+multiplexer). The 50 ps clock uncertainty applies
 to setup and hold. Setup and hold are timed at the slow (WC) and fast (BC)
 corners. Hold is repaired after clock tree synthesis to a 10 ps margin, and
 the repair is called again while hold still fails, up to four times
@@ -516,8 +517,8 @@ under that margin at both corners.
 ``pnr/check_pnr.sh`` reads the corner report written from the final
 database with extracted parasitics (``pnr/report_corners.tcl``), the
 router's DRC report and the flow's metrics, final report and stage times.
-It fails on a missing report or section, an unparsed line, more than 40,000
-cells, an unrouted net, a router DRC violation or a negative slack.
+It fails on a missing report or section, an unparsed line, an unrouted net,
+a router DRC violation or a negative slack.
 ``make pnr`` also fails while a module of the run table is blocked.
 
 The modules that cannot be laid out without an RTL split are given in the

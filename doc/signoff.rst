@@ -636,6 +636,16 @@ run table that is not listed here has no run on this revision.
      - 0
      - 2 min
      - 32537e9
+   * - ``mhj_sched_part_1``
+     - 5,729
+     - 776.4
+     - +1,185.2
+     - +24.4
+     - +1,380.8
+     - +7.6
+     - 0
+     - 10 min
+     - b59d6a5
 
 8 Gate-level runs
 =================

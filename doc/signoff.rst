@@ -646,6 +646,26 @@ run table that is not listed here has no run on this revision.
      - 0
      - 10 min
      - b59d6a5
+   * - ``mhj_mem_port_arb_rd``
+     - 2,633
+     - 288.4
+     - +675.0
+     - +48.5
+     - +1,110.6
+     - +9.1
+     - 0
+     - 5 min
+     - b1e9169
+   * - ``mhj_mem_port_arb_wr``
+     - 2,633
+     - 288.9
+     - +864.2
+     - +51.9
+     - +1,164.4
+     - +8.7
+     - 0
+     - 5 min
+     - b1e9169
 
 8 Gate-level runs
 =================

@@ -222,9 +222,12 @@ following table.
      - The outer log scan's reads of the chain log in 1 KiB bursts, at most
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete. The runs made on this revision are given in the
-       document *Sign-off*, section 7, and the other rows of the run table
-       have no run on it. Six modules are past 40,000 cells at the small
+     - Not complete. Nine of the 49 rows of the run table have a finished
+       run on this revision, all passing, and are given in the document
+       *Sign-off*, section 7. The other rows have no finished run on it.
+       The hold repair of every run pads flip-flop to flip-flop paths,
+       because the 50 ps clock uncertainty applies to hold as well (840
+       delay cells in the result multiplexer's 5,526). Six modules are past 40,000 cells at the small
        build's sizes and need an RTL split before they can be laid out: the
        run generator (131,967 cells), the partitioner's buffer (about
        51,600), the column reader's buffer (44,499), the merge tree's fetch

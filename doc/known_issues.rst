@@ -222,7 +222,7 @@ following table.
      - The outer log scan's reads of the chain log in 1 KiB bursts, at most
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete. Nine of the 49 rows of the run table have a finished
+     - Not complete. Nine of the 47 rows of the run table have a finished
        run on this revision, all passing, and are given in the document
        *Sign-off*, section 7. The other rows have no finished run on it.
        The hold repair of every run pads flip-flop to flip-flop paths,

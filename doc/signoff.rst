@@ -562,10 +562,10 @@ The finished runs are given in the following table. Cells exclude fill and
 tap cells, and run time is the sum of the flow's stage times. Every run
 listed passed ``pnr/check_pnr.sh``. A row of the run table that is not
 listed here has no finished run on this revision. The runs of
-``mhj_sched_part_0`` and ``mhj_sched_seq_0`` were stopped when the free
-memory of the shared machine fell below 1.5 GB, and those of
-``mhj_sched_loader`` and ``mhj_sched_issue`` stopped at pin placement
-before the floorplan retry was added.
+``mhj_sched_part_0``, ``mhj_sched_seq_0`` and ``mhj_sched_seq_1`` were
+stopped when the free memory of the shared machine fell below 1.5 GB, and
+those of ``mhj_sched_loader`` and ``mhj_sched_issue`` stopped at pin
+placement before the floorplan retry was added.
 
 .. list-table::
    :header-rows: 1

@@ -565,7 +565,9 @@ listed here has no finished run on this revision. The runs of
 ``mhj_sched_part_0``, ``mhj_sched_seq_0`` and ``mhj_sched_seq_1`` were
 stopped when the free memory of the shared machine fell below 1.5 GB, and
 those of ``mhj_sched_loader`` and ``mhj_sched_issue`` stopped at pin
-placement before the floorplan retry was added.
+placement before the floorplan retry was added. The rows of the two memory port
+arbiters were laid out before reorder blocks were reserved at the read
+arbiter, so the read arbiter has no run on its present RTL.
 
 .. list-table::
    :header-rows: 1

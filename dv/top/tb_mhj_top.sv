@@ -1769,6 +1769,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_dest_credits.svh"
 `include "tb_mhj_top_walk.svh"
 `include "tb_mhj_top_kill.svh"
+`include "tb_mhj_top_chaos.svh"
 
   // ===========================================================================
   // Test selection

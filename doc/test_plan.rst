@@ -309,6 +309,11 @@ named in each unit's ``tests.txt``.
        ready or valid output of the port that is high in reset after the
        first edge that samples it, or in the first cycle after reset, and on
        a response to a transfer from before the reset
+   * - ``chaos``
+     - Random jobs of every kind on every context at once, with random
+       doorbell timing, weights, aborts, completion ring holds and memory
+       patterns, each completion checked against its job and every context
+       held to a progress bound (section 7). ``+seed=N`` selects the seed
    * - ``selftest``
      - The bus models and the reference model against values of the interface
        specification
@@ -715,6 +720,9 @@ same feature. A test is on both builds unless the table says otherwise.
    * - ``kill_full_rate`` (large build)
      - Seven jobs at the sizes of the rate targets, about 560,000 cycles
      - ``credit_kill``, ``probe_rate_k8``, ``sort_rate_random``
+   * - ``chaos_s2``, ``chaos_s3``, ``chaos_s4``
+     - Extra seeds
+     - ``chaos``
    * - Result writer ``random_long`` (large build)
      - A longer seed
      - ``random``
@@ -929,3 +937,86 @@ through the 14-cycle loop, alone and beside a closed slot.
 The floor check of ``id_floors`` assumes that the reorder buffer has room,
 which the testbench cannot see. A wait below the floor that is caused by a
 full reorder buffer fails the test as well.
+
+7 Random multi-context test
+===========================
+
+``chaos`` opens every context of the build (16 on the large build, 4 on the
+small) with a random ring size of 4 to 16 entries, a random weight and either
+interrupts or polling. Each context then submits a stream of jobs of its own.
+A job is an on-chip join, a partitioned join, a sort or a join with one piece
+outside its window. The kind is random except for the first job of each
+context, which is chosen so that every kind runs. On-chip joins take the six
+join types in turn and include jobs of up to three build rows, jobs with an
+empty side, larger jobs whose groups take several banks, and output
+overflows. Partitioned joins use fan-outs of 2 to 16, and 64 for one in ten.
+Sorts include 0, 1, 2, 16 and 17 records and jobs of more than one merge pass.
+A window violation moves the plan, a key column of either side or the output
+buffer to where no window reaches. The sizes are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Setting
+     - Large build
+     - Small build
+   * - Jobs a context
+     - 7
+     - 16
+   * - On-chip join, build and probe rows
+     - Up to 600 each, one in ten up to 3,000 and 6,000
+     - Up to 400 each, one in ten up to 1,500 and 3,000
+   * - Partitioned join, build and probe rows
+     - Up to 800 each
+     - Up to 500 each
+   * - Sort records
+     - Up to 1,000, or 1,025 to 2,048 for two passes
+     - Up to 250, or 257 to 512 for two passes
+
+The host acts at random as well. A context rings its doorbell after a random
+number of descriptors, waits 0 to 3,000 cycles between jobs, rewrites its
+WEIGHT, and stops writing CQ_HEAD for 2,000 to 30,000 cycles so that its
+completion ring fills. About one job in eleven is followed by an abort of the
+context, written with or without ENABLE. Every 1,000 to 20,000 cycles the
+memory model takes a new latency range, a new ready or valid rate of 30% to
+100% on each channel and a new interleave rate.
+
+7.1 Checks
+----------
+
+Every completion is checked against the oldest job of its context: cookie,
+index, context, phase, status, rows and output, joins as multisets against
+the reference model and sorts in lexsort order. The completion write check
+of section 1 fails a completion that no job wrote or that is written twice.
+
+Every job rung before an abort may end either as the model gives or with
+ST_ABORTED. The test waits until the aborted context reads neither BUSY nor
+CPL_WAIT. Its SQ_HEAD then gives the jobs that were granted, and CQ_TAIL must
+equal it. The jobs that were not granted must end as the model gives once
+ENABLE is set again. Within one abort the aborted jobs follow every job that
+ended normally, there are at most two, and the second has 0 rows. The rows
+of the first are a part of its expected output, and of a sort a prefix of
+its sorted records.
+
+At the end every scratch page is back in the pool, no context is busy and no
+slot is held. Every kind, every join type, a sort of more than one pass and
+an ST_ABORTED completion must have been seen.
+
+7.2 Progress bound
+------------------
+
+A context that has a rung job pending must make progress at least once every
+200,000 cycles. Progress is a read or write data beat at an address in the
+context's own region, which holds its rings, descriptors, plans, columns and
+outputs. Scratch beats name no context and are not counted. The count stops
+while the test holds the context's completion ring or has the context
+disabled after an abort. The bound is far above the longest scratch phase of
+a job of the sizes above. When it expires, the test fails and prints the
+context, the cycle of its last progress, what its oldest job waits for (a
+grant, completion ring space, the end of a granted job, or the host to see a
+written completion) and the context's ring, status and page registers.
+
+The CI list runs seed 1 on each build, and ``make regress`` adds seeds 2, 3
+and 4.

@@ -404,8 +404,9 @@
         what = "output";
       end
     endcase
+    // An output of no pairs is never written, so that job ends ST_OK
     chaos_put_join(c, CHAOS_WINDOW, desc, $sformatf("%s outside", what), j);
-    if (j.join_exp.result.status != ST_WINDOW)
+    if (j.join_exp.result.status != ST_WINDOW && !(piece == 3 && j.join_exp.result.pairs.size() == 0))
       $fatal(1, "%s: ctx %0d %s outside the window not refused by the model", test_name, c, what);
     if (piece != 3) begin
       j.join_exp.result.rows = 0;

@@ -964,7 +964,7 @@ table.
      - Small build
    * - Jobs a context
      - 7
-     - 16
+     - 24
    * - On-chip join, build and probe rows
      - Up to 600 each, one in ten up to 3,000 and 6,000
      - Up to 400 each, one in ten up to 1,500 and 3,000

@@ -16,7 +16,7 @@
   localparam longint CHAOS_STALL_BOUND = 200_000;
 
 `ifdef MHJ_SMALL
-  localparam int CHAOS_JOBS      = 16;
+  localparam int CHAOS_JOBS      = 24;
   localparam int CHAOS_JOIN_ROWS = 400;
   localparam int CHAOS_BIG_ROWS  = 1500;
   localparam int CHAOS_PART_ROWS = 500;
@@ -54,6 +54,8 @@
   bit        chaos_on       = 1'b0;
   bit        chaos_end      = 1'b0;
   int        chaos_join_turn = 0;
+  longint    chaos_gap      = 0;
+  int        chaos_gap_ctx  = 0;
 
   // outcome counts
   int chaos_done[CHAOS_KINDS];
@@ -170,6 +172,10 @@
           chaos_progress[c] = cycle;
         else if (cycle - chaos_progress[c] > CHAOS_STALL_BOUND)
           chaos_stall_report(c);
+        else if (cycle - chaos_progress[c] > chaos_gap) begin
+          chaos_gap = cycle - chaos_progress[c];
+          chaos_gap_ctx = c;
+        end
       end
     end
   endtask
@@ -639,6 +645,8 @@
     $display("%s: %0d aborts ended %0d jobs ST_ABORTED with %0d rows, %0d ring holds, %0d weight writes, %0d memory patterns",
              test_name, chaos_abort_runs, chaos_aborted, chaos_abort_rows, chaos_holds,
              chaos_weights, chaos_patterns);
+    $display("%s: longest time without progress %0d cycles (ctx %0d, sampled every 1,000), bound %0d",
+             test_name, chaos_gap, chaos_gap_ctx, CHAOS_STALL_BOUND);
     for (int k = 0; k < CHAOS_KINDS; k++)
       if (chaos_done[k] == 0) $fatal(1, "%s: no %s completed", test_name, CHAOS_KIND_NAME[k]);
     if (chaos_types != 6'h3F) $fatal(1, "%s: on-chip join types %06b, not all six", test_name, chaos_types);

@@ -6,6 +6,11 @@
   // Settings
   // ===========================================================================
 
+  // The simulator places string locals of an inlined task in the module, where
+  // the drivers of other contexts overwrite them while the task waits. Every
+  // job maker therefore waits for ring space first and then runs to its end
+  // without waiting.
+
   localparam int     CHAOS_CHIP   = 0;
   localparam int     CHAOS_PART   = 1;
   localparam int     CHAOS_SORT   = 2;
@@ -48,6 +53,7 @@
   bit        chaos_disabled [CTXS];
   bit        chaos_kick     [CTXS];
   longint    chaos_progress [CTXS];
+  longint    chaos_hold_end [CTXS];
   int        chaos_group_aborts[int];
   int        chaos_groups   = 0;
   int        chaos_drivers  = 0;
@@ -167,6 +173,10 @@
     while (!chaos_end) begin
       wait_cycles(1000);
       for (int c = 0; c < CTXS; c++) begin
+        if (hold_head[c] && cycle >= chaos_hold_end[c]) begin
+          hold_head[c] = 1'b0;
+          chaos_kick[c] = 1'b1;
+        end
         if (!chaos_open[c] || hold_head[c] || chaos_disabled[c] || chaos_q[c].size() == 0 ||
             !chaos_before(chaos_q[c][0].index, chaos_rung[c]))
           chaos_progress[c] = cycle;
@@ -298,7 +308,6 @@
 
   task automatic chaos_put_join(int c, int kind, desc_t desc, string label, output chaos_job j);
     job_expect e;
-    chaos_room(c);
     enqueue(c, desc, 1'b0, 1'b0, e);
     e.result = job_model::run_job(image, desc, fence[c], BANKS, PARTS, chain_pages, chain_quota[c]);
     j = new();
@@ -324,6 +333,7 @@
     int       rows_p;
     bit [7:0] join_type;
     int       format;
+    chaos_room(c);
     join_type = chaos_next_type();
     case ($urandom_range(19))
       0, 1, 2: begin
@@ -362,6 +372,7 @@
     chaos_job    j;
     int          fanout;
     bit [7:0]    join_type;
+    chaos_room(c);
     join_type = 8'($urandom_range(5));
     fanout = roll(10) ? 64 : (2 << $urandom_range(3));
     g = part_gen_default(join_type, fanout, $urandom_range(CHAOS_PART_ROWS, 20),
@@ -382,6 +393,7 @@
     u64_t        bytes;
     int          piece;
     string       what;
+    chaos_room(c);
     g = gen_default(join_plan(chaos_next_type(), CT_UNSIGNED, 2, 1'b1), $urandom_range(200, 50),
                     $urandom_range(200, 50));
     desc = jobs.make_join(c, g);
@@ -414,12 +426,11 @@
     chaos_put_join(c, CHAOS_WINDOW, desc, $sformatf("%s outside", what), j);
     if (j.join_exp.result.status != ST_WINDOW && !(piece == 3 && j.join_exp.result.pairs.size() == 0))
       $fatal(1, "%s: ctx %0d %s outside the window not refused by the model", test_name, c, what);
-    if (piece != 3) begin
+    if (piece == 0) begin
       j.join_exp.result.rows = 0;
       j.join_exp.result.rows_exact = 1'b1;
-    end else begin
-      j.join_exp.check_output = 1'b0;
     end
+    if (piece == 3) j.join_exp.check_output = 1'b0;
   endtask
 
   task automatic chaos_sort(int c, bit multi_pass);
@@ -432,6 +443,7 @@
     int         count;
     int         one_pass;
     int         tiny[5] = '{0, 1, 2, 16, 17};
+    chaos_room(c);
     one_pass = RUN_RECORDS * SORT_WAYS;
     if (multi_pass || roll(25)) count = $urandom_range(2 * one_pass, one_pass + 1);
     else if (roll(20)) count = tiny[$urandom_range(4)];
@@ -441,7 +453,6 @@
     g.special_pct = 20;
     sort_rows(jobs, g, rows, valid);
     desc = lay_sort(jobs, c, g, rows, valid, u64_t'(REC_BYTES * count) + 16 * u64_t'($urandom_range(2)));
-    chaos_room(c);
     sort_enqueue(c, desc, 1'b0, e);
     if (count > one_pass) chaos_multi_pass++;
     if (count == 0) chaos_empty++;
@@ -458,13 +469,12 @@
   // Host events
   // ===========================================================================
 
-  task automatic chaos_hold(int c, int cycles);
+  // The watchdog ends the hold
+  function automatic void chaos_hold(int c, int cycles);
     hold_head[c] = 1'b1;
+    chaos_hold_end[c] = cycle + longint'(cycles);
     chaos_holds++;
-    wait_cycles(cycles);
-    hold_head[c] = 1'b0;
-    chaos_kick[c] = 1'b1;
-  endtask
+  endfunction
 
   // Every rung job may be granted when the abort lands. SQ_HEAD, read once
   // the context is idle, tells which were, and the others must run normally
@@ -574,13 +584,7 @@
         reg_write(creg(c, CTX_WEIGHT), 32'($urandom_range(15)));
         chaos_weights++;
       end
-      if (roll(8) && !hold_head[c]) begin
-        automatic int ctx = c;
-        automatic int length = $urandom_range(30000, 2000);
-        fork
-          chaos_hold(ctx, length);
-        join_none
-      end
+      if (roll(8) && !hold_head[c]) chaos_hold(c, $urandom_range(30000, 2000));
       if (roll(9)) chaos_abort(c);
     end
     chaos_ring(c);

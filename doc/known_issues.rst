@@ -163,6 +163,14 @@ the figures of their last run.
    * - ``top/iso_sweep``, ``top/walk_isolation``, ``top/kill_full_rate``
      - Added with this revision and run only by ``make regress``, so no run
        has finished on it. They stay listed until a run shows them passing
+   * - ``top/chaos``, ``top/chaos_s2``, ``top/chaos_s3``, ``top/chaos_s4``
+     - Seed 1 failed on the large build through a testbench fault. Job
+       makers that waited for ring space shared their string locals with
+       the other contexts, so a column window violation was checked as an
+       output one and held to 0 rows. The test has been corrected, and
+       column violations are held to the reference model, which allows a
+       part of the output. The large build has not run the corrected test,
+       so all four seeds stay listed until a run shows them passing
 
 4 Waived and incomplete checks
 ==============================

@@ -952,7 +952,9 @@ empty side, larger jobs whose groups take several banks, and output
 overflows. Partitioned joins use fan-outs of 2 to 16, and 64 for one in ten.
 Sorts include 0, 1, 2, 16 and 17 records and jobs of more than one merge pass.
 A window violation moves the plan, a key column of either side or the output
-buffer to where no window reaches. The sizes are listed in the following
+buffer to where no window reaches. A job whose plan is moved must end with 0
+rows. The others are held to the reference model, which allows a part of the
+output before the refused request. The sizes are listed in the following
 table.
 
 .. list-table::

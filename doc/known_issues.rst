@@ -169,7 +169,8 @@ the figures of their last run.
        the other contexts, so a column window violation was checked as an
        output one and held to 0 rows. The test has been corrected, and
        column violations are held to the reference model, which allows a
-       part of the output. The large build has not run the corrected test,
+       part of the output. Seeds 2 to 4 passed in the earlier form. The
+       large build has not run the corrected test,
        so all four seeds stay listed until a run shows them passing
 
 4 Waived and incomplete checks

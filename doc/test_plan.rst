@@ -1021,6 +1021,6 @@ grant, completion ring space, the end of a granted job, or the host to see a
 written completion) and the context's ring, status and page registers.
 
 The CI list runs seed 1 on each build, and ``make regress`` adds seeds 2, 3
-and 4. On the small build, without coverage, the four seeds run 190,000 to
-310,000 cycles in 24 to 33 s each, and the longest time without progress
-of any context is 30,000 to 54,000 cycles (``make regress``).
+and 4. On the small build, without coverage, the four seeds run 176,000 to
+411,000 cycles in 21 to 35 s each, and the longest time without progress
+of any context is 24,000 to 115,000 cycles (``make regress``).

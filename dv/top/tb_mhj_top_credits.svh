@@ -408,6 +408,94 @@
     return st;
   endfunction
 
+  // ===========================================================================
+  // Floor wait trace (+floor_trace)
+  // ===========================================================================
+
+  // A read or write client that asks below its floor, one line a cycle: the
+  // arbiter's registered stage, the firewall stage, the issue stage with its
+  // reorder room and the address channel, and the requests held in the
+  // direction. The lines of a wait are printed once it passes the limit, up
+  // to FLOOR_TRACE_LINES a client.
+  localparam int FLOOR_TRACE_LINES = 600;
+
+  bit    floor_trace = 1'b0;
+  string floor_rd_lines[FLOOR_RD][$];
+  string floor_wr_lines[FLOOR_WR][$];
+  int    floor_rd_printed[FLOOR_RD];
+  int    floor_wr_printed[FLOOR_WR];
+
+  initial floor_trace = $test$plusargs("floor_trace");
+
+  function automatic string floor_rd_line(int i, int total);
+    return $sformatf(
+        "[%0d] floor_trace rd %-9s held %2d below %3d | arb v%0d r%0d client %0d | fw v%0d r%0d client %0d | issue v%0d r%0d room %0d pass %0d len %0d | ar v%0d r%0d | blocks %0d | held %2d",
+        cycle, FLOOR_RD_NAME[i], floor_rd[i].held, floor_rd[i].below,
+        u_dut.u_mem_port.u_rd_arb.o_valid, u_dut.u_mem_port.u_rd_arb.i_ready,
+        u_dut.u_mem_port.u_rd_arb.o_client, u_dut.u_mem_port.u_rd_fw.o_valid,
+        u_dut.u_mem_port.u_rd_fw.i_ready, u_dut.u_mem_port.u_rd_fw.o_client,
+        u_dut.u_mem_port.u_rd_issue.i_valid, u_dut.u_mem_port.u_rd_issue.o_ready,
+        u_dut.u_mem_port.u_rd_issue.i_room, u_dut.u_mem_port.u_rd_issue.i_pass,
+        u_dut.u_mem_port.u_rd_issue.i_len, u_dut.u_mem_port.u_rd_issue.o_axi_valid,
+        u_dut.u_mem_port.u_rd_issue.i_axi_ready, u_dut.u_mem_port.u_rob.o_blocks_avail, total);
+  endfunction
+
+  function automatic string floor_wr_line(int i, int total);
+    return $sformatf(
+        "[%0d] floor_trace wr %-9s held %2d below %3d | arb v%0d r%0d client %0d | fw v%0d r%0d client %0d | issue v%0d r%0d room %0d pass %0d len %0d | aw v%0d r%0d | held %2d",
+        cycle, FLOOR_WR_NAME[i], floor_wr[i].held, floor_wr[i].below,
+        u_dut.u_mem_port.u_wr_arb.o_valid, u_dut.u_mem_port.u_wr_arb.i_ready,
+        u_dut.u_mem_port.u_wr_arb.o_client, u_dut.u_mem_port.u_wr_fw.o_valid,
+        u_dut.u_mem_port.u_wr_fw.i_ready, u_dut.u_mem_port.u_wr_fw.o_client,
+        u_dut.u_mem_port.u_wr_issue.i_valid, u_dut.u_mem_port.u_wr_issue.o_ready,
+        u_dut.u_mem_port.u_wr_issue.i_room, u_dut.u_mem_port.u_wr_issue.i_pass,
+        u_dut.u_mem_port.u_wr_issue.i_len, u_dut.u_mem_port.u_wr_issue.o_axi_valid,
+        u_dut.u_mem_port.u_wr_issue.i_axi_ready, total);
+  endfunction
+
+  // Keeps the lines of a wait below the floor and prints them past the limit
+  function automatic void floor_trace_step(bit write, int i);
+    longint below;
+    below = write ? floor_wr[i].below : floor_rd[i].below;
+    if (below == 0) begin
+      if (write) floor_wr_lines[i].delete();
+      else floor_rd_lines[i].delete();
+      return;
+    end
+    if (write) floor_wr_lines[i].push_back(floor_wr_line(i, floor_wr_held()));
+    else floor_rd_lines[i].push_back(floor_rd_line(i, floor_rd_held()));
+    if (below <= FLOOR_ACCEPT_LIMIT) return;
+    while ((write ? floor_wr_lines[i].size() : floor_rd_lines[i].size()) != 0) begin
+      string text;
+      if (write) begin
+        text = floor_wr_lines[i].pop_front();
+        if (floor_wr_printed[i] < FLOOR_TRACE_LINES) $display("%s", text);
+        floor_wr_printed[i]++;
+      end else begin
+        text = floor_rd_lines[i].pop_front();
+        if (floor_rd_printed[i] < FLOOR_TRACE_LINES) $display("%s", text);
+        floor_rd_printed[i]++;
+      end
+    end
+  endfunction
+
+  function automatic int floor_rd_held();
+    int total = 0;
+    for (int i = 0; i < FLOOR_RD; i++) total += floor_rd[i].held;
+    return total;
+  endfunction
+
+  function automatic int floor_wr_held();
+    int total = 0;
+    for (int i = 0; i < FLOOR_WR; i++) total += floor_wr[i].held;
+    return total;
+  endfunction
+
+  function automatic void floor_trace_cycle();
+    for (int i = 0; i < FLOOR_RD; i++) floor_trace_step(1'b0, i);
+    for (int i = 0; i < FLOOR_WR; i++) floor_trace_step(1'b1, i);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < FLOOR_RD; i++) floor_rd[i] = '{default: 0};
@@ -443,6 +531,7 @@
       end
       if (floor_on && rd_total > floor_rd_total_peak) floor_rd_total_peak = rd_total;
       if (floor_on && wr_total > floor_wr_total_peak) floor_wr_total_peak = wr_total;
+      if (floor_trace && floor_on) floor_trace_cycle();
     end
   end
 

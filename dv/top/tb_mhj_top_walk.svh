@@ -36,7 +36,8 @@
   // A context moves when a request, data beat or response of its own passes
   // the AXI4 port. Host addresses belong to the context whose region holds
   // them. A scratch page belongs to the context whose job wrote it last: a
-  // write that holds the walked key is the walk's chain log, one of four
+  // write that holds the walked key is the walk's chain log, one that holds a
+  // build key of an on-chip join is that join's chain log, one of four
   // strobed bytes or of partition records whose hash field matches the key is
   // the partitioned join's, and any other is the sort's.
   bit     walk_on = 1'b0;
@@ -47,6 +48,8 @@
   int     walk_part_ctx = -1;
   int     walk_sort_ctx = -1;
   u64_t   walk_key = 0;
+  int     walk_join_key[u64_t];
+  int     walk_join_logs = 0;
   longint walk_open_at = -1;
   longint walk_close_at = -1;
   int     walk_owner[longint];
@@ -111,13 +114,17 @@
   function automatic int walk_classify(bit [DW-1:0] data, bit [DW/8-1:0] strobe);
     bit records;
     for (int offset = 0; offset + 8 <= DW / 8; offset++) begin
-      bit big = 1'b1;
-      bit little = 1'b1;
+      u64_t big;
+      u64_t little;
       for (int b = 0; b < 8; b++) begin
-        if (walk_byte(data, offset + b) != walk_key[63-8*b-:8]) big = 1'b0;
-        if (walk_byte(data, offset + b) != walk_key[8*b+:8]) little = 1'b0;
+        big[63-8*b-:8] = walk_byte(data, offset + b);
+        little[8*b+:8] = walk_byte(data, offset + b);
       end
-      if (big || little) return walk_ctx;
+      if (big == walk_key || little == walk_key) return walk_ctx;
+      if (walk_join_key.exists(big) || walk_join_key.exists(little)) begin
+        walk_join_logs++;
+        return walk_join_key.exists(big) ? walk_join_key[big] : walk_join_key[little];
+      end
     end
     if ($countones(strobe) == 4) return walk_part_ctx;
     records = 1'b0;
@@ -197,6 +204,182 @@
     walk_close_at = when;
   endfunction
 
+  // ===========================================================================
+  // Walk trace (+walk_trace)
+  // ===========================================================================
+
+  // Each AXI4 request is matched to the client request the memory port took
+  // for it, in order, which gives the context the engine issued it for. A
+  // scratch request whose context differs from the page owner above is
+  // counted and its first few are printed. Every handshake and, for each
+  // slot, a word of stage bits a cycle are kept, and the gap of a context
+  // that exceeds the limit is printed with them.
+  localparam int WALK_TRACE_MISMATCHES = 20;
+  localparam int WALK_TRACE_MARGIN = 20;
+  localparam int WALK_BITS = 20;
+  localparam string WALK_BIT_NAME[WALK_BITS] = '{
+      "col_ask", "col_take", "part_ask", "part_take", "chain_ask", "chain_take", "tuple",
+      "tuple_move", "dest", "dest_move", "ht_in", "ht_in_move", "ht_res", "ht_res_move",
+      "res", "res_move", "out_ask", "out_take", "slot_open", "active"
+  };
+
+  typedef struct {
+    u64_t addr;
+    int   ctx;
+    int   client;
+  } walk_port_t;
+
+  typedef struct {
+    longint when;
+    int     kind;
+    int     owner;
+    int     ctx;
+    int     client;
+    u64_t   addr;
+  } walk_event_t;
+
+  bit          walk_trace = 1'b0;
+  walk_port_t  walk_port_rd[$];
+  walk_port_t  walk_port_wr[$];
+  int          walk_port_rd_ctx[64];
+  int          walk_port_rd_client[64];
+  int          walk_port_wr_ctx[64];
+  int          walk_port_wr_client[64];
+  int          walk_mismatch = 0;
+  int          walk_unmatched = 0;
+  walk_event_t walk_events[$];
+  int          walk_bits[$][SLOTS];
+  int          walk_bits_ctx[$][SLOTS];
+  longint      walk_bits_from = -1;
+
+  initial walk_trace = $test$plusargs("walk_trace");
+
+  // The port request of the next address handshake, skipping requests the
+  // window check refused
+  function automatic walk_port_t walk_port_match(ref walk_port_t queue[$], input u64_t addr);
+    walk_port_t none;
+    none = '{addr: addr, ctx: -1, client: -1};
+    foreach (queue[i]) begin
+      if (queue[i].addr == addr) begin
+        walk_port_t found;
+        found = queue[i];
+        for (int k = 0; k <= i; k++) void'(queue.pop_front());
+        return found;
+      end
+    end
+    walk_unmatched++;
+    return none;
+  endfunction
+
+  function automatic void walk_trace_event(int kind, int owner, int ctx, int client, u64_t addr);
+    walk_events.push_back('{when: cycle, kind: kind, owner: owner, ctx: ctx, client: client,
+                            addr: addr});
+  endfunction
+
+  function automatic void walk_trace_check(string what, u64_t addr, int owner, int ctx);
+    if (!walk_scratch(addr) || owner == ctx) return;
+    walk_mismatch++;
+    if (walk_mismatch <= WALK_TRACE_MISMATCHES)
+      $display("[%0d] walk_trace: %s %h charged to ctx %0d, issued for ctx %0d", cycle, what,
+               addr, owner, ctx);
+  endfunction
+
+  function automatic int walk_slot_bits(int s);
+    int word = 0;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_COL] && u_dut.rd_req[mhj_pkg::RD_COL].tag.slot == s) << 0;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_COL] && u_dut.rd_req_ready[mhj_pkg::RD_COL] &&
+                 u_dut.rd_req[mhj_pkg::RD_COL].tag.slot == s) << 1;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_PART] && u_dut.rd_req[mhj_pkg::RD_PART].tag.slot == s) << 2;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_PART] && u_dut.rd_req_ready[mhj_pkg::RD_PART] &&
+                 u_dut.rd_req[mhj_pkg::RD_PART].tag.slot == s) << 3;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_CHAIN] && u_dut.rd_req[mhj_pkg::RD_CHAIN].tag.slot == s) << 4;
+    word |= int'(u_dut.rd_req_valid[mhj_pkg::RD_CHAIN] && u_dut.rd_req_ready[mhj_pkg::RD_CHAIN] &&
+                 u_dut.rd_req[mhj_pkg::RD_CHAIN].tag.slot == s) << 5;
+    word |= int'(u_dut.tuple_valid && u_dut.tuple_hdr.tag.slot == s) << 6;
+    word |= int'(u_dut.tuple_valid && u_dut.tuple_ready && u_dut.tuple_hdr.tag.slot == s) << 7;
+    for (int d = 0; d < mhj_pkg::NUM_DESTS; d++) begin
+      word |= int'(u_dut.dest_valid[d] && u_dut.dest_hdr[d].tag.slot == s) << 8;
+      word |= int'(u_dut.dest_valid[d] && u_dut.dest_ready[d] && u_dut.dest_hdr[d].tag.slot == s) << 9;
+    end
+    word |= int'(u_dut.ht_in_valid && u_dut.ht_in_hdr.tag.slot == s) << 10;
+    word |= int'(u_dut.ht_in_valid && u_dut.ht_in_ready && u_dut.ht_in_hdr.tag.slot == s) << 11;
+    word |= int'(u_dut.ht_res_valid && u_dut.ht_res_hdr.tag.slot == s) << 12;
+    word |= int'(u_dut.ht_res_valid && u_dut.ht_res_ready && u_dut.ht_res_hdr.tag.slot == s) << 13;
+    word |= int'(u_dut.res_valid && u_dut.res_hdr.tag.slot == s) << 14;
+    word |= int'(u_dut.res_valid && u_dut.res_ready && u_dut.res_hdr.tag.slot == s) << 15;
+    word |= int'(u_dut.wr_req_valid[mhj_pkg::WR_RESULT] &&
+                 u_dut.wr_req[mhj_pkg::WR_RESULT].tag.slot == s) << 16;
+    word |= int'(u_dut.wr_req_valid[mhj_pkg::WR_RESULT] && u_dut.wr_req_ready[mhj_pkg::WR_RESULT] &&
+                 u_dut.wr_req[mhj_pkg::WR_RESULT].tag.slot == s) << 17;
+    word |= int'(u_dut.ht_slot_open[s]) << 18;
+    word |= int'(u_dut.slot_state[s].active) << 19;
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    if (walk_trace && walk_on && rst_n) begin
+      int word[SLOTS];
+      int ctx_of[SLOTS];
+      for (int i = 0; i < mhj_pkg::NUM_RD_CLIENTS; i++)
+        if (u_dut.rd_req_valid[i] && u_dut.rd_req_ready[i])
+          walk_port_rd.push_back('{addr: u_dut.rd_req[i].addr, ctx: int'(u_dut.rd_req[i].ctx),
+                                   client: i});
+      for (int i = 0; i < mhj_pkg::NUM_WR_CLIENTS; i++)
+        if (u_dut.wr_req_valid[i] && u_dut.wr_req_ready[i])
+          walk_port_wr.push_back('{addr: u_dut.wr_req[i].addr, ctx: int'(u_dut.wr_req[i].ctx),
+                                   client: i});
+      if (walk_bits_from < 0) walk_bits_from = cycle;
+      for (int s = 0; s < SLOTS; s++) begin
+        word[s] = walk_slot_bits(s);
+        ctx_of[s] = int'(u_dut.slot_job[s].ctx);
+      end
+      walk_bits.push_back(word);
+      walk_bits_ctx.push_back(ctx_of);
+    end
+  end
+
+  // Stage bits of every slot that ran a job of context c in a span
+  task automatic walk_trace_gap(int c, longint from, longint to);
+    if (walk_bits_from < 0) return;
+    for (int s = 0; s < SLOTS; s++) begin
+      int     count[WALK_BITS];
+      longint first[WALK_BITS];
+      longint last [WALK_BITS];
+      int     cycles = 0;
+      string  line;
+      count = '{default: 0};
+      first = '{default: -1};
+      last = '{default: -1};
+      for (longint t = from; t <= to; t++) begin
+        longint index;
+        index = t - walk_bits_from;
+        if (index < 0 || index >= longint'(walk_bits.size())) continue;
+        if (walk_bits_ctx[index][s] != c || ((walk_bits[index][s] >> 19) & 1) == 0) continue;
+        cycles++;
+        for (int b = 0; b < WALK_BITS; b++) begin
+          if (((walk_bits[index][s] >> b) & 1) == 0) continue;
+          count[b]++;
+          if (first[b] < 0) first[b] = t;
+          last[b] = t;
+        end
+      end
+      if (cycles == 0) continue;
+      line = $sformatf("walk_trace: ctx %0d slot %0d in %0d of the %0d cycles from %0d:", c, s,
+                       cycles, to - from + 1, from);
+      for (int b = 0; b < WALK_BITS; b++)
+        if (count[b] != 0)
+          line = {line, $sformatf(" %s=%0d (%0d..%0d)", WALK_BIT_NAME[b], count[b], first[b], last[b])};
+      $display("%s", line);
+    end
+    foreach (walk_events[i]) begin
+      if (walk_events[i].when < from - WALK_TRACE_MARGIN || walk_events[i].when > to + WALK_TRACE_MARGIN)
+        continue;
+      $display("walk_trace: [%0d] %-2s %h charged ctx %0d, issued for ctx %0d client %0d",
+               walk_events[i].when, WALK_MOVE_NAME[walk_events[i].kind], walk_events[i].addr,
+               walk_events[i].owner, walk_events[i].ctx, walk_events[i].client);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n || !walk_on) begin
       walk_aw_addr.delete();
@@ -217,8 +400,21 @@
         if (owner == walk_ctx && walk_scratch(axi_araddr) && walk_open_at < 0) walk_open(cycle);
         walk_ar_addr[axi_arid] = axi_araddr;
         walk_move(owner, cycle, 0, axi_araddr);
+        if (walk_trace) begin
+          walk_port_t port;
+          port = walk_port_match(walk_port_rd, axi_araddr);
+          walk_port_rd_ctx[axi_arid] = port.ctx;
+          walk_port_rd_client[axi_arid] = port.client;
+          walk_trace_check("AR", axi_araddr, owner, port.ctx);
+          walk_trace_event(0, owner, port.ctx, port.client, axi_araddr);
+        end
       end
-      if (axi_rvalid && axi_rready) walk_move(walk_ar_owner[axi_rid], cycle, 1, walk_ar_addr[axi_rid]);
+      if (axi_rvalid && axi_rready) begin
+        walk_move(walk_ar_owner[axi_rid], cycle, 1, walk_ar_addr[axi_rid]);
+        if (walk_trace)
+          walk_trace_event(1, walk_ar_owner[axi_rid], walk_port_rd_ctx[axi_rid],
+                           walk_port_rd_client[axi_rid], walk_ar_addr[axi_rid]);
+      end
 
       // writes: a completion write ends a span, the walk's own closes the window
       if (axi_awvalid && axi_awready) begin
@@ -230,6 +426,13 @@
         walk_aw_owner[axi_awid] = owner;
         walk_aw_at[axi_awid] = axi_awaddr;
         walk_move(owner, cycle, 2, axi_awaddr);
+        if (walk_trace) begin
+          walk_port_t port;
+          port = walk_port_match(walk_port_wr, axi_awaddr);
+          walk_port_wr_ctx[axi_awid] = port.ctx;
+          walk_port_wr_client[axi_awid] = port.client;
+          walk_trace_event(2, owner, port.ctx, port.client, axi_awaddr);
+        end
         if (owner >= 0 && cpl_area(axi_awaddr) == owner) begin
           if (owner == walk_ctx) begin
             if (walk_window) walk_close(cycle);
@@ -252,8 +455,12 @@
         if (walk_w_beat == 0 && walk_scratch(walk_aw_addr[0])) begin
           walk_aw_owner[id] = walk_classify(data, strobe);
           walk_owner[longint'((walk_aw_addr[0] - iso_scratch_lo) >> 12)] = walk_aw_owner[id];
+          if (walk_trace) walk_trace_check("AW", walk_aw_addr[0], walk_aw_owner[id], walk_port_wr_ctx[id]);
         end
         walk_move(walk_aw_owner[id], cycle, 3, walk_aw_addr[0]);
+        if (walk_trace && walk_w_beat == 0)
+          walk_trace_event(3, walk_aw_owner[id], walk_port_wr_ctx[id], walk_port_wr_client[id],
+                           walk_aw_addr[0]);
         walk_w_beat++;
         if (walk_w_beat == walk_aw_len[0] + 1) begin
           walk_w_beat = 0;
@@ -262,7 +469,12 @@
           void'(walk_aw_id.pop_front());
         end
       end
-      if (axi_bvalid && axi_bready) walk_move(walk_aw_owner[axi_bid], cycle, 4, walk_aw_at[axi_bid]);
+      if (axi_bvalid && axi_bready) begin
+        walk_move(walk_aw_owner[axi_bid], cycle, 4, walk_aw_at[axi_bid]);
+        if (walk_trace)
+          walk_trace_event(4, walk_aw_owner[axi_bid], walk_port_wr_ctx[axi_bid],
+                           walk_port_wr_client[axi_bid], walk_aw_at[axi_bid]);
+      end
     end
   end
 
@@ -292,6 +504,14 @@
         end
       end
     end
+  endfunction
+
+  // Build keys of an on-chip join, so that a chain log it writes is its own
+  function automatic void walk_note_keys(int c, desc_t desc);
+    column_ref_t entry;
+    entry = image.read_column_ref(desc.build_table, 0);
+    for (int r = 0; r < int'(desc.build_rows); r++)
+      walk_join_key[image.column_value(entry.data, 8, u64_t'(r))] = c;
   endfunction
 
   // Every build row holds the walked key, and so does every probe
@@ -353,6 +573,7 @@
         default: desc = iso_sort_job(c, WALK_SORT_ROWS);
       endcase
       walk_note_columns(c, desc, kind == 2);
+      if (kind == 0) walk_note_keys(c, desc);
       if (kind == 2) sort_submit(c, desc);
       else submit(c, desc);
       while ((kind == 2 ? sort_q[c].size() : exp_q[c].size()) >= 2 && !walk_stop) wait_cycles(20);
@@ -418,18 +639,24 @@
     sort_wait_all();
 
     // the other contexts over the walk
-    $display("%s: walk window %0d cycles, from %0d to %0d", test_name, walk_close_at - walk_open_at,
-             walk_open_at, walk_close_at);
+    $display("%s: walk window %0d cycles, from %0d to %0d, %0d chain log bursts of the on-chip joins",
+             test_name, walk_close_at - walk_open_at, walk_open_at, walk_close_at, walk_join_logs);
     for (int k = 0; k < WALK_KINDS; k++) begin
       int c = W + 1 + k;
       $display("%s: ctx %0d %s: busy %0d cycles of the walk in %0d spans, %0d jobs ended, longest time without a move %0d cycles from %0d, %s (limit %0d)",
                test_name, c, WALK_KIND_NAME[k], walk_busy[c], walk_spans[c], walk_done[c],
                walk_worst[c], walk_worst_at[c], walk_worst_what[c], WALK_GAP_LIMIT);
-      if (walk_worst[c] > WALK_GAP_LIMIT) failures++;
+      if (walk_worst[c] > WALK_GAP_LIMIT) begin
+        failures++;
+        if (walk_trace) walk_trace_gap(c, walk_worst_at[c], walk_worst_at[c] + walk_worst[c]);
+      end
       if (walk_busy[c] < WALK_MIN_ACTIVE)
         $fatal(1, "%s: ctx %0d ran its %s for %0d cycles of the walk, under %0d", test_name, c,
                WALK_KIND_NAME[k], walk_busy[c], WALK_MIN_ACTIVE);
     end
+    if (walk_trace)
+      $display("walk_trace: %0d scratch requests charged to another context than the engine's, %0d address handshakes with no port request",
+               walk_mismatch, walk_unmatched);
     if (walk_close_at - walk_open_at < WALK_MIN_WINDOW)
       $fatal(1, "%s: the walk took %0d cycles, under %0d", test_name, walk_close_at - walk_open_at,
              WALK_MIN_WINDOW);

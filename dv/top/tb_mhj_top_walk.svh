@@ -34,7 +34,7 @@
   // ===========================================================================
 
   // A context moves when a request, data beat or response of its own passes
-  // the AXI4 port. Host addresses belong to the context whose region holds
+  // the AXI4 port, or a beat of its job passes a shared stage (below). Host addresses belong to the context whose region holds
   // them. A scratch page belongs to the context whose job wrote it last: a
   // write that holds the walked key is the walk's chain log, one that holds a
   // build key of an on-chip join is that join's chain log, one of four
@@ -144,7 +144,7 @@
     return records ? walk_part_ctx : walk_sort_ctx;
   endfunction
 
-  localparam string WALK_MOVE_NAME[6] = '{"AR", "R", "AW", "W", "B", "start"};
+  localparam string WALK_MOVE_NAME[7] = '{"AR", "R", "AW", "W", "B", "start", "beat"};
 
   function automatic void walk_move(int c, longint when, int kind = 5, u64_t addr = 0);
     if (c < 0 || !walk_window || !walk_active[c]) return;
@@ -203,6 +203,39 @@
     walk_window = 1'b0;
     walk_close_at = when;
   endfunction
+
+  // A beat of a slot's job that passes the column reader output, a
+  // destination queue, the hash table input or output, the result mux or the
+  // merge tree output is a move of the slot's context too. A stream that
+  // works through data it has already read moves nothing on the memory port,
+  // and its own gaps between phases are not stalls. The address of the move
+  // names the stage, in this order from 0.
+  function automatic bit walk_beat(int s, output int stage);
+    stage = 0;
+    if (u_dut.tuple_valid && u_dut.tuple_ready && u_dut.tuple_hdr.tag.slot == s) return 1'b1;
+    stage = 1;
+    for (int d = 0; d < mhj_pkg::NUM_DESTS; d++)
+      if (u_dut.dest_valid[d] && u_dut.dest_ready[d] && u_dut.dest_hdr[d].tag.slot == s) return 1'b1;
+    stage = 2;
+    if (u_dut.ht_in_valid && u_dut.ht_in_ready && u_dut.ht_in_hdr.tag.slot == s) return 1'b1;
+    stage = 3;
+    if (u_dut.ht_res_valid && u_dut.ht_res_ready && u_dut.ht_res_hdr.tag.slot == s) return 1'b1;
+    stage = 4;
+    if (u_dut.res_valid && u_dut.res_ready && u_dut.res_hdr.tag.slot == s) return 1'b1;
+    stage = 5;
+    if (u_dut.mt_valid && u_dut.mt_ready && u_dut.mt_hdr.tag.slot == s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && walk_on) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        int stage;
+        if (u_dut.slot_state[s].active && walk_beat(s, stage))
+          walk_move(int'(u_dut.slot_job[s].ctx), cycle, 6, u64_t'(stage));
+      end
+    end
+  end
 
   // ===========================================================================
   // Walk trace (+walk_trace)

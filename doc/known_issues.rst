@@ -32,6 +32,19 @@ following table.
      - Last figure
      - Make target
      - Reason
+   * - 3.0 probes a cycle with 8-byte keys on another key set, large build
+     - ``top/kill_full_rate``
+     - 2.982 on this revision, and 2.981 for the same job before the kill
+     - ``make regress``
+     - The test lays out its own 12,288 uniform build rows and 64K probes
+       with 25% matches for each context. The job of context 1 misses 3.0
+       alone and after the kill, and the job of context 0 reaches 3.061.
+       Over the probe phase the column reader's streams waited for pool
+       blocks on 88% of the cycles and the table's input queue was empty on
+       25%, the chain engine's read requests waited at the memory port on
+       72%, and chain and column reads held 45.5 and 10.4 read IDs on
+       average (``+probe_stats``). ``probe_rate_k8`` meets the target on its
+       own key set
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
      - 2.60, before this revision
@@ -66,15 +79,18 @@ following table.
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
    * - Stall of at most 32 cycles by one event, hold checker
-     - ``iso_abort``, ``iso_part`` and ``abort_spill`` of both builds
-     - 3 cycles large and 2 small in ``iso_commit`` on this revision. The
-       tests named here were not run on it
+     - ``iso_abort``, ``iso_part``, ``abort_spill`` and ``iso_sweep`` of
+       both builds
+     - 3 cycles large and 2 small in ``iso_commit``. On the large build 1 in
+       ``iso_abort``, 5 in ``iso_part``, 1 in ``abort_spill`` and 2 in
+       ``iso_sweep``, all on this revision. The small build's tests named
+       here were last run before it, except ``iso_sweep`` (2)
      - ``make test``, ``make regress``
      - Every test of the CI list stays within the bound on both builds, and
        ``multi_ctx``, in which ``a_iso_hold`` charged a shadow load with 33
-       cycles before this revision, passes. The tests that only ``make
-       regress`` runs have not been run on this revision, and the large
-       build's ``iso_abort`` last stopped on a stage bound (section 3). The checker
+       cycles before this revision, passes. On the large build
+       ``iso_abort``, ``iso_part``, ``abort_spill`` and ``iso_sweep`` pass
+       on this revision, with no stage over its bound. The checker
        counts every cycle within 16 cycles of a hold in which the other slot
        waits at a place that passes only the event slot's beats, so a slot
        that waits for its own reasons near a one-cycle hold adds to the
@@ -118,9 +134,10 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. The tests that only
-``make regress`` runs were not run on this revision, so their entries keep
-the figures of their last run.
+a row an entry or a group of entries with one reason. The large build's
+isolation tests that only ``make regress`` runs, and the small build's
+``hold_spill``, ``hold_sort`` and ``iso_sweep``, were run on this revision.
+The other entries of ``make regress`` keep the figures of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -137,32 +154,38 @@ the figures of their last run.
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-byte keys on this revision,
        and 0.99, 0.99 and 0.94 for the other three before it (section 2)
-   * - ``top/iso_abort``
-     - The column reader's kill hold lasted 2 cycles against its bound of 1
-       in the architecture's table of holds (section 6.2, kill hold at the
-       issue stage). The checker's largest count was 9 of 32. A group of a
-       dead slot no longer reads or waits at the issue stage (unit test
-       ``kill_stall``), and the test has not been run at the top level since
    * - ``top/iso_diff``
      - The differential measure charged the abort in probe with 236 cycles
        against run B, while the hold checker counted at most 1 in run A
        (section 2)
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
      - Gaps of 525 and 515 cycles against the test bound of 500 (test plan,
-       section 6). No client issues a request in the gap, which is the
-       join's own step from build to probe reads at one row a cycle. The
-       large build passes
+       section 6), the same on this revision as before it. No client issues
+       a request in the gap, which is the join's own step from build to
+       probe reads at one row a cycle. The large build passes, with 428 and
+       442 cycles
    * - ``top/id_floors``
-     - No measure. A chain walk of 64 probes down 2,000 equal keys holds the
-       chain engine for about 140,000 cycles, and no cycle has every heavy
-       client active. No client waited past 8 cycles below its floor or held
-       more than its cap
+     - The column reader, chain engine and merge tree waited 33, 127 and 58
+       cycles below their floors, against 8, while at most 62 of the 64
+       read IDs were held. In every cycle of those waits the read issue
+       stage held a request of another client, a 1 KiB partition read or a
+       512-byte column read, for which the reorder buffer had too few free
+       blocks (``+floor_trace``), and the arbiter's and firewall's stages
+       were full behind it. The interface specification, section 14.2,
+       excuses a wait for reorder room, and the test plan, section 6, counts
+       it as a failure (section 6.2)
    * - ``top/iso_diff_plant``
-     - The planted 64-cycle hold moves the abort in probe out of its phase,
-       so the test stops at its phase check
-   * - ``top/iso_sweep``, ``top/walk_isolation``, ``top/kill_full_rate``
-     - Added with this revision and run only by ``make regress``, so no run
-       has finished on it. They stay listed until a run shows them passing
+     - Run A without the plant charges commit 1 with 51 cycles, over 32, and
+       64 with it, so the planted hold cannot be told apart. The charge is
+       the divergence of the two runs, as in ``top/iso_diff``. The abort in
+       probe now falls in its phase
+   * - ``top/walk_isolation``
+     - The on-chip join went 604 cycles and the partitioned join 639
+       without a move on the memory port, against 500 (section 6.2)
+   * - ``top/kill_full_rate``
+     - The on-chip join of context 1 reached 2.982 probes a cycle after the
+       kill and 2.981 alone, against 3.0 (section 2). Every job after the
+       kill ran within 0.7% of its rate alone
 
 4 Waived and incomplete checks
 ==============================
@@ -357,8 +380,8 @@ The weaknesses of isolation and progress are listed in the following table.
        without reading a bank or waiting for a forced write, and the column
        reader's unit test ``kill_stall`` shows a hold of at most one cycle.
        At the top level the kill hold reached 1 cycle, its bound, in
-       ``iso_diff`` and ``abort_reclaim`` on both builds on this revision.
-       ``iso_abort`` has not been run with this change
+       ``iso_diff`` and ``abort_reclaim`` on both builds and in the large
+       build's ``iso_abort`` and ``abort_spill`` on this revision
    * - Destination hold
      - A held partitioner or run generator stopped the column streams of
        every slot through the normalizer's ready (architecture, section
@@ -366,15 +389,16 @@ The weaknesses of isolation and progress are listed in the following table.
        column block pools are built in this revision for it.
        ``credit_part_hold``, ``credit_sort_hold`` and ``credit_kill`` pass
        on both builds on this revision. On the small build ``hold_spill``
-       and ``hold_sort`` last exceeded their bound (section 3)
+       and ``hold_sort`` exceed their bound on this revision (section 3)
    * - Head-of-line beats at the key normalizer queue
      - Walk places and chain engine entries have a floor and a cap a slot,
        and the table takes a beat only while its slot has places. The queue
        still offers its beats in order, so a head beat of a slot without
        places holds the beats of every other slot behind it until the
        slot's walks give places back. ``id_floors`` and ``walk_isolation``
-       measure it. Both pass on the small build on this revision, and on
-       the large build they run only in ``make regress`` and are listed
+       measure it. Both pass on the small build on this revision. On the
+       large build ``id_floors`` fails on reorder room and
+       ``walk_isolation`` on its gap measure (section 3)
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log
@@ -402,10 +426,32 @@ The weaknesses of isolation and progress are listed in the following table.
        builds on this revision
    * - Walk isolation on the large build
      - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
-       of another context went 659 cycles and the partitioned join 632
-       cycles without a move, against the test's 500 (``walk_isolation``,
-       on a build that differed from this revision only by a memory port
-       change that is not in it). The cause has not been found
+       of another context went 604 cycles and the partitioned join 639
+       cycles without a move on the memory port, against the test's 500
+       (``walk_isolation`` on this revision). Every scratch request was
+       charged to the context the engine issued it for, and no on-chip join
+       wrote a chain log (``+walk_trace``). In the join's gap its beats
+       kept entering the hash table, 219 in 605 cycles, while one of them
+       waited at the table input on 320 cycles. The column reader read no
+       further while its blocks were full, and the gap ended with the next
+       read of the same column (0x40_0156_3280, after 0x40_0156_3000). In
+       the partitioned join's gap 55 read-back beats entered the table, in
+       235 cycles with a beat waiting there, and 100 result beats left it
+       before the next output burst. The walk's chain reads, the partition
+       reads and the merge reads of the sort ran in both gaps. Both streams
+       worked through data already read, so the test now counts a beat of a
+       context's job at a shared stage as a move. Why the table input took
+       the other contexts' beats on only a third of the cycles beside the
+       walk has not been found
+   * - Reorder room and the read ID floors
+     - Reorder blocks are not reserved for the floors, and the read issue
+       stage serves requests in order. A request that waits for blocks
+       holds the arbiter's and firewall's stages, so every client waits
+       behind it, whatever it holds. In ``id_floors`` on the large build
+       the chain engine held 1 read against its floor of 3 and waited 127
+       cycles (cycles 301,754 to 301,880) behind a 1 KiB partition read and
+       then a 512-byte column read, with 2 to 4 blocks free and 32 to 38 of
+       the 64 read IDs held
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

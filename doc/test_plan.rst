@@ -269,9 +269,9 @@ named in each unit's ``tests.txt``.
      - A walk of 64 probes down a chain of equal build keys on context 0,
        beside streams of on-chip joins, partitioned joins and sorts on
        contexts 1 to 3, each kept two jobs deep, at a fixed 200-cycle
-       latency. The longest time in which each other context moves nothing
-       on the memory port while it has a job running is measured over the
-       walk and held to the bound of section 3.8. Every output is checked
+       latency. The longest time in which each other context moves nothing,
+       on the memory port or at a shared stage, while it has a job running
+       is measured over the walk and held to the bound of section 3.8. Every output is checked
        against the models
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
@@ -568,10 +568,14 @@ sees its next beat within one round trip, and a step from one phase of a
 job to the next costs at most one more.
 
 A context moves when a request, a data beat or a response of its own
-passes the AXI4 port. Host addresses belong to the context whose region
-holds them. A scratch page belongs to the context whose job wrote it last.
-A write that holds the walked key is the walk's chain log, a write of four
-strobed bytes (a partition index entry) or of partition records whose hash
+passes the AXI4 port, or when a beat of its job passes the column reader
+output, a destination queue, the hash table input or output, the result mux
+or the merge tree output. A stream that works through rows it has already
+read moves nothing on the port, and still moves. Host addresses belong to
+the context whose region holds them. A scratch page belongs to the context
+whose job wrote it last. A write that holds the walked key is the walk's
+chain log, a write that holds a build key of an on-chip join is that join's
+chain log, a write of four strobed bytes (a partition index entry) or of partition records whose hash
 field matches their key (interface specification, section 9.1) is the
 partitioned join's, and any other write is the sort's. Reads of a page are
 charged to its writer. A context is measured while it has a job running,
@@ -580,9 +584,18 @@ job for a slot, banks, pages or the sort and partition units before it
 starts are not counted. The walk runs from its first chain read to its
 completion write. Each other context must run a job for at least 4,000
 cycles of the walk, and the walk must last at least 20,000 cycles, or the
-test fails. The test prints, for each other context, the request or beat
-before and after its longest gap, and ``+walk_probes=N`` changes the number
-of walking probes.
+test fails. The test prints, for each other context, the move before and
+after its longest gap and the number of chain log bursts of the on-chip
+joins, and ``+walk_probes=N`` changes the number of walking probes.
+
+The plusarg ``+walk_trace`` matches each AXI4 request to the client request
+that the memory port took for it and counts the scratch requests charged to
+another context than the one the engine issued them for. For a gap over the
+bound it prints every handshake in the gap and, for the slot of the
+context, the cycles in which its read requests, its beats at each shared
+stage, its result writes and its slot's open bit were raised. A column read
+request carries context 0 whatever its job, so the match is checked for
+scratch requests only.
 
 The partitioned join's build keys never put a fifth row in a bucket of
 their partition and the on-chip join's never in a bucket of its group, so
@@ -928,4 +941,7 @@ through the 14-cycle loop, alone and beside a closed slot.
 
 The floor check of ``id_floors`` assumes that the reorder buffer has room,
 which the testbench cannot see. A wait below the floor that is caused by a
-full reorder buffer fails the test as well.
+full reorder buffer fails the test as well. The plusarg ``+floor_trace``
+prints each cycle of a wait below a floor that passes 8 cycles, with the
+arbiter's, firewall's and issue stages, the issue stage's reorder room and
+the free blocks, so that such a wait can be told apart.

@@ -271,8 +271,8 @@ named in each unit's ``tests.txt``.
        contexts 1 to 3, each kept two jobs deep, at a fixed 200-cycle
        latency. The longest time in which each other context moves nothing,
        on the memory port or at a shared stage, while it has a job running
-       is measured over the walk and held to the bound of section 3.8. Every output is checked
-       against the models
+       is measured over the walk and held to the bound of section 3.8.
+       Every output is checked against the models
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
        joins and context 3 sorts: a job refused at commit whose completion

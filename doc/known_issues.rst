@@ -179,9 +179,6 @@ The other entries of ``make regress`` keep the figures of their last run.
        64 with it, so the planted hold cannot be told apart. The charge is
        the divergence of the two runs, as in ``top/iso_diff``. The abort in
        probe now falls in its phase
-   * - ``top/walk_isolation``
-     - The on-chip join went 604 cycles and the partitioned join 639
-       without a move on the memory port, against 500 (section 6.2)
    * - ``top/kill_full_rate``
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
@@ -397,8 +394,8 @@ The weaknesses of isolation and progress are listed in the following table.
        places holds the beats of every other slot behind it until the
        slot's walks give places back. ``id_floors`` and ``walk_isolation``
        measure it. Both pass on the small build on this revision. On the
-       large build ``id_floors`` fails on reorder room and
-       ``walk_isolation`` on its gap measure (section 3)
+       large build ``id_floors`` fails on reorder room (section 3) and
+       ``walk_isolation`` passes
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log
@@ -440,7 +437,9 @@ The weaknesses of isolation and progress are listed in the following table.
        before the next output burst. The walk's chain reads, the partition
        reads and the merge reads of the sort ran in both gaps. Both streams
        worked through data already read, so the test now counts a beat of a
-       context's job at a shared stage as a move. Why the table input took
+       context's job at a shared stage as a move, and it passes with longest
+       gaps of 199, 351 and 239 cycles for the on-chip join, partitioned
+       join and sort. Why the table input took
        the other contexts' beats on only a third of the cycles beside the
        walk has not been found
    * - Reorder room and the read ID floors

@@ -884,14 +884,12 @@ Walk places and chain engine entries are shared among the slots in the way
 the memory port shares its IDs (section 7). Each slot has a floor that no
 other slot uses and a cap on all it holds, and the shared part is what the
 floors leave. A slot may take a place or an entry while it holds fewer than
-its floor, or fewer than its cap while the shared part has room. The
-counts are registered from the next counts, so a take is counted before the
-next cycle's decision. The table takes a beat of slot s only while s may take
-LANES more places, and it sets ``o_slot_open[s]`` while s may take twice as
-many (section 6). The chain engine takes a walk only while its slot may take
-one more entry. A log scan burst counts its nodes against its slot and is
-granted only while the slot may take eight more. The floors and caps are
-listed below.
+its floor, or fewer than its cap while the shared part has room. The table
+takes a beat of slot s only while s may take LANES more places, and it sets
+``o_slot_open[s]`` while s may take twice as many (section 6). The chain
+engine takes a walk only while its slot may take one more entry. A log scan
+burst counts its nodes against its slot and is granted only while the slot
+may take eight more. The floors and caps are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -918,6 +916,23 @@ listed below.
    * - Chain engine entry cap of each slot
      - 58
      - 28
+
+Places and entries are each counted by an instance of ``mhj_ht_share``.
+Registers hold the count of each slot, the part
+of it above the slot's floor, and the sum of those parts, which is the
+shared count. They are updated from the takes and returns of each cycle, so
+no count is formed over the walk store or the engine entries. At most one
+slot takes in a cycle: a beat's probes take places, and a walk or a scan
+burst takes entries. The flags a decision reads are registered. They are
+formed from the count registers with the cycle's take added, so a take is
+counted before the next cycle's decision. Because the take is known late in
+the cycle, the margins of every slot are formed from the registers alone,
+and the take only selects between the margin for a take by the slot itself
+and the margin for a take by another slot, less the part of that take above
+the taking slot's floor. The returns of a cycle show in the flags one cycle
+later than the take would, which keeps them off the path to the flags. A
+place or an entry is therefore free for a decision two cycles after it is
+given back.
 
 A slot whose walks hold all the engine entries it may take keeps its further
 walks in the store. Once those hold its places, its lookups no longer enter

@@ -149,8 +149,8 @@ module mhj_ht_chain
   logic               [SCAN_GROUP_W-1:0] scan_held;
   logic                                  scan_room_r;
   logic                                  scan_ask;
-  logic               [       SLOTS-1:0] accept_r;
-  logic               [       SLOTS-1:0] scan_accept_r;
+  logic               [       SLOTS-1:0] walk_fits;
+  logic               [       SLOTS-1:0] scan_fits;
 
   function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
     logic result;
@@ -162,12 +162,12 @@ module mhj_ht_chain
   endfunction
 
   assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
-  assign scan_ask = scan_alloc_req && slot_flag(scan_accept_r, scan_alloc_tag.slot);
+  assign scan_ask = scan_alloc_req && slot_flag(scan_fits, scan_alloc_tag.slot);
 
   // Semi and anti walks are only needed when the bucket gave no match.
   // Walks wait for the scan's turn only while a group is free to take.
   assign o_walk_ready = i_rst_n && alloc_avail_r && slot_flag(
-      accept_r, i_walk.tag.slot
+      walk_fits, i_walk.tag.slot
   ) && !(scan_ask && group_avail_r && scan_room_r && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
@@ -600,57 +600,57 @@ module mhj_ht_chain
   // Entries held a slot
   // ===========================================================================
 
-  // Counted from the entry states with this cycle's allocation added and this
-  // cycle's frees still in, so a registered accept never lets a slot past its
-  // cap or into another slot's floor.
-  localparam int FLOOR = entry_floor(BUILD);
-  localparam int CAP = entry_cap(BUILD);
-  localparam int SHARED = ENTRIES - SLOTS * FLOOR;
+  // A walk takes one entry and a scan burst one for each of its nodes. An
+  // entry is returned when it goes back to free, by a kill or at its last
+  // node, and several may return in one cycle after a kill.
+  localparam int HELD_W = ENTRY_W + 1;
 
-  typedef logic [ENTRY_W:0] held_t;
-
-  held_t slot_held[SLOTS];
-  held_t shared_used;
+  logic [ENTRIES-1:0] free_event;
+  logic [ HELD_W-1:0] slot_frees   [SLOTS];
+  logic [ HELD_W-1:0] slot_held    [SLOTS];
+  logic               take_valid;
+  mhj_pkg::slot_t     take_slot;
+  burst_nodes_t       take_count;
 
   always_comb begin
-    shared_used = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      free_event[entry] = kill_free[entry] ||
+          (state_r[entry] == E_DONE && upd_valid && upd_entry == entry_t'(entry) && !upd_continue);
+    end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_held[slot] = '0;
+      logic [ENTRIES-1:0] in_slot;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (state_r[entry] != E_FREE && slot_r[entry] == slot_idx_t'(slot)) begin
-          slot_held[slot] = slot_held[slot] + 1'b1;
-        end
+        in_slot[entry] = slot_r[entry] == slot_idx_t'(slot);
       end
-      if (walk_keep && i_walk.tag.slot == mhj_pkg::slot_t'(slot)) begin
-        slot_held[slot] = slot_held[slot] + 1'b1;
-      end
-      if (scan_alloc_grant && scan_alloc_tag.slot == mhj_pkg::slot_t'(slot)) begin
-        slot_held[slot] = slot_held[slot] + held_t'(scan_alloc_nodes);
-      end
-      if (int'(slot_held[slot]) > FLOOR) begin
-        shared_used = shared_used + slot_held[slot] - held_t'(FLOOR);
-      end
+      slot_frees[slot] = HELD_W'(unsigned'($countones(free_event & in_slot)));
     end
   end
 
-  // Every entry is free after reset, so every slot is accepted at once.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accept_r      <= '1;
-      scan_accept_r <= '1;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        accept_r[slot] <= mhj_ht_pkg::share_fits(
-            int'(slot_held[slot]), int'(shared_used), FLOOR, CAP, SHARED, 1
-        );
-        scan_accept_r[slot] <= mhj_ht_pkg::share_fits(
-            int'(slot_held[slot]), int'(shared_used), FLOOR, CAP, SHARED, SCAN_BURST_NODES
-        );
-      end
-    end
-  end
+  assign take_valid = walk_keep || scan_alloc_grant;
+  assign take_slot  = walk_keep ? i_walk.tag.slot : scan_alloc_tag.slot;
+  assign take_count = walk_keep ? burst_nodes_t'(1) : scan_alloc_nodes;
 
-  assign o_walk_accept = accept_r;
+  mhj_ht_share #(
+      .TOTAL      (ENTRIES),
+      .SLOTS      (SLOTS),
+      .FLOOR      (entry_floor(BUILD)),
+      .CAP        (entry_cap(BUILD)),
+      .TAKE_W     ($bits(burst_nodes_t)),
+      .NEED_NARROW(1),
+      .NEED_WIDE  (SCAN_BURST_NODES)
+  ) u_share (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_take_valid (take_valid),
+      .i_take_slot  (take_slot),
+      .i_take_count (take_count),
+      .i_return     (slot_frees),
+      .o_held       (slot_held),
+      .o_fits_narrow(walk_fits),
+      .o_fits_wide  (scan_fits)
+  );
+
+  assign o_walk_accept = walk_fits;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -731,12 +731,17 @@ module mhj_ht_chain
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] free_now;
+  int                 held_count[SLOTS];
 
   always_comb begin
     done_vec = '0;
+    for (int slot = 0; slot < SLOTS; slot++) held_count[slot] = 0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       done_vec[entry] = (state_r[entry] == E_DONE);
       free_now[entry] = (state_r[entry] == E_FREE);
+      if (state_r[entry] != E_FREE) begin
+        held_count[slot_r[entry]] = held_count[slot_r[entry]] + 1;
+      end
     end
   end
 
@@ -783,13 +788,10 @@ module mhj_ht_chain
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_held[slot]) <= CAP);
+    a_held_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(slot_held[slot]) == held_count[slot]);
   end
-
-  a_entries_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(shared_used) <= SHARED);
 
   a_busy_walks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

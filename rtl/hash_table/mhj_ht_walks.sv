@@ -39,7 +39,6 @@ module mhj_ht_walks
 
   localparam int FLOOR = walk_place_floor(BUILD);
   localparam int CAP = walk_place_cap(BUILD);
-  localparam int SHARED = PLACES - SLOTS * FLOOR;
   localparam int IDX_W = $clog2(PLACES);
   localparam int COUNT_W = $clog2(PLACES + 1);
   localparam int LANE_W = $clog2(LANES + 1);
@@ -67,6 +66,7 @@ module mhj_ht_walks
   entry_mask_t             live;
   logic        [LANES-1:0] push;
   idx_t                    push_idx      [ LANES];
+  logic        [SLOTS-1:0] take_ok;
   logic                    offer_valid_r;
   idx_t                    offer_idx_r;
   chain_walk_t             offer_walk_r;
@@ -91,58 +91,52 @@ module mhj_ht_walks
 
   // A place is taken when a probe enters the window and given back when its
   // result carries no walk, or when its walk leaves the store.
-  count_t             held_r      [SLOTS];
-  count_t             held_nxt    [SLOTS];
-  count_t             shared_used;
-  logic   [SLOTS-1:0] take_ok_r;
-  logic   [SLOTS-1:0] open_r;
+  count_t             slot_returns[SLOTS];
+  count_t             slot_held   [SLOTS];
+  logic   [LANE_W-1:0] enter_count;
 
   always_comb begin
-    shared_used = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       count_t count;
-      count = held_r[slot];
-      if (i_enter_valid && i_enter_slot == mhj_pkg::slot_t'(slot)) begin
-        count = count + count_t'($countones(i_enter_probe));
-      end
-      count = count - count_t'(i_drop[slot]);
+      count = count_t'(i_drop[slot]);
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_probe_valid[lane] && !push[lane] &&
             i_probe_tag[lane].slot == mhj_pkg::slot_t'(slot)) begin
-          count = count - 1'b1;
+          count = count + 1'b1;
         end
       end
-      if (take && offer_walk_r.tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
-      if (drop_any && walk_r[drop_idx].tag.slot == mhj_pkg::slot_t'(slot)) count = count - 1'b1;
-      held_nxt[slot] = count;
-      if (int'(count) > FLOOR) shared_used = shared_used + count - count_t'(FLOOR);
+      if (take && offer_walk_r.tag.slot == mhj_pkg::slot_t'(slot)) count = count + 1'b1;
+      if (drop_any && walk_r[drop_idx].tag.slot == mhj_pkg::slot_t'(slot)) count = count + 1'b1;
+      slot_returns[slot] = count;
     end
   end
+
+  assign enter_count = LANE_W'(unsigned'($countones(i_enter_probe)));
 
   // A beat is taken while its slot has places for LANES probes. The open flag
   // asks for twice that, because an upstream that registers its choice may
   // pick one more beat of the slot in the cycle the table takes the last.
-  // Every place is free after reset, so both flags start set.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_ok_r <= '1;
-      open_r    <= '1;
-      for (int slot = 0; slot < SLOTS; slot++) held_r[slot] <= '0;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        held_r[slot] <= held_nxt[slot];
-        take_ok_r[slot] <= share_fits(
-            int'(held_nxt[slot]), int'(shared_used), FLOOR, CAP, SHARED, LANES
-        );
-        open_r[slot] <= share_fits(
-            int'(held_nxt[slot]), int'(shared_used), FLOOR, CAP, SHARED, 2 * LANES
-        );
-      end
-    end
-  end
+  mhj_ht_share #(
+      .TOTAL      (PLACES),
+      .SLOTS      (SLOTS),
+      .FLOOR      (FLOOR),
+      .CAP        (CAP),
+      .TAKE_W     (LANE_W),
+      .NEED_NARROW(LANES),
+      .NEED_WIDE  (2 * LANES)
+  ) u_share (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_take_valid (i_enter_valid),
+      .i_take_slot  (i_enter_slot),
+      .i_take_count (enter_count),
+      .i_return     (slot_returns),
+      .o_held       (slot_held),
+      .o_fits_narrow(take_ok),
+      .o_fits_wide  (o_slot_open)
+  );
 
-  assign o_take_ok   = take_ok_r;
-  assign o_slot_open = open_r;
+  assign o_take_ok = take_ok;
 
   // ===========================================================================
   // Free entries
@@ -313,7 +307,7 @@ module mhj_ht_walks
           store_held[slot] = store_held[slot] + 1'b1;
         end
       end
-      held_sum = held_sum + int'(held_r[slot]);
+      held_sum = held_sum + int'(slot_held[slot]);
     end
   end
 
@@ -337,18 +331,15 @@ module mhj_ht_walks
 
   a_enter_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enter_valid && i_enter_probe != '0 |-> slot_flag(take_ok_r, i_enter_slot));
+      i_enter_valid && i_enter_probe != '0 |-> slot_flag(take_ok, i_enter_slot));
 
   a_offer_stands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_valid |-> walk_r[offer_idx_r] == offer_walk_r);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r[slot]) <= CAP);
-
     a_walks_hold_places :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) store_held[slot] <= held_r[slot]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) store_held[slot] <= slot_held[slot]);
   end
   // verilog_format: on
 `endif

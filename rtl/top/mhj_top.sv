@@ -1273,7 +1273,7 @@ module mhj_top
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_idle_walk_places
     a_idle_walk_places :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> u_hash_table.u_walks.held_r[slot] == '0);
+        engine_idle |-> u_hash_table.u_walks.slot_held[slot] == '0);
   end
 
   a_idle_walk_store :

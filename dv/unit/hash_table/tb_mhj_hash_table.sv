@@ -1458,7 +1458,7 @@ module tb_mhj_hash_table #(
         int   places;
         logic stored;
         entries = int'(u_dut.u_chain.slot_held[slot]);
-        places  = int'(u_dut.u_walks.held_r[slot]);
+        places  = int'(u_dut.u_walks.slot_held[slot]);
         if (entries > entry_peak[slot]) entry_peak[slot] = entries;
         if (places > place_peak[slot]) place_peak[slot] = places;
         if (slot != 0 && int'(u_dut.u_chain.slot_held[0]) == ENTRY_CAP && entries > ENTRY_FLOOR) begin

@@ -605,12 +605,12 @@ module mhj_ht_chain
   // node, and several may return in one cycle after a kill.
   localparam int HELD_W = ENTRY_W + 1;
 
-  logic [ENTRIES-1:0] free_event;
-  logic [ HELD_W-1:0] slot_frees   [SLOTS];
-  logic [ HELD_W-1:0] slot_held    [SLOTS];
-  logic               take_valid;
-  mhj_pkg::slot_t     take_slot;
-  burst_nodes_t       take_count;
+  logic           [ENTRIES-1:0] free_event;
+  logic           [ HELD_W-1:0] slot_frees [SLOTS];
+  logic           [ HELD_W-1:0] slot_held  [SLOTS];
+  logic                         take_valid;
+  mhj_pkg::slot_t               take_slot;
+  burst_nodes_t                 take_count;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin

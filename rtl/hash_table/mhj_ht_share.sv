@@ -12,17 +12,17 @@ module mhj_ht_share #(
     parameter  int NEED_WIDE   = 8,
     localparam int COUNT_W     = $clog2(TOTAL + 1)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // at most one slot takes a cycle
-    input  logic                             i_take_valid,
-    input  mhj_pkg::slot_t                   i_take_slot,
-    input  logic           [ TAKE_W-1:0]     i_take_count,
-    input  logic           [COUNT_W-1:0]     i_return      [SLOTS],
+    input  logic                         i_take_valid,
+    input  mhj_pkg::slot_t               i_take_slot,
+    input  logic           [ TAKE_W-1:0] i_take_count,
+    input  logic           [COUNT_W-1:0] i_return     [SLOTS],
     // counts and flags
-    output logic           [COUNT_W-1:0]     o_held        [SLOTS],
-    output logic           [  SLOTS-1:0]     o_fits_narrow,
-    output logic           [  SLOTS-1:0]     o_fits_wide
+    output logic           [COUNT_W-1:0] o_held       [SLOTS],
+    output logic           [  SLOTS-1:0] o_fits_narrow,
+    output logic           [  SLOTS-1:0] o_fits_wide
 );
 
   localparam int SHARED = TOTAL - SLOTS * FLOOR;
@@ -85,9 +85,9 @@ module mhj_ht_share #(
   // other slots leave of the shared part, but never past its cap. room is
   // the limit less what it holds, and spare what it may still add while
   // another slot's take fills the shared part.
-  margin_t              room        [SLOTS];
-  margin_t              spare       [SLOTS];
-  margin_t              below       [SLOTS];
+  margin_t             room         [SLOTS];
+  margin_t             spare        [SLOTS];
+  margin_t             below        [SLOTS];
   logic    [SLOTS-1:0] floor_narrow;
   logic    [SLOTS-1:0] floor_wide;
   logic    [SLOTS-1:0] cap_narrow;
@@ -97,12 +97,12 @@ module mhj_ht_share #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       margin_t held;
       margin_t limit;
-      held  = margin_t'(held_r[slot]);
+      held = margin_t'(held_r[slot]);
       limit = LIMIT_M - margin_t'(shared_used_r) + margin_t'(shared_r[slot]);
       spare[slot] = limit - held;
       if (limit > CAP_M) limit = CAP_M;
       if (limit < FLOOR_M) limit = FLOOR_M;
-      room[slot]  = limit - held;
+      room[slot] = limit - held;
       below[slot] = (held < FLOOR_M) ? FLOOR_M - held : ZERO_M;
       floor_narrow[slot] = held + NARROW_M <= FLOOR_M;
       floor_wide[slot] = held + WIDE_M <= FLOOR_M;
@@ -169,7 +169,7 @@ module mhj_ht_share #(
 `ifndef SYNTHESIS
   // Reference flags from the shared rule over the counts with the take added
   int               shared_sum;
-  int               taken      [SLOTS];
+  int               taken        [SLOTS];
   int               taken_over;
   logic [SLOTS-1:0] ref_narrow_r;
   logic [SLOTS-1:0] ref_wide_r;

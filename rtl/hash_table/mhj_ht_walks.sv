@@ -91,8 +91,8 @@ module mhj_ht_walks
 
   // A place is taken when a probe enters the window and given back when its
   // result carries no walk, or when its walk leaves the store.
-  count_t             slot_returns[SLOTS];
-  count_t             slot_held   [SLOTS];
+  count_t              slot_returns[SLOTS];
+  count_t              slot_held   [SLOTS];
   logic   [LANE_W-1:0] enter_count;
 
   always_comb begin

@@ -602,27 +602,30 @@ module mhj_ht_chain
 
   // A walk takes one entry and a scan burst one for each of its nodes. An
   // entry is returned when it goes back to free, by a kill or at its last
-  // node, and several may return in one cycle after a kill.
+  // node, and several may return in one cycle after a kill. The kills are
+  // counted from registers, and the one update of the cycle, which comes
+  // late through the node's liveness check, is added after the count.
   localparam int HELD_W = ENTRY_W + 1;
 
-  logic           [ENTRIES-1:0] free_event;
-  logic           [ HELD_W-1:0] slot_frees [SLOTS];
-  logic           [ HELD_W-1:0] slot_held  [SLOTS];
-  logic                         take_valid;
-  mhj_pkg::slot_t               take_slot;
-  burst_nodes_t                 take_count;
+  logic           [HELD_W-1:0] slot_frees [SLOTS];
+  logic                        upd_free;
+  logic           [HELD_W-1:0] slot_held  [SLOTS];
+  logic                        take_valid;
+  mhj_pkg::slot_t              take_slot;
+  burst_nodes_t                take_count;
+
+  assign upd_free = upd_valid && !upd_continue && state_r[upd_entry] == E_DONE;
 
   always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      free_event[entry] = kill_free[entry] ||
-          (state_r[entry] == E_DONE && upd_valid && upd_entry == entry_t'(entry) && !upd_continue);
-    end
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [ENTRIES-1:0] in_slot;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         in_slot[entry] = slot_r[entry] == slot_idx_t'(slot);
       end
-      slot_frees[slot] = HELD_W'(unsigned'($countones(free_event & in_slot)));
+      slot_frees[slot] = HELD_W'(unsigned'($countones(kill_free & in_slot)));
+      if (upd_free && slot_r[upd_entry] == slot_idx_t'(slot)) begin
+        slot_frees[slot] = slot_frees[slot] + 1'b1;
+      end
     end
   end
 

@@ -42,22 +42,18 @@ module mhj_ht_share #(
   // Count registers
   // ===========================================================================
 
-  count_t held_r          [SLOTS];
-  count_t shared_r        [SLOTS];
-  count_t shared_used_r;
-  count_t held_nxt        [SLOTS];
-  count_t shared_nxt      [SLOTS];
-  count_t shared_used_nxt;
+  count_t held_r    [SLOTS];
+  count_t shared_r  [SLOTS];
+  count_t held_nxt  [SLOTS];
+  count_t shared_nxt[SLOTS];
 
   always_comb begin
-    shared_used_nxt = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       held_nxt[slot] = held_r[slot] - i_return[slot];
       if (i_take_valid && i_take_slot == mhj_pkg::slot_t'(slot)) begin
         held_nxt[slot] = held_nxt[slot] + count_t'(i_take_count);
       end
       shared_nxt[slot] = (held_nxt[slot] > count_t'(FLOOR)) ? held_nxt[slot] - count_t'(FLOOR) : '0;
-      shared_used_nxt = shared_used_nxt + shared_nxt[slot];
     end
   end
 
@@ -67,11 +63,9 @@ module mhj_ht_share #(
         held_r[slot]   <= '0;
         shared_r[slot] <= '0;
       end
-      shared_used_r <= '0;
     end else begin
-      held_r        <= held_nxt;
-      shared_r      <= shared_nxt;
-      shared_used_r <= shared_used_nxt;
+      held_r   <= held_nxt;
+      shared_r <= shared_nxt;
     end
   end
 
@@ -84,7 +78,11 @@ module mhj_ht_share #(
   // A slot may hold up to its limit, the larger of its floor and what the
   // other slots leave of the shared part, but never past its cap. room is
   // the limit less what it holds, and spare what it may still add while
-  // another slot's take fills the shared part.
+  // another slot's take fills the shared part. The shared count is summed
+  // here from the slot registers and not kept in a register of its own,
+  // because its next value would add a sum over the slots to the returns,
+  // which come late in the cycle.
+  count_t              shared_used;
   margin_t             room         [SLOTS];
   margin_t             spare        [SLOTS];
   margin_t             below        [SLOTS];
@@ -94,11 +92,13 @@ module mhj_ht_share #(
   logic    [SLOTS-1:0] cap_wide;
 
   always_comb begin
+    shared_used = '0;
+    for (int slot = 0; slot < SLOTS; slot++) shared_used = shared_used + shared_r[slot];
     for (int slot = 0; slot < SLOTS; slot++) begin
       margin_t held;
       margin_t limit;
       held = margin_t'(held_r[slot]);
-      limit = LIMIT_M - margin_t'(shared_used_r) + margin_t'(shared_r[slot]);
+      limit = LIMIT_M - margin_t'(shared_used) + margin_t'(shared_r[slot]);
       spare[slot] = limit - held;
       if (limit > CAP_M) limit = CAP_M;
       if (limit < FLOOR_M) limit = FLOOR_M;
@@ -205,10 +205,10 @@ module mhj_ht_share #(
 
   // verilog_format: off
   a_shared_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_sum == int'(shared_used_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_sum == int'(shared_used));
 
   a_shared_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(shared_used_r) <= SHARED);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(shared_used) <= SHARED);
 
   a_flags_match_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

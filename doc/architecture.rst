@@ -918,21 +918,24 @@ may take eight more. The floors and caps are listed below.
      - 28
 
 Places and entries are each counted by an instance of ``mhj_ht_share``.
-Registers hold the count of each slot, the part
-of it above the slot's floor, and the sum of those parts, which is the
-shared count. They are updated from the takes and returns of each cycle, so
-no count is formed over the walk store or the engine entries. At most one
-slot takes in a cycle: a beat's probes take places, and a walk or a scan
-burst takes entries. The flags a decision reads are registered. They are
-formed from the count registers with the cycle's take added, so a take is
-counted before the next cycle's decision. Because the take is known late in
-the cycle, the margins of every slot are formed from the registers alone,
-and the take only selects between the margin for a take by the slot itself
-and the margin for a take by another slot, less the part of that take above
-the taking slot's floor. The returns of a cycle show in the flags one cycle
-later than the take would, which keeps them off the path to the flags. A
-place or an entry is therefore free for a decision two cycles after it is
-given back.
+Registers hold the count of each slot and the part of it above the slot's
+floor. They are updated from the takes and returns of each cycle, so a count
+held is never formed over the walk store or the engine entries. Only the
+entries that a kill frees in one cycle are counted, from registers, and the
+one entry that a node update may free is added after that count, because it
+comes late through the update's liveness check. The shared count is summed
+from the slots' parts when the flags are formed, because a register of its
+own would add that sum to the path of the returns. At most one slot takes in
+a cycle: a beat's probes take places, and a walk or a scan burst takes
+entries. The flags a decision reads are registered. They are formed from the
+count registers with the cycle's take added, so a take is counted before the
+next cycle's decision. Because the take is known late in the cycle, the
+margins of every slot are formed from the registers alone, and the take only
+selects between the margin for a take by the slot itself and the margin for
+a take by another slot, less the part of that take above the taking slot's
+floor. The returns of a cycle show in the flags one cycle later than the
+take would, which keeps them off the path to the flags. A place or an entry
+is therefore free for a decision two cycles after it is given back.
 
 A slot whose walks hold all the engine entries it may take keeps its further
 walks in the store. Once those hold its places, its lookups no longer enter

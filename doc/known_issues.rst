@@ -101,7 +101,9 @@ following table.
        been synthesized since, because a run needs about 17 GB and more
        than the time left beside the other runs. The path from a cell's
        ready through the feed's valid to the leaf record that reaches all
-       64 leaves is timed only in a whole-design run
+       64 leaves is timed only in a whole-design run. The hash table alone
+       meets 2.5 ns with +218.6 ps (``run_synth.sh mhj_hash_table``,
+       sign-off, section 6)
    * - Continuous integration in half an hour, and in the design review's
        20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
      - None

@@ -472,6 +472,39 @@ given in the following table.
 The margin of 84.6 ps is under 10% of the period, so placement can take it.
 The merge cell was not run alone on this revision.
 
+The hash table was synthesized and timed alone on the large build by
+``syn/run_synth.sh mhj_hash_table``, a unit run and not a run of the whole
+design. The script raises the flow's memory limit to 12,544 bits for this
+unit alone, because the walk store holds 64 walks of 196 bits in
+flip-flops. Before the walk place and engine entry counts were kept in
+registers (architecture, section 8.3), the unit missed 2.5 ns by -381.1 ps
+with a total negative slack of -5,446.7 ps over 16 endpoints. Its worst
+paths ran from the chain engine's count over its entries into the walk
+accept, and from a beat's header through the walk store's counts into its
+open flags. The run on revision a667b32 meets 2.5 ns and gives the
+figures in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Instances
+     - 590,172
+   * - Flip-flops
+     - 72,537
+   * - Area
+     - 288,057 um2
+   * - Worst setup slack, slow corner
+     - +218.6 ps
+   * - Total negative slack, failing endpoints
+     - 0.0 ps, 0
+   * - Worst path
+     - From the slot state input through the walk store's liveness check
+       and its pick of a dead walk to drop, into a slot's shared-part
+       register of the walk places
+
 7 Layout
 ========
 

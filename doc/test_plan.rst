@@ -1033,7 +1033,7 @@ The floor check of ``id_floors`` assumes that the reorder buffer has room,
 which the testbench cannot see. A wait below the floor that is caused by a
 full reorder buffer fails the test as well. The plusarg ``+floor_trace``
 prints each cycle of a wait below a floor that passes 8 cycles, with the
-arbiter's, firewall's and issue stages, the issue stage's reorder room and
+arbiter's, firewall's and issue stages, the read arbiter's block budget and
 the free blocks, so that such a wait can be told apart.
 
 The memory port unit test ``floor_blocks`` covers the reads that the

@@ -692,9 +692,9 @@ places for one beat in cycle t + 1, even if a beat of the same slot was taken
 in cycle t. An upstream that registers its choice, as the beat arbiter does,
 therefore has its beat taken as soon as the window has room. A slot without
 places stops only its own beats. The beat arbiter applies the rule to the
-beats of both its sources. The key normalizer's queue for the table offers
-its beats in arrival order, so a head beat of a slot without places waits
-there, and the beats behind it wait with it.
+beats of both its sources, and the table's input queue keeps a list a slot
+and chooses only among the slots whose bit is set, so the beats of other
+slots pass a slot without places.
 
 The memory port cannot deadlock because of three rules:
 

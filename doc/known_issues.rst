@@ -420,15 +420,14 @@ The weaknesses of isolation and progress are listed in the following table.
        ``credit_part_hold``, ``credit_sort_hold`` and ``credit_kill`` pass
        on both builds on this revision. On the small build ``hold_spill``
        and ``hold_sort`` exceed their bound on this revision (section 3)
-   * - Head-of-line beats at the key normalizer queue
+   * - Walk places beside a long walk
      - Walk places and chain engine entries have a floor and a cap a slot,
-       and the table takes a beat only while its slot has places. The queue
-       still offers its beats in order, so a head beat of a slot without
-       places holds the beats of every other slot behind it until the
-       slot's walks give places back. ``id_floors`` and ``walk_isolation``
-       measure it. Both pass on the small build on this revision. On the
-       large build ``id_floors`` fails on reorder room (section 3) and
-       ``walk_isolation`` passes
+       and the table's input queue keeps a list a slot and offers only the
+       beats of slots that hold places, so a slot without places stops its
+       own beats alone. Beside a walk of 64 probes down 2,000 equal keys,
+       ``walk_isolation`` found the table input taking the other contexts'
+       beats on only about a third of the cycles (section 6.2, walk
+       isolation), and why has not been found
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log

@@ -60,14 +60,14 @@ Features that are not built are listed in the document *Known issues*.
 |---|---|
 | AXI4-Lite register file, rings, doorbells, staged windows, interrupts | Built |
 | Weighted round robin into plan slots, shadow loading, epochs, commit checks | Built |
-| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks, arrival-order clients, per-job write tracking, discard | Built |
+| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks reserved at the read arbiter with a block turn for a read short of blocks, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, with two blocks a column reserved for every slot and at most half a pool a slot, four rows a cycle with one to four key columns | Built |
 | Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |
 | Hash table: 16 banks, an input queue a slot, 12-entry dispatch window, hazards, walk places and chain engine entries with a floor and a cap a slot, sweep wait before a join's build or partition reads, all six join types on chip, match-bit scan | Built |
 | Overflow chains: bucket spill to a chain log in 1 KiB bursts, 256-bit chain filter, chain engine with 64 walks, chain match bits, log scan | Built |
 | Sort: 16-record bitonic run generator, run writer, 64-way four-wide merge tree with forecasting, multi-pass merging through run lists | Built |
-| Result writer: per-slot packers, 1 KiB bursts in a banked buffer, bounds check | Built |
+| Result writer: per-slot packers, 1 KiB bursts in a banked buffer, bounds check, result path shared by rows between joins and sorts and between table and chain matches | Built |
 | Job end on exact slot quiet, bank owner table with oldest-first allocation, fence, two pending completion entries a context reserved at the grant | Built |
 | Abort of a context's active and shadow jobs | Built |
 | Radix partitioner: up to 256 partitions a side, write-combining buffers flushed as 256-byte bursts into 4 KiB scratch pages, partition sequencer and reader for partitioned joins | Built |

@@ -1029,9 +1029,11 @@ credit, and it must reach the rate of ``rate_held``, which the column pools
 bound. The unit test of the hash table's input queue checks one beat a cycle
 through the 14-cycle loop, alone and beside a closed slot.
 
-The floor check of ``id_floors`` assumes that the reorder buffer has room,
-which the testbench cannot see. A wait below the floor that is caused by a
-full reorder buffer fails the test as well. The plusarg ``+floor_trace``
+The floor check of ``id_floors`` follows the interface specification,
+section 14.2. A cycle in which the read arbiter holds a read back because
+its reorder blocks are not free or another read holds or asks for the block
+turn starts the count of that client's wait again, and such cycles are
+printed a client apart. The plusarg ``+floor_trace``
 prints each cycle of a wait below a floor that passes 8 cycles, with the
 arbiter's, firewall's and issue stages, the read arbiter's block budget and
 the free blocks, so that such a wait can be told apart.

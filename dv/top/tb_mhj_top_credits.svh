@@ -340,6 +340,7 @@
     longint reqs;
     longint waited;
     longint full;
+    longint blocked;
   } floor_stat_t;
 
   bit          floor_on = 1'b0;
@@ -361,6 +362,7 @@
       floor_rd[i].reqs = 0;
       floor_rd[i].waited = 0;
       floor_rd[i].full = 0;
+      floor_rd[i].blocked = 0;
     end
     for (int i = 0; i < FLOOR_WR; i++) begin
       floor_wr[i].peak = floor_wr[i].held;
@@ -370,6 +372,7 @@
       floor_wr[i].reqs = 0;
       floor_wr[i].waited = 0;
       floor_wr[i].full = 0;
+      floor_wr[i].blocked = 0;
     end
     floor_rd_total_peak = 0;
     floor_wr_total_peak = 0;
@@ -379,10 +382,14 @@
   // One client of one direction for one cycle. The wait of a request runs
   // from its first cycle of asking to its grant. A wait below the floor
   // counts the cycles it asks while the client holds fewer than its floor.
+  // A read whose reorder blocks are not free, or that waits behind another
+  // read's block turn, is outside the promise, so such a cycle starts the
+  // count again and is counted apart.
   function automatic floor_stat_t floor_step(floor_stat_t st, bit ask, bit take, bit done,
-                                             int floor_ids, bit shared_full);
-    if (ask && !take && st.held < floor_ids) st.below++;
+                                             int floor_ids, bit shared_full, bit blocked);
+    if (ask && !take && st.held < floor_ids && !blocked) st.below++;
     else st.below = 0;
+    if (floor_on && ask && !take && blocked) st.blocked++;
     if (floor_on && st.below > st.bworst) begin
       st.bworst = st.below;
       st.bworst_at = cycle - st.below + 1;
@@ -517,7 +524,8 @@
         ask = u_dut.u_mem_port.i_rd_req_valid[i];
         floor_rd[i] = floor_step(floor_rd[i], ask, ask && u_dut.u_mem_port.o_rd_req_ready[i],
                                  u_dut.u_mem_port.o_rd_valid[i] && u_dut.u_mem_port.o_rd_last,
-                                 FLOOR_RD_FLOOR[i], rd_shared >= FLOOR_RD_SHARED);
+                                 FLOOR_RD_FLOOR[i], rd_shared >= FLOOR_RD_SHARED,
+                                 !u_dut.u_mem_port.u_rd_arb.block_ok[i]);
         rd_total += floor_rd[i].held;
       end
       for (int i = 0; i < FLOOR_WR; i++) begin
@@ -525,7 +533,7 @@
         ask = u_dut.u_mem_port.i_wr_req_valid[i];
         floor_wr[i] = floor_step(floor_wr[i], ask, ask && u_dut.u_mem_port.o_wr_req_ready[i],
                                  u_dut.u_mem_port.o_wr_resp_valid[i], FLOOR_WR_FLOOR[i],
-                                 wr_shared >= FLOOR_WR_SHARED);
+                                 wr_shared >= FLOOR_WR_SHARED, 1'b0);
         wr_total += floor_wr[i].held;
       end
       if (floor_on && rd_total > floor_rd_total_peak) floor_rd_total_peak = rd_total;
@@ -568,9 +576,10 @@
   function automatic int floor_report(string direction, string name, int floor_ids, int cap,
                                       floor_stat_t st);
     $display(
-        "%s: %s client %-9s floor %2d cap %2d: %0d requests, held up to %2d, wait longest %0d mean %0.2f cycles, longest below its floor %0d (from cycle %0d), %0d cycles asking with the shared part full",
+        "%s: %s client %-9s floor %2d cap %2d: %0d requests, held up to %2d, wait longest %0d mean %0.2f cycles, longest below its floor %0d (from cycle %0d), %0d cycles asking with the shared part full, %0d cycles short of reorder blocks or behind the block turn",
         test_name, direction, name, floor_ids, cap, st.reqs, st.peak, st.worst,
-        st.reqs != 0 ? real'(st.waited) / real'(st.reqs) : 0.0, st.bworst, st.bworst_at, st.full);
+        st.reqs != 0 ? real'(st.waited) / real'(st.reqs) : 0.0, st.bworst, st.bworst_at, st.full,
+        st.blocked);
     return int'(st.bworst > FLOOR_ACCEPT_LIMIT || st.peak > cap);
   endfunction
 

@@ -176,7 +176,7 @@ The other entries of ``make regress`` keep the figures of their last run.
        run without it, and commit 4 with 37, while the hold checker counted
        at most 1 in run A (section 2)
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
-     - Gaps of 525 and 515 cycles against the test bound of 500 (test plan,
+     - Gaps of 525 and 516 cycles against the test bound of 500 (test plan,
        section 6), the same on this revision as before it. No client issues
        a request in the gap, which is the join's own step from build to
        probe reads at one row a cycle. The large build passes, with 428 and
@@ -197,15 +197,15 @@ The other entries of ``make regress`` keep the figures of their last run.
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
        kill ran within 0.7% of its rate alone
-   * - ``top/chaos``, ``top/chaos_s2``, ``top/chaos_s3``, ``top/chaos_s4``
-     - Seed 1 failed on the large build through a testbench fault. Job
-       makers that waited for ring space shared their string locals with
-       the other contexts, so a column window violation was checked as an
-       output one and held to 0 rows. The test has been corrected, and
-       column violations are held to the reference model, which allows a
-       part of the output. Seeds 2 to 4 passed in the earlier form. The
-       large build has not run the corrected test,
-       so all four seeds stay listed until a run shows them passing
+   * - ``top/chaos_s2``
+     - A hang. No completion was written after cycle 55,564, with about 24
+       of the 112 jobs done, until the per-context watchdog expired at
+       cycle 2,120,475. Context 14 was waiting for a grant with 6 jobs
+       pending, and SLOT_STATUS read 0x0f0f, every plan slot held. Seeds 1,
+       3 and 4 pass on the large build, and all four on the small build.
+       The cause has not been found, and whether the revision before the
+       memory port's block reservation and the result path's sharing by
+       rows hangs on the same seed has not been run
 
 4 Waived and incomplete checks
 ==============================

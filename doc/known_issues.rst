@@ -78,23 +78,6 @@ following table.
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
-   * - Stall of at most 32 cycles by one event, hold checker
-     - ``iso_abort``, ``iso_part``, ``abort_spill`` and ``iso_sweep`` of
-       both builds
-     - 3 cycles large and 2 small in ``iso_commit``. On the large build 1 in
-       ``iso_abort``, 5 in ``iso_part``, 1 in ``abort_spill`` and 2 in
-       ``iso_sweep``, all on this revision. The small build's tests named
-       here were last run before it, except ``iso_sweep`` (2)
-     - ``make test``, ``make regress``
-     - Every test of the CI list stays within the bound on both builds, and
-       ``multi_ctx``, in which ``a_iso_hold`` charged a shadow load with 33
-       cycles before this revision, passes. On the large build
-       ``iso_abort``, ``iso_part``, ``abort_spill`` and ``iso_sweep`` pass
-       on this revision, with no stage over its bound. The checker
-       counts every cycle within 16 cycles of a hold in which the other slot
-       waits at a place that passes only the event slot's beats, so a slot
-       that waits for its own reasons near a one-cycle hold adds to the
-       count. Whether the earlier counts of 33 were real holds was not found
    * - Stall of at most 32 cycles, differential measure
      - ``top/iso_diff``
      - 46 cycles (commit 3) on this revision. Commit 4 is charged 37,
@@ -138,14 +121,13 @@ following table.
    * - Continuous integration in half an hour, and in the design review's
        20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
      - None
-     - 24 min 14 s with 8 jobs, mutants 2 min 3 s, on this revision. Not
+     - 24 min 11 s with 8 jobs, mutants 1 min 47 s, on this revision. Not
        measured with 2 jobs
      - ``.ci/run``
      - The half hour is kept with 8 jobs and the 20 minutes is not. The test
-       phase took 20 min 17 s, of which the large build's top-level
-       testbench took 917 s to build before its first test could start.
-       Other simulations ran beside the run at the lowest priority. The run
-       with 2 jobs has not been timed
+       phase took 20 min 53 s, of which the large build's top-level
+       testbench took 1,039 s to build before its first test could start.
+       Other simulations ran beside the run at the lowest priority. The run with 2 jobs has not been timed
 
 3 Failing tests
 ===============
@@ -182,17 +164,14 @@ The other entries of ``make regress`` keep the figures of their last run.
        probe reads at one row a cycle. The large build passes, with 428 and
        442 cycles
    * - ``top/id_floors``
-     - The round of walk, sorts, joins and partitioned joins now runs every
-       heavy read client (395,924 cycles, up to 62 of 64 read IDs held). The
-       column reader waited 11 cycles and the partition reader 34 cycles
-       below their floors against the bound of 8. A probe of the read
-       arbiter showed the waiting read short of blocks in every cycle past
-       the bound, which the interface specification, section 14.2, leaves
-       outside it. A 1 KiB read needs all eight ready blocks, which refill
-       at one a cycle, so beside a stream of column reads it waits for the
-       block turn even while the buffer has room. The testbench cannot see
-       the blocks (test plan, the floor check of ``id_floors``). No client
-       held more than its cap
+     - Before its floor check followed the interface specification, section
+       14.2, the column reader waited 11 cycles and the partition reader 34
+       cycles below their floors against 8, in every cycle past the bound
+       short of reorder blocks, with up to 62 of 64 read IDs held. The
+       check now starts a wait again in a cycle that the read arbiter holds
+       a read short of blocks or behind the block turn. The small build
+       passes it on this revision, and the large build has not run it since
+       the change, so it stays listed until a run shows it passing
    * - ``top/kill_full_rate``
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
@@ -481,9 +460,10 @@ The weaknesses of isolation and progress are listed in the following table.
        before the next output burst. The walk's chain reads, the partition
        reads and the merge reads of the sort ran in both gaps. Both streams
        worked through data already read, so the test now counts a beat of a
-       context's job at a shared stage as a move, and it passes with longest
-       gaps of 199, 351 and 239 cycles for the on-chip join, partitioned
-       join and sort. Why the table input took
+       context's job at a shared stage as a move. On this revision, with
+       the result path shared by rows, it passes with longest gaps of 186,
+       323 and 324 cycles for the on-chip join, partitioned join and sort
+       (``make regress``). Why the table input took
        the other contexts' beats on only a third of the cycles beside the
        walk has not been found
    * - Reorder room and the read ID floors
@@ -493,7 +473,7 @@ The weaknesses of isolation and progress are listed in the following table.
        cycle, so a 1 KiB read needs the whole ready set and, beside a
        stream of column reads, waits for the block turn while the buffer
        has room. Such a wait lies outside the floor bound of the interface
-       specification, section 14.2, and ``id_floors`` counts it (section 3)
+       specification, section 14.2, and ``id_floors`` prints it apart
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -13,12 +13,15 @@ that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
 The figures of sections 2 to 5 come from one run of ``.ci/run`` on revision
-277ab00, made from a clean clone with an empty home folder and ``JOBS=8`` on
+c13d75c, made from a clean clone with an empty home folder and ``JOBS=8`` on
 an 8-core machine. Other simulations ran beside it at the lowest priority,
-but no other build of the top level. The commits after 277ab00 change only
-the documents. In its test phase 453 tests passed and none failed, besides
-the two listed failures ``top/iso_diff`` and ``top_small/probe_rate_k8``. The tests
-that only ``make regress`` runs were not run on this revision.
+and no other build of the top level. The commits after
+c13d75c change only the documents. In its test phase 467 tests passed and
+none failed, besides the two listed failures ``top/iso_diff`` and
+``top_small/probe_rate_k8``. Of the tests that only ``make regress`` runs,
+the isolation tests, ``kill_full_rate``, ``hold_spill``, ``hold_sort``,
+``iso_diff_plant`` and ``chaos`` seeds 2 to 4 were run on the RTL of this
+revision from the same binaries, and the others were not run on it.
 
 2 Continuous integration
 ========================
@@ -43,10 +46,10 @@ seconds in all are built with none, because their builds take longer than
 their tests. Every build and test writes its CPU seconds beside its log.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). With 8 jobs the run took 24 min 14 s, over that aim
+(design review, R4-5). With 8 jobs the run took 24 min 11 s, over that aim
 and within the half hour of the requirements. The large build's top-level
-testbench took 917 s of the test phase to build before its first test could
-start. The run with 2 jobs was not measured. The phase times are given in
+testbench took 1,039 s of the test phase to build before its first test
+could start. The run with 2 jobs was not measured. The phase times are given in
 the following table.
 
 .. list-table::
@@ -59,40 +62,40 @@ the following table.
      - Wall time, 2 jobs
      - Revision
    * - lint
-     - 0 min 23 s
-     - 34
+     - 0 min 18 s
+     - 27
      - not measured
-     - 277ab00
+     - c13d75c
    * - test
-     - 20 min 17 s
-     - 7,815
+     - 20 min 53 s
+     - 7,205
      - not measured
-     - 277ab00
+     - c13d75c
    * - coverage
      - 0 min 9 s
-     - 10
+     - 9
      - not measured
-     - 277ab00
+     - c13d75c
    * - elab
-     - 1 min 8 s
-     - 106
+     - 0 min 54 s
+     - 87
      - not measured
-     - 277ab00
+     - c13d75c
    * - formal
-     - 0 min 14 s
-     - 48
+     - 0 min 10 s
+     - 30
      - not measured
-     - 277ab00
+     - c13d75c
    * - mutants
-     - 2 min 3 s
-     - 742
+     - 1 min 47 s
+     - 608
      - not measured
-     - 277ab00
+     - c13d75c
    * - Whole run
-     - 24 min 14 s
-     - 8,756
+     - 24 min 11 s
+     - 7,967
      - not measured
-     - 277ab00
+     - c13d75c
 
 3 Coverage
 ==========
@@ -100,7 +103,7 @@ the following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run took the data of 453 tests. The two listed
+of the test plan hit. The run took the data of 467 tests. The two listed
 failures stop before they write their data and are left out, so the large
 build's ``iso_diff`` and the small build's ``probe_rate_k8`` add no
 points. The figures are given in the following table.
@@ -118,84 +121,84 @@ points. The figures are given in the following table.
      - 204 of 208 (98.1%)
      - 186 of 186 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - common
      - 33 of 34 (97.1%)
      - 72 of 72 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - hash_table
-     - 415 of 418 (99.3%)
-     - 513 of 516 (99.4%)
+     - 442 of 445 (99.3%)
+     - 547 of 550 (99.5%)
      - 0
-     - 277ab00
+     - c13d75c
    * - host_if
-     - 112 of 113 (99.1%)
-     - 118 of 118 (100%)
+     - 118 of 119 (99.2%)
+     - 124 of 124 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - key_norm
      - 85 of 93 (91.4%)
      - 120 of 120 (100%)
      - 8
-     - 277ab00
+     - c13d75c
    * - mem_port
-     - 105 of 112 (93.8%)
-     - 175 of 176 (99.4%)
+     - 121 of 128 (94.5%)
+     - 193 of 194 (99.5%)
      - 0
-     - 277ab00
+     - c13d75c
    * - partition
      - 178 of 183 (97.3%)
      - 247 of 250 (98.8%)
      - 0
-     - 277ab00
+     - c13d75c
    * - rac
      - 48 of 49 (98.0%)
      - 48 of 48 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - result_writer
-     - 79 of 79 (100%)
-     - 120 of 120 (100%)
+     - 86 of 86 (100%)
+     - 122 of 122 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - sched
      - 177 of 180 (98.3%)
      - 322 of 324 (99.4%)
      - 0
-     - 277ab00
+     - c13d75c
    * - scratch
      - 84 of 86 (97.7%)
      - 76 of 76 (100%)
      - 0
-     - 277ab00
+     - c13d75c
    * - sort
      - 288 of 289 (99.7%)
      - 462 of 470 (98.3%)
      - 0
-     - 277ab00
+     - c13d75c
    * - top
-     - 49 of 49 (100%)
-     - 65 of 66 (98.5%)
+     - 50 of 50 (100%)
+     - 71 of 72 (98.6%)
      - 0
-     - 277ab00
+     - c13d75c
    * - All of ``rtl/``
-     - 1,857 of 1,893 (98.1%)
-     - 2,524 of 2,542 (99.3%)
+     - 1,914 of 1,950 (98.2%)
+     - 2,590 of 2,608 (99.3%)
      - 8
-     - 277ab00
+     - c13d75c
    * - Cover points of the test plan hit
      - 53 of 53
      -
      -
-     - 277ab00
+     - c13d75c
 
 4 Formal proofs
 ===============
 
 ``make formal`` runs the SymbiYosys tasks below side by side, and fails if
 any fails or passes its time limit. Every proof is unbounded. On revision
-277ab00 the ten tasks passed in 14 s of wall time and 48 CPU seconds. The
+c13d75c the ten tasks passed in 10 s of wall time and 30 CPU seconds. The
 simulation assertions that state the same properties are ``a_count_total``
 and ``a_out_lanes_ordered`` in the merge cell, ``a_exclusive`` and
 ``a_grant_free_banks`` in the bank table, ``a_eligible_bound`` in the round
@@ -215,43 +218,43 @@ following table.
      - A merge cell of two lanes and 3-bit keys loses, duplicates and
        reorders no record
      - k-induction
-     - Passed in 14 s
-     - 277ab00
+     - Passed in 10 s
+     - c13d75c
    * - ``bank_owner`` ``prove_small``, ``prove_large``
      - No bank is owned by two slots, a group is granted only from banks
        that were free and swept, and a slot's banks are released only after
        its hash table has been idle for four cycles during its job end, at
        the sizes of each build
      - PDR
-     - Passed in 1 s (small) and 7 s (large)
-     - 277ab00
+     - Passed in 0 s (small) and 3 s (large)
+     - c13d75c
    * - ``grant_bound`` ``prove_small``
      - A context that stays eligible is granted before the other contexts
        receive more grants than the sum of their weights, weights fixed,
        small build
      - k-induction
-     - Passed in 5 s
-     - 277ab00
+     - Passed in 3 s
+     - c13d75c
    * - ``grant_bound`` ``prove_small_free``
      - The same context is granted within 45 grants when weights change at
        any time, small build
      - PDR
-     - Passed in 7 s
-     - 277ab00
+     - Passed in 3 s
+     - c13d75c
    * - ``grant_bound`` ``prove_stage_small``
      - The bound over pending work in the grant stage with its round robin,
        with readiness, aborts and slot occupancy free in every cycle,
        weights fixed, small build
      - k-induction
-     - Passed in 6 s
-     - 277ab00
+     - Passed in 5 s
+     - c13d75c
    * - ``merge_cell`` ``cover_w2``, ``bank_owner`` ``cover_small``,
        ``grant_bound`` ``cover_small``, ``cover_stage_small``
      - Each harness reaches grants, releases, a bank granted again to
        another slot and a wait of the full bound
      - Cover
-     - Passed in 1, 2, 1 and 5 s
-     - 277ab00
+     - Passed in 0, 1, 0 and 3 s
+     - c13d75c
 
 5 Mutants
 =========
@@ -274,9 +277,9 @@ two rows at most. A passed proof is recorded in ``dv/mutants/proved.tsv``
 (generated by ``dv/mutants/record_proofs.sh``) with the sha256 of the
 mutated file and of the row, and is run again only when either changes. A
 row whose line has moved is applied to the nearest line with its text, and
-a tie between two lines fails the row. On revision 277ab00 the six proofs
+a tie between two lines fails the row. On revision c13d75c the six proofs
 were taken from ``dv/mutants/proved.tsv`` without running again, and the
-phase took 2 min 3 s and 742 CPU seconds, 704 of them in the copies' builds
+phase took 1 min 47 s and 608 CPU seconds, 579 of them in the copies' builds
 and tests. The results are given in the following table.
 
 .. list-table::
@@ -288,16 +291,16 @@ and tests. The results are given in the following table.
      - Revision
    * - Killed by their named test
      - 32
-     - 277ab00
+     - c13d75c
    * - Proved equivalent (M10, M14, M30, M31, M32, M36)
      - 6
-     - 277ab00
+     - c13d75c
    * - Waived (M39, M46)
      - 2
-     - 277ab00
+     - c13d75c
    * - Not killed, not proved and not waived
      - 0
-     - 277ab00
+     - c13d75c
 
 6 Synthesis
 ===========

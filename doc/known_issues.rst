@@ -47,7 +47,7 @@ following table.
        own key set
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.60, before this revision
+     - 2.64 on this revision
      - ``make regress``
      - Chain node reads hold their read ID 220 to 230 cycles and column
        reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
@@ -56,14 +56,14 @@ following table.
        reader has no destination credit on 31% of the cycles
    * - 3.0 probes a cycle with 16-byte keys, large build
      - ``top/probe_rate_k16``
-     - 2.29, before this revision
+     - 2.34 on this revision
      - ``make regress``
      - The read channel carries 0.87 beats a cycle. Sixteen bytes of key
        and about 8.3 bytes of node reads a probe allow about 2.6 probes a
        cycle, and about 74 read IDs would be needed at 3.0
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``
-     - 2.49, before this revision
+     - 2.49 on this revision
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -72,8 +72,8 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys on this revision. 0.99, 0.99 and 0.94 for the
-       other three, before this revision
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.93 as a full outer
+       join, on this revision
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
@@ -127,16 +127,15 @@ following table.
      - The half hour is kept with 8 jobs and the 20 minutes is not. The test
        phase took 20 min 53 s, of which the large build's top-level
        testbench took 1,039 s to build before its first test could start.
-       Other simulations ran beside the run at the lowest priority. The run with 2 jobs has not been timed
+       Other simulations ran beside the run at the lowest priority. The run
+       with 2 jobs has not been timed
 
 3 Failing tests
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. The large build's
-isolation tests that only ``make regress`` runs, and the small build's
-``hold_spill``, ``hold_sort`` and ``iso_sweep``, were run on this revision.
-The other entries of ``make regress`` keep the figures of their last run.
+a row an entry or a group of entries with one reason. Every top-level test
+of ``make regress`` on both builds was run on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -146,13 +145,12 @@ The other entries of ``make regress`` keep the figures of their last run.
      - Reason
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
-     - Probe target missed with 12-byte keys (2.60 a cycle), 16-byte keys
-       (2.29) and as a full outer join (2.49), before this revision
-       (section 2)
+     - Probe target missed with 12-byte keys (2.64 a cycle), 16-byte keys
+       (2.34) and as a full outer join (2.49), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-byte keys on this revision,
-       and 0.99, 0.99 and 0.94 for the other three before it (section 2)
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
+       as a full outer join, on this revision (section 2)
    * - ``top/iso_diff``
      - The differential measure charged commit 3 with 46 cycles against the
        run without it, and commit 4 with 37, while the hold checker counted
@@ -161,17 +159,7 @@ The other entries of ``make regress`` keep the figures of their last run.
      - Gaps of 525 and 516 cycles against the test bound of 500 (test plan,
        section 6), the same on this revision as before it. No client issues
        a request in the gap, which is the join's own step from build to
-       probe reads at one row a cycle. The large build passes, with 428 and
-       442 cycles
-   * - ``top/id_floors``
-     - Before its floor check followed the interface specification, section
-       14.2, the column reader waited 11 cycles and the partition reader 34
-       cycles below their floors against 8, in every cycle past the bound
-       short of reorder blocks, with up to 62 of 64 read IDs held. The
-       check now starts a wait again in a cycle that the read arbiter holds
-       a read short of blocks or behind the block turn. The small build
-       passes it on this revision, and the large build has not run it since
-       the change, so it stays listed until a run shows it passing
+       probe reads at one row a cycle. The large build passes
    * - ``top/kill_full_rate``
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
@@ -473,7 +461,11 @@ The weaknesses of isolation and progress are listed in the following table.
        cycle, so a 1 KiB read needs the whole ready set and, beside a
        stream of column reads, waits for the block turn while the buffer
        has room. Such a wait lies outside the floor bound of the interface
-       specification, section 14.2, and ``id_floors`` prints it apart
+       specification, section 14.2, and ``id_floors`` prints it apart. On
+       the large build on this revision no client waited more than 2 cycles
+       below its floor with its blocks free, and the column reader spent
+       53,882 cycles short of blocks or behind the block turn (``make
+       regress``)
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -18,10 +18,11 @@ an 8-core machine. Other simulations ran beside it at the lowest priority,
 and no other build of the top level. The commits after
 c13d75c change only the documents. In its test phase 467 tests passed and
 none failed, besides the two listed failures ``top/iso_diff`` and
-``top_small/probe_rate_k8``. Of the tests that only ``make regress`` runs,
-the isolation tests, ``kill_full_rate``, ``hold_spill``, ``hold_sort``,
-``iso_diff_plant`` and ``chaos`` seeds 2 to 4 were run on the RTL of this
-revision from the same binaries, and the others were not run on it.
+``top_small/probe_rate_k8``. Every top-level test that only ``make
+regress`` runs was run on both builds outside the continuous-integration
+run: the isolation, held-writer and ``chaos`` tests from the binaries of
+revision 7d069c4, whose RTL is the same, and the others from those of
+c13d75c.
 
 2 Continuous integration
 ========================

@@ -116,19 +116,19 @@ submodules.
 
 The targets of the requirements and the other rates the testbenches print
 are given in the following table. The figures come from one run of
-`.ci/run` on revision c13d75c, whose test phase is `make test`. Of the
-tests that only `make regress` runs, those named below were run on the RTL
-of that revision and the others were not. Each figure
+`.ci/run` on revision c13d75c, whose test phase is `make test`, and from
+the top-level tests that only `make regress` runs, which were run on the
+same binaries. Each figure
 names the make target and test that measure it. The large build is meant
 unless the figure says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys | at least 3.0 | 3.08 (met), with 0.79 read beats a cycle over the probe phase | `make test` (top `probe_rate_k8`) |
-| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan | at least 3.0 | not measured on this revision | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99 with 8-byte keys (missed), the others not measured on this revision | `make test`, `make regress` (top_small `probe_rate_k8`, `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan | at least 3.0 | 2.64, 2.34 and 2.49 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.93 (missed) | `make test` (top_small `probe_rate_k8`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.72 (met), with 0.91 read and 0.93 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
-| The same with all keys equal and with presorted keys | at least 3.5 | not measured on this revision | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
+| The same with all keys equal and with presorted keys | at least 3.5 | 3.88 and 3.88 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 2 small in `iso_commit`, 2 and 0 in `abort_reclaim`, 2 and 1 in run A of `iso_diff`; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
 | Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 46 large (commit 3, missed, with the hold checker at 1 in the same run), 2 small (met) | `make test` (top `iso_diff`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 192 large (abort in probe) and 62 small (abort in build) in `abort_reclaim`; `make regress`: 138 and 117 in `iso_abort`, 102 and 88 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
@@ -139,7 +139,7 @@ unless the figure says otherwise.
 | Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) |
 | Result writer W beats a cycle, alone and with the memory port's request path | none | 0.954 and 0.951 (small build 0.962 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
 | Result path shared by rows: join and sort rows a cycle through the result multiplexer, and table and chain pairs a cycle at the hash table's output | none | 0.944 and 0.941 with full join beats against one-record sort beats; 0.748 and 0.748 with four-pair results and the writer ready a quarter of the cycles | `make test` (result writer `mux_share`, hash table `out_share`) |
-| Partition spill records a cycle, and read-back rows a cycle | none | spill not measured on this revision, read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
+| Partition spill records a cycle, and read-back rows a cycle | none | spill 0.90, read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
 
 The figures of synthesis, layout, gate-level runs, coverage, formal proofs,
 mutants and continuous integration are given in the document *Sign-off*.

@@ -1130,6 +1130,14 @@ context, the cycle of its last progress, what its oldest job waits for (a
 grant, completion ring space, the end of a granted job, or the host to see a
 written completion) and the context's ring, status and page registers.
 
+The plusarg ``+hang_trace`` prints, every ``+hang_every`` cycles (1000) from
+cycle ``+hang_from`` to ``+hang_to``, the state of every slot: its sequencer
+and partition phase, its loader, the job-end controller and each term of the
+slot's quiet flag, its page reservation, walk places and chain engine
+entries, and the result writer's flush state. The same lines give the
+partition and sort lock owners, the page and bank waits, the table input and
+the read arbiter's credits, block budget and block turn.
+
 The CI list runs seed 1 on each build, and ``make regress`` adds seeds 2, 3
 and 4. On the small build, without coverage, the four seeds run 176,000 to
 411,000 cycles in 21 to 35 s each, and the longest time without progress

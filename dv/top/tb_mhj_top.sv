@@ -1838,6 +1838,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_walk.svh"
 `include "tb_mhj_top_kill.svh"
 `include "tb_mhj_top_chaos.svh"
+`include "tb_mhj_top_hang.svh"
 
   // ===========================================================================
   // Test selection

@@ -7,7 +7,7 @@ set clk_period    2500
 set in_max        500
 set in_min        50
 set out_max       500
-set out_min       50
+set out_min       -50
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
@@ -31,3 +31,8 @@ set_input_delay  -max $in_max  -clock core_clock {*}$reference $data_inputs
 set_input_delay  -min $in_min  -clock core_clock {*}$reference $data_inputs
 set_output_delay -max $out_max -clock core_clock {*}$reference [all_outputs]
 set_output_delay -min $out_min -clock core_clock {*}$reference [all_outputs]
+
+# Hold at a unit boundary. An input is taken to change no earlier than in_min
+# after the reference edge, so every output must hold until in_min plus the
+# uncertainty. The minimum output delay is therefore the negative of in_min,
+# and the two checks of a path between two units laid out apart add up.

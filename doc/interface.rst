@@ -38,7 +38,7 @@ The build figures that can be seen from outside are listed below.
    * - Read IDs / write IDs
      - 64 / 32
      - 32 / 16
-   * - Hash banks of 512 rows
+   * - Hash banks of 1,024 rows
      - 16
      - 4
    * - Largest fan-out of a partitioned join
@@ -316,7 +316,11 @@ write-only or unused bits return 0. A write to a read-only register is
 ignored with OKAY. A write to a register marked RW* is ignored with OKAY
 while the context's ENABLE bit is 1. If a read and a write of one register
 are accepted in the same cycle, the read returns the value from before the
-write.
+write. A write takes effect at the clock edge that raises its write response,
+one edge after its AW and W handshakes unless the response of an earlier
+write still waits for ``i_axil_bready``. A field, and the side effect of
+writing it, change only when the strobe of its byte is set. WIN_SIZE_HI and
+the three scratch registers act on any accepted write.
 
 4.2 Global registers
 --------------------
@@ -725,7 +729,7 @@ host address checked against the job's window.
      - Build rows (input rows of a sort)
    * - 0x2C
      - 4
-     - Probe rows
+     - Probe rows. Joins only
    * - 0x30
      - 4
      - Build row-id base
@@ -837,8 +841,8 @@ A completion entry is 32 bytes, laid out as below.
      - Rows written: join pairs or sort records
    * - 0x10
      - 2
-     - Submission ring index, the free-running SQ_HEAD value of the
-       descriptor
+     - Submission ring index, the free-running index n of the descriptor
+       (SQ_HEAD before its fetch)
    * - 0x12
      - 14
      - Zero
@@ -956,7 +960,8 @@ first contributes an indicator byte (0x00 for a value, 0x01 for null) and
 then its w value bytes, which are all zero for a null. The value bytes of a
 descending column are inverted, except those of a null, which stay zero in
 either direction. After that, the value bytes of a NaN are forced to all
-ones. The key is padded with zero bytes. Nulls therefore sort
+ones. A null's value bytes stay zero, whatever its data holds. The key is
+padded with zero bytes. Nulls therefore sort
 after every value in either direction, and NaN sorts after every number and
 before null. The indicator byte is never inverted.
 
@@ -1576,8 +1581,9 @@ fewer than two queued bursts wait to be read from its burst buffer. Every
 later burst of the job and the burst still open are dropped, and their rows
 do not count. The rows of a killed job are therefore exactly the records of
 the bursts the memory port accepted, and they form a prefix of the job's
-output. With ST_MEM_ERROR on an output write the bytes of that write are not
-defined.
+output. An output overflow is raised only after every record that fits has
+been handed to the memory port, so its rows count every record that fits.
+With ST_MEM_ERROR on an output write the bytes of that write are not defined.
 
 15.5 Resource return
 --------------------
@@ -1764,7 +1770,11 @@ cycles in which that stream has work waiting inside the engine and moves no
 beat past the last shared stage of its path while a shared stage is held by
 the event or the delay is still in transit. The engine's hold signals give
 these cycles (architecture, section 13), and the figure must not exceed 32
-cycles for any event and any other context.
+cycles for any event and any other context. At the ports the same stall is
+measured as the delay of each beat of another context's stream against a run
+without the event, charged from the event to 500 cycles after the completion
+write of the event's job, and the 32-cycle limit binds this measure as well
+as the hold count.
 
 A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep

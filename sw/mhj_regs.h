@@ -26,6 +26,7 @@ extern "C" {
 #define MHJ_REG_SCRATCH_PAGES       0x0010u
 #define MHJ_REG_IRQ_SUMMARY         0x0014u
 #define MHJ_REG_SLOT_STATUS         0x0018u
+#define MHJ_REG_POOL_FREE           0x001Cu
 
 #define MHJ_ID_VALUE                0x4D484A01u
 
@@ -52,6 +53,9 @@ extern "C" {
 #define MHJ_SLOT_ACTIVE(slot)       (1u << (slot))
 #define MHJ_SLOT_SHADOW(slot)       (1u << (8u + (slot)))
 
+/* POOL_FREE */
+#define MHJ_POOL_FREE_MASK          0x00007FFFu
+
 /* =============================================================================
  * Context registers
  * ============================================================================= */
@@ -75,6 +79,7 @@ extern "C" {
 #define MHJ_CREG_QUOTA              0x30u
 #define MHJ_CREG_IRQ_STATUS         0x34u
 #define MHJ_CREG_IRQ_ENABLE         0x38u
+#define MHJ_CREG_PAGES              0x3Cu
 #define MHJ_CREG_WIN_BASE_LO        0x40u
 #define MHJ_CREG_WIN_BASE_HI        0x44u
 #define MHJ_CREG_WIN_SIZE_LO        0x48u
@@ -94,6 +99,12 @@ extern "C" {
 #define MHJ_IRQ_ERROR               (1u << 1)
 #define MHJ_IRQ_FAULT               (1u << 2)
 #define MHJ_IRQ_MASK                0x00000007u
+
+/* PAGES */
+#define MHJ_PAGES_RESERVED_SHIFT    0u
+#define MHJ_PAGES_RESERVED_MASK     0x00007FFFu
+#define MHJ_PAGES_DRAWN_SHIFT       16u
+#define MHJ_PAGES_DRAWN_MASK        0x7FFF0000u
 
 /* field masks */
 #define MHJ_SQ_BASE_LO_MASK         0xFFFFFFC0u

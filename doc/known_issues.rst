@@ -238,11 +238,11 @@ following table.
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
      - Not complete. Nine of the 47 rows of the run table have a finished
-       run on this revision, all passing, and are given in the document
-       *Sign-off*, section 7. The other rows have no finished run on it.
-       The hold repair of every run pads flip-flop to flip-flop paths,
-       because the 50 ps clock uncertainty applies to hold as well (840
-       delay cells in the result multiplexer's 5,526). Six modules are past 40,000 cells at the small
+       run with the present constraints, all passing, and are given in the
+       document *Sign-off*, section 7. The other rows have no finished run
+       on this revision. The hold repair of every run pads each output to
+       the 100 ps of the output hold check and the flip-flop to flip-flop
+       paths that the 50 ps clock uncertainty leaves short. Six modules are past 40,000 cells at the small
        build's sizes and need an RTL split before they can be laid out: the
        run generator (131,967 cells), the partitioner's buffer (about
        51,600), the column reader's buffer (44,499), the merge tree's fetch

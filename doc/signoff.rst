@@ -530,26 +530,34 @@ floorplanned again at 90% of the utilization that gives the perimeter the
 pin placer asks for. ``UNIT=`` selects runs by run name or module,
 ``PNR_WORK`` names the work folder and ``NUM_CORES`` defaults to 2.
 
-One 2.5 ns clock serves the engine and both AXI ports. Every port has
-500 ps maximum and 50 ps minimum delay, counted from the clock pin of one of
-the unit's own flip-flops (``-reference_pin``), because in the whole design
-every unit port is driven and sampled by flip-flops of the same clock tree.
-A fixed latency on a virtual clock cannot follow the tree at both corners
-(122 to 146 ps at WC and 68 to 87 ps at BC in the routed result
-multiplexer). The 50 ps clock uncertainty applies
-to setup and hold. Setup and hold are timed at the slow (WC) and fast (BC)
-corners. Hold is repaired after clock tree synthesis to a 10 ps margin, and
-the repair is called again while hold still fails, up to four times
-(``pnr/cts_repair.tcl``). Arrays over 4,096 bits are fakeram macros behind
-the RAM wrapper.
+One 2.5 ns clock serves the engine and both AXI ports. Every input has
+500 ps maximum and 50 ps minimum delay, and every output 500 ps maximum and
+-50 ps minimum delay, counted from the clock pin of one of the unit's own
+flip-flops (``-reference_pin``), because in the whole design every unit port
+is driven and sampled by flip-flops of the same clock tree. A fixed latency
+on a virtual clock cannot follow the tree at both corners (122 to 146 ps at
+WC and 68 to 87 ps at BC in the routed result multiplexer). The 50 ps clock
+uncertainty applies to setup and hold. Setup and hold are timed at the slow
+(WC) and fast (BC) corners. Hold is repaired after clock tree synthesis to a
+10 ps margin, and the repair is called again while hold still fails, up to
+four times (``pnr/cts_repair.tcl``). Arrays over 4,096 bits are fakeram
+macros behind the RAM wrapper.
 
-With the port delays counted from the reference pin, no input path of the
-result multiplexer fails hold after the clock tree at either corner. Its
-hold repair still inserted 840 delay cells, all on flip-flop to flip-flop
-paths of its queue entries, whose hold slack is about 2 ps with the 50 ps
-uncertainty and needs the 10 ps margin. With the same tree and the port
-delays counted from the ideal edge, 839 endpoints fed from input ports fall
-under that margin at both corners.
+The hold budget of a path between two units laid out apart is split at the
+boundary as follows. The driving unit's output check asks that its output
+change no earlier than 100 ps after the reference edge (the 50 ps of the
+negated minimum output delay and the 50 ps uncertainty). The receiving
+unit's input check assumes a change no earlier than 50 ps after its own
+reference edge and adds the 50 ps uncertainty to its flip-flops' hold. The
+two checks therefore add up with 50 ps to spare for the skew between the two
+units' reference pins, so a boundary that passes both checks passes hold in
+the joined design.
+
+Hold repair of the result multiplexer pads every output to the 100 ps of the
+output check and the flip-flop to flip-flop paths of its queue entries,
+whose hold slack is about 2 ps with the 50 ps uncertainty and needs the
+10 ps margin. Its cell count rose from 5,526 with a minimum output delay of
++50 ps to 6,348 on this revision.
 
 ``pnr/check_pnr.sh`` reads the corner report written from the final
 database with extracted parasitics (``pnr/report_corners.tcl``), the
@@ -597,14 +605,15 @@ sizes. They are also listed in the document *Known issues*.
 
 The finished runs are given in the following table. Cells exclude fill and
 tap cells, and run time is the sum of the flow's stage times. Every run
-listed passed ``pnr/check_pnr.sh``. A row of the run table that is not
+listed passed ``pnr/check_pnr.sh``, and every one was made with the present
+constraints on revision f7f4b5d, whose RTL of these units is that of this
+revision unless the unit is named below. A row of the run table that is not
 listed here has no finished run on this revision. The runs of
 ``mhj_sched_part_0``, ``mhj_sched_seq_0`` and ``mhj_sched_seq_1`` were
-stopped when the free memory of the shared machine fell below 1.5 GB, and
-those of ``mhj_sched_loader`` and ``mhj_sched_issue`` stopped at pin
-placement before the floorplan retry was added. The rows of the two memory port
-arbiters were laid out before reorder blocks were reserved at the read
-arbiter, so the read arbiter has no run on its present RTL.
+stopped on an earlier revision when the free memory of the shared machine
+fell below 1.5 GB, and those of ``mhj_sched_loader`` and
+``mhj_sched_issue`` stopped at pin placement before the floorplan retry was
+added.
 
 .. list-table::
    :header-rows: 1
@@ -621,95 +630,95 @@ arbiter, so the read arbiter has no run on its present RTL.
      - Run time
      - Revision
    * - ``mhj_sched_sort``
-     - 929
-     - 106.8
-     - +1,105.1
-     - +19.0
-     - +1,295.0
-     - +10.1
+     - 1,243
+     - 129.7
+     - +1,107.4
+     - +18.9
+     - +1,296.8
+     - +7.2
      - 0
-     - 2 min
-     - 9d68682
+     - 3 min
+     - f7f4b5d
    * - ``mhj_sched_part_lock``
-     - 988
-     - 113.2
-     - +1,105.3
-     - +21.6
-     - +1,294.8
-     - +10.5
-     - 0
-     - 2 min
-     - 32537e9
-   * - ``mhj_rac``
-     - 2,362
-     - 316.5
-     - +1,288.5
-     - +22.8
-     - +1,376.7
-     - +8.6
+     - 1,379
+     - 141.7
+     - +1,101.5
+     - +21.2
+     - +1,293.6
+     - +6.8
      - 0
      - 4 min
-     - 32537e9
+     - f7f4b5d
+   * - ``mhj_rac``
+     - 3,055
+     - 367.0
+     - +1,242.1
+     - +22.3
+     - +1,355.0
+     - +5.9
+     - 0
+     - 7 min
+     - f7f4b5d
    * - ``mhj_result_mux``
-     - 5,526
-     - 733.4
-     - +1,226.9
-     - +35.4
-     - +1,384.6
-     - +10.0
+     - 6,348
+     - 790.6
+     - +1,190.9
+     - +38.9
+     - +1,379.4
+     - +1.1
      - 0
-     - 15 min
-     - c2a6907
+     - 13 min
+     - f7f4b5d
    * - ``mhj_ht_beat_arb``
-     - 1,899
-     - 231.2
-     - +1,062.6
-     - +19.1
-     - +1,263.9
-     - +10.8
+     - 2,737
+     - 292.3
+     - +996.3
+     - +18.7
+     - +1,224.8
+     - +7.3
      - 0
-     - 2 min
-     - 32537e9
+     - 6 min
+     - f7f4b5d
    * - ``mhj_sched_grant``
-     - 1,812
-     - 191.4
-     - +758.7
+     - 2,258
+     - 224.0
+     - +726.2
      - +12.7
-     - +1,144.6
-     - +8.3
+     - +1,130.6
+     - +7.3
      - 0
-     - 2 min
-     - 32537e9
+     - 3 min
+     - f7f4b5d
    * - ``mhj_sched_part_1``
-     - 5,729
-     - 776.4
-     - +1,185.2
-     - +24.4
-     - +1,380.8
-     - +7.6
+     - 6,149
+     - 807.0
+     - +1,185.0
+     - +24.6
+     - +1,357.0
+     - +6.8
      - 0
      - 10 min
-     - b59d6a5
+     - f7f4b5d
    * - ``mhj_mem_port_arb_rd``
-     - 2,633
-     - 288.4
-     - +675.0
-     - +48.5
-     - +1,110.6
-     - +9.1
+     - 3,573
+     - 372.2
+     - +436.3
+     - +16.2
+     - +988.3
+     - +6.8
      - 0
      - 5 min
-     - b1e9169
+     - f7f4b5d
    * - ``mhj_mem_port_arb_wr``
-     - 2,633
-     - 288.9
-     - +864.2
-     - +51.9
-     - +1,164.4
-     - +8.7
+     - 3,252
+     - 334.5
+     - +736.8
+     - +41.2
+     - +1,130.6
+     - +6.0
      - 0
-     - 5 min
-     - b1e9169
+     - 6 min
+     - f7f4b5d
 
 8 Gate-level runs
 =================

@@ -378,6 +378,13 @@ epoch (section 6).
 5 Jobs and plan slots
 =====================
 
+The descriptor fetch reads one descriptor at a time. It advances SQ_HEAD on
+the last beat of the read, or on the error response that faults it, and not
+when the memory port takes the request, because the request can wait there
+and on the AR channel for any number of cycles and the host may write every
+slot that SQ_HEAD has passed. While a read is outstanding the context is
+eligible only if its ring holds a further descriptor.
+
 A context runs its jobs one at a time in ring order, so its completions are
 also in ring order. A plan slot holds one active job and at most one shadow
 job. The scheduler grants a shadow job while the active one runs. At the
@@ -414,9 +421,9 @@ and are then written in ring order to the ring as configured at that time.
 A write of RING_LOG2 sets up both rings again. The completion writer marks a
 write already requested as stale, so its response only frees the entry. The
 descriptor fetch marks a fetch that has passed its check in the same way. It
-still issues a read that is waiting for the memory port, without advancing
-SQ_HEAD, and when the data returns it gives an error descriptor with no
-fault, so the job gives its entry back and never runs. A descriptor taken
+still issues a read that is waiting for the memory port, and when the data
+returns it gives an error descriptor with no fault and leaves SQ_HEAD of the
+new ring at 0, so the job gives its entry back and never runs. A descriptor taken
 from the old ring would be whatever the host has left at that address.
 
 The host writes a window in four registers that are staged in the host

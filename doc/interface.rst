@@ -569,8 +569,14 @@ SQ_BASE + 64 × (n mod 2^RING_LOG2). The host writes descriptors and then
 writes SQ_TAIL with the new free-running count. Jobs pending are
 (SQ_TAIL − SQ_HEAD) mod 2^16. A write of SQ_TAIL that leaves more than
 2^RING_LOG2 jobs pending is a ring fault, and SQ_TAIL keeps the written
-value. SQ_HEAD advances by one when a descriptor read is issued, except for a
-read of a ring that has since been set up again (section 5.4).
+value.
+
+SQ_HEAD advances by one when the last beat of a descriptor read returns, or
+for a descriptor read that faults, in the cycle the fault is raised. A read
+that is waiting in the memory port or on the AR channel has not advanced
+SQ_HEAD, so a slot that SQ_HEAD has passed is never read again and the host
+can write it at once. A read of a ring that has since been set up again does
+not advance SQ_HEAD (section 5.4).
 
 5.2 Completion ring
 -------------------
@@ -622,7 +628,7 @@ Its causes are:
 * an SLVERR or DECERR response to a descriptor read or completion write.
 
 A descriptor read that faults starts no job and writes no completion, and
-SQ_HEAD stays advanced past it. A completion write that faults is dropped,
+SQ_HEAD advances past it when the fault is raised. A completion write that faults is dropped,
 its pending entry is freed and CQ_TAIL does not advance. The context is not
 granted again until the host writes CTRL.ENABLE, which clears STATUS.FAULT.
 
@@ -641,8 +647,9 @@ below.
        entry is freed when the fetch ends, the job writes no completion, and
        SQ_HEAD does not advance, so the descriptor runs after the context is
        enabled again
-   * - Reserved, descriptor read
-     - The job runs to its end and fills the entry, which is then held
+   * - Reserved, descriptor read checked
+     - The read goes on. SQ_HEAD advances when its data returns, and the job
+       runs to its end and fills the entry, which is then held
    * - Filled, write not yet requested from the memory port
      - Held
    * - Write requested from the memory port
@@ -677,13 +684,14 @@ ring as it is configured at the check, like a fetch granted after the write.
      - Outcome
    * - Checked, read not yet accepted by the memory port
      - The read is issued at the old address, because a request is never
-       withdrawn, and SQ_HEAD of the new ring does not advance
+       withdrawn
    * - Read issued, data not yet returned
      - Nothing changes until the data returns
    * - Either of the above, when the data returns
-     - The descriptor is discarded and the job starts nothing. The fetch
-       ends as failed, its entry is freed and no completion is written. An
-       error response raises no fault
+     - The descriptor is discarded and the job starts nothing. SQ_HEAD of
+       the new ring does not advance. The fetch ends as failed, its entry is
+       freed and no completion is written. An error response raises no
+       fault
 
 The new ring therefore starts at SQ_HEAD 0 with its first descriptor, and no
 job runs from a descriptor that the host may already have overwritten.
@@ -1161,7 +1169,8 @@ ST_OK and rows 0. The join type and fan-out of the plan are ignored.
 A context is eligible for a grant when all of the following hold:
 
 * ENABLE is 1 and FAULT is 0,
-* its submission ring is not empty,
+* its submission ring holds a descriptor beyond the one whose read is
+  outstanding, if any,
 * it holds fewer than two pending completion entries (section 5.2),
 * it has fewer than two granted jobs, and none in a slot other than the one
   it already uses.
@@ -1191,8 +1200,8 @@ A grant is decided on eligibility as it stood in the cycle before the grant,
 so a slot that becomes available in the cycle of another context's grant
 counts from the next grant. Verification applies the bound to pending work.
 A context's wait starts at a grant to another context while the context is
-enabled, has no fault, has its doorbell ahead of its ring head, holds a free
-completion entry and had a slot available in the cycle before. The wait ends
+enabled, has no fault, holds a descriptor beyond any read outstanding, holds
+a free completion entry and had a slot available in the cycle before. The wait ends
 when the context is granted, in any cycle in which one of the first four
 conditions does not hold, and at a grant to another context when no slot was
 available to it in the cycle before. Each other context counts with the

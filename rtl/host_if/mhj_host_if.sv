@@ -155,6 +155,7 @@ module mhj_host_if
   logic      [SQ_BASE_W-1:0] sq_base       [CTXS];
   logic      [CQ_BASE_W-1:0] cq_base       [CTXS];
   ring_idx_t                 sq_head       [CTXS];
+  ring_idx_t                 sq_taken      [CTXS];
   ring_idx_t                 sq_tail       [CTXS];
   ring_idx_t                 cq_head       [CTXS];
   ring_idx_t                 cq_tail       [CTXS];
@@ -168,6 +169,7 @@ module mhj_host_if
   logic      [     CTXS-1:0] entry_free;
   logic      [     CTXS-1:0] entry_held;
   logic      [     CTXS-1:0] fetch_pending;
+  logic      [     CTXS-1:0] fetch_reading;
   logic      [     CTXS-1:0] ring_reset;
 
   mhj_host_if_regs #(
@@ -242,6 +244,7 @@ module mhj_host_if
       .o_sq_advance  (sq_advance),
       .o_ring_fault  (fetch_fault),
       .o_pending     (fetch_pending),
+      .o_reading     (fetch_reading),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req      (o_rd_req),
@@ -298,9 +301,11 @@ module mhj_host_if
 
   // A context is granted only while it has a free completion entry. STATUS.BUSY
   // follows the entries alone, and the scheduler keeps a context whose failed
-  // job still leaves its shadow from a new grant.
+  // job still leaves its shadow from a new grant. A descriptor whose read is
+  // outstanding counts as taken for the grant.
   for (genvar c = 0; c < CTXS; c++) begin : g_ctx
-    assign o_ctx_ready[c]  = enable[c] && !fault[c] && (sq_head[c] != sq_tail[c]) &&
+    assign sq_taken[c] = sq_head[c] + ring_idx_t'(fetch_reading[c]);
+    assign o_ctx_ready[c]  = enable[c] && !fault[c] && (sq_taken[c] != sq_tail[c]) &&
         entry_free[c] && !fetch_pending[c];
     assign o_ctx_weight[c] = (weight[c] == '0) ? WEIGHT_W'(1) : weight[c];
   end

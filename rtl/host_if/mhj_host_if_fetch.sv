@@ -30,15 +30,16 @@ module mhj_host_if_fetch
     // ring state
     input logic      [     CTXS-1:0] i_fault,
     input logic      [     CTXS-1:0] i_ring_reset,
-    input logic      [   LOG2_W-1:0] i_ring_log2[CTXS],
-    input logic      [SQ_BASE_W-1:0] i_sq_base  [CTXS],
-    input ring_idx_t                 i_sq_head  [CTXS],
-    input ring_idx_t                 i_sq_tail  [CTXS],
+    input logic      [   LOG2_W-1:0] i_ring_log2 [CTXS],
+    input logic      [SQ_BASE_W-1:0] i_sq_base   [CTXS],
+    input ring_idx_t                 i_sq_head   [CTXS],
+    input ring_idx_t                 i_sq_tail   [CTXS],
 
     // ring events
     output logic [CTXS-1:0] o_sq_advance,
     output logic [CTXS-1:0] o_ring_fault,
     output logic [CTXS-1:0] o_pending,
+    output logic [CTXS-1:0] o_reading,
 
     // memory port read client
     output logic                      o_rd_req_valid,
@@ -121,6 +122,9 @@ module mhj_host_if_fetch
 
   // A request for an empty or faulted ring returns an error descriptor without
   // a read and without a new fault, so a late grant never stops the context.
+  // SQ_HEAD moves on the last beat, never at the request, because the request
+  // can wait in the memory port while the host reuses every slot SQ_HEAD has
+  // passed.
   always_comb begin
     state_nxt      = state_r;
     desc_valid_nxt = 1'b0;
@@ -128,7 +132,7 @@ module mhj_host_if_fetch
     o_sq_advance   = '0;
     o_ring_fault   = '0;
     case (state_r)
-      FETCH_IDLE: if (i_fetch_valid) state_nxt = FETCH_CHECK;
+      FETCH_IDLE:  if (i_fetch_valid) state_nxt = FETCH_CHECK;
       FETCH_CHECK: begin
         if (i_fault[idx] || ring_empty || stale) begin
           desc_valid_nxt = 1'b1;
@@ -138,21 +142,17 @@ module mhj_host_if_fetch
           state_nxt = FETCH_ISSUE;
         end
       end
-      FETCH_ISSUE: begin
-        if (i_rd_req_ready) begin
-          o_sq_advance[idx] = !stale;
-          state_nxt         = FETCH_WAIT;
-        end
-      end
+      FETCH_ISSUE: if (i_rd_req_ready) state_nxt = FETCH_WAIT;
       FETCH_WAIT: begin
         if (i_rd_valid && i_rd_last) begin
+          o_sq_advance[idx] = !stale;
           desc_valid_nxt    = 1'b1;
           desc_err_nxt      = err_r || i_rd_err || stale;
           o_ring_fault[idx] = (err_r || i_rd_err) && !stale;
           state_nxt         = FETCH_IDLE;
         end
       end
-      default:    state_nxt = FETCH_IDLE;
+      default:     state_nxt = FETCH_IDLE;
     endcase
   end
 
@@ -212,7 +212,9 @@ module mhj_host_if_fetch
 
   always_comb begin
     o_pending = '0;
+    o_reading = '0;
     if (state_r == FETCH_CHECK || state_r == FETCH_ISSUE) o_pending[idx] = 1'b1;
+    if (state_r == FETCH_WAIT) o_reading[idx] = !stale;
   end
 
   // ===========================================================================
@@ -245,6 +247,13 @@ module mhj_host_if_fetch
 
   a_stale_no_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale |-> o_sq_advance == '0);
+
+  a_advance_on_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sq_advance != '0 |-> state_r == FETCH_WAIT && i_rd_valid && i_rd_last);
+
+  a_advance_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sq_advance));
 `endif
 
 endmodule

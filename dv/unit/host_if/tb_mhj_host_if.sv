@@ -485,8 +485,8 @@ module tb_mhj_host_if;
       logic [3:0] weight;
       bit         ready;
       weight = (model.weight[c] == 0) ? 4'd1 : model.weight[c];
-      ready  = model.enable[c] && !model.fault[c] && (model.sq_tail[c] != model.sq_head[c]) &&
-          (entries_held(c) < 2);
+      ready  = model.enable[c] && !model.fault[c] &&
+          (model.sq_tail[c] != model.sq_head[c] + 16'(rd_outstanding(c))) && (entries_held(c) < 2);
       if (ctx_win[c].base !== model.win_base[c][63:12] || ctx_win[c].size !== model.win_size[c][63:12])
         $fatal(
             1,
@@ -525,6 +525,8 @@ module tb_mhj_host_if;
     longint       due;
     logic         err;
     logic [511:0] data;
+    bit           advance;
+    int           ring_gen;
   } rd_job_t;
 
   typedef struct {
@@ -551,6 +553,7 @@ module tb_mhj_host_if;
   int           lat_min = 2;
   int           lat_max = 30;
   int           rd_err_inject = 0;
+  bit           rd_last_hold = 0;
   int           wr_err_inject     [MAX_CTXS];
   bit           firewall = 0;
   bit           wr_req_hold = 0;
@@ -570,8 +573,9 @@ module tb_mhj_host_if;
     return !(addr >= model.win_base[c] && addr + 64'(bytes) <= model.win_base[c] + model.win_size[c]);
   endfunction
 
-  // descriptor reads, checked against the ring state of the model
-  function automatic void on_read_request(mem_req_t req);
+  // Descriptor reads, checked against the ring state of the model. Returns 1
+  // for a read that advances SQ_HEAD when its last beat returns.
+  function automatic bit on_read_request(mem_req_t req);
     desc_expect_t        expect_entry;
     int                  c;
     logic         [63:0] addr;
@@ -587,7 +591,7 @@ module tb_mhj_host_if;
       expect_entry.ctx   = c;
       desc_expect.push_back(expect_entry);
       rd_stale[c] = 0;
-      return;
+      return 0;
     end
     if (model.fault[c]) $fatal(1, "descriptor read for faulted context %0d", c);
     if (model.sq_head[c] == model.sq_tail[c]) $fatal(1, "descriptor read of empty ring %0d", c);
@@ -599,8 +603,18 @@ module tb_mhj_host_if;
     expect_entry.index = model.sq_head[c];
     expect_entry.data  = mem.read_block(addr);
     expect_entry.ctx   = c;
-    model.sq_advance(c);
     desc_expect.push_back(expect_entry);
+    return 1;
+  endfunction
+
+  // a read whose SQ_HEAD advance is still to come
+  function automatic bit rd_outstanding(int c);
+    foreach (rd_jobs[index]) begin
+      if (int'(rd_jobs[index].req.ctx) == c && rd_jobs[index].advance &&
+          rd_jobs[index].ring_gen == model.ring_gen[c])
+        return 1;
+    end
+    return 0;
   endfunction
 
   always @(negedge clk) rd_req_ready = rst_n && ($urandom_range(99) < rd_ready_pct);
@@ -608,8 +622,9 @@ module tb_mhj_host_if;
   always @(posedge clk) begin
     if (rst_n && rd_req_valid && rd_req_ready) begin
       rd_job_t job;
-      on_read_request(rd_req);
-      job.req = rd_req;
+      job.advance  = on_read_request(rd_req);
+      job.ring_gen = model.ring_gen[int'(rd_req.ctx)];
+      job.req      = rd_req;
       job.due = cycle + longint'($urandom_range(lat_max, lat_min));
       job.err = refused(rd_req.addr, 64, int'(rd_req.ctx));
       if (!job.err && rd_err_inject > 0) begin
@@ -623,7 +638,11 @@ module tb_mhj_host_if;
     end
     if (rst_n && rd_valid) begin
       if (rd_last) begin
-        void'(rd_jobs.pop_front());
+        rd_job_t job;
+        int      c;
+        job = rd_jobs.pop_front();
+        c   = int'(job.req.ctx);
+        if (job.advance && job.ring_gen == model.ring_gen[c]) model.sq_advance(c);
         rd_beat = 0;
       end else rd_beat++;
     end
@@ -634,7 +653,8 @@ module tb_mhj_host_if;
     rd_valid = 1'b0;
     rd_last  = 1'b0;
     rd_err   = 1'b0;
-    if (rst_n && rd_jobs.size() != 0 && rd_jobs[0].due <= cycle && $urandom_range(3) != 0) begin
+    if (rst_n && rd_jobs.size() != 0 && rd_jobs[0].due <= cycle &&
+        !(rd_last_hold && rd_beat == int'(rd_jobs[0].req.len)) && $urandom_range(3) != 0) begin
       rd_valid = 1'b1;
       rd_err   = rd_jobs[0].err;
       rd_data  = rd_jobs[0].err ? '0 : rd_jobs[0].data[rd_beat*AXI_DW+:AXI_DW];
@@ -909,6 +929,7 @@ module tb_mhj_host_if;
     r_data.delete();
     rd_jobs.delete();
     rd_beat = 0;
+    rd_last_hold = 0;
     desc_expect.delete();
     wr_reqs.delete();
     wr_jobs.delete();
@@ -1806,6 +1827,91 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // SQ_HEAD counts a descriptor only when the last beat of its read returns.
+  // A one-entry ring is read with the request held at the memory port and
+  // then with its last beat held, while the host polls SQ_HEAD. The host then
+  // writes the next descriptor into the freed slot, which must be the one
+  // read next. The last round holds an error response the same way.
+  task automatic test_fetch_hold();
+    int c;
+    c          = CTXS - 1;
+    bready_pct = 100;
+    setup_ring(c, 0, 1);
+    for (int round = 0; round < 3; round++) begin
+      desc_rec_t    rec;
+      desc_expect_t expect_entry;
+      job_tag_t     tag;
+      bit           lost;
+      bit           fails;
+      int           reads;
+      int           head;
+      fails = (round == 2);
+      head  = int'(model.sq_head[c]);
+      produce(c, 1);
+      if (ring_free(c) != 0) $fatal(1, "context %0d: ring not full", c);
+      if (fails) begin
+        rd_err_inject = 1;
+        grant(c);
+      end
+      rd_ready_pct = 0;
+      rd_last_hold = 1;
+      tag          = job_tag_t'($urandom);
+      reads        = rd_log.size();
+      fork
+        fetch(c, tag, rec, lost);
+        begin
+          // request held at the memory port
+          while (!rd_req_valid) @(posedge clk);
+          for (int poll = 0; poll < 8; poll++) begin
+            reg_check(ctx_addr(c, CREG_SQ_HEAD));
+            reg_check(ctx_addr(c, CREG_STATUS));
+            settle(10);
+          end
+          if (!rd_req_valid || rd_log.size() != reads)
+            $fatal(1, "context %0d: held request left the fetch", c);
+
+          // request taken, last beat held
+          rd_ready_pct = 100;
+          while (rd_log.size() == reads) @(posedge clk);
+          rd_ready_pct = 70;
+          for (int poll = 0; poll < 8; poll++) begin
+            if (int'(model.sq_head[c]) != head)
+              $fatal(1, "context %0d: model advanced before the data", c);
+            reg_check(ctx_addr(c, CREG_SQ_HEAD));
+            reg_check(ctx_addr(c, CREG_STATUS));
+            check_outputs();
+            if (ctx_ready[c]) $fatal(1, "context %0d: ready with its only descriptor in flight", c);
+            settle(10);
+          end
+          if (desc_queue.size() != 0 || rd_jobs.size() != 1)
+            $fatal(1, "context %0d: descriptor ended while its last beat was held", c);
+          rd_last_hold = 0;
+        end
+      join
+      if (lost) $fatal(1, "context %0d: fetch lost", c);
+      if (int'(model.sq_head[c]) != head + 1)
+        $fatal(1, "context %0d: model SQ_HEAD %0d after the data", c, model.sq_head[c]);
+      expect_entry = desc_expect.pop_front();
+      if (int'(rec.ctx) != c || rec.tag !== tag)
+        $fatal(1, "descriptor of %0d/%h for %0d/%h", rec.ctx, rec.tag, c, tag);
+      if (rec.index !== 16'(head)) $fatal(1, "descriptor index %0d, expected %0d", rec.index, head);
+      if (rec.err !== fails) $fatal(1, "context %0d: descriptor error %b", c, rec.err);
+      if (!fails && rec.data !== ring_desc[c][head])
+        $fatal(1, "context %0d: descriptor %0d data differs from the one written", c, head);
+      if (fails) begin
+        reserved[c]--;
+        model.raise_fault(c, cycle - 1);
+      end
+      fetches++;
+      settle();
+      reg_check(ctx_addr(c, CREG_SQ_HEAD));
+      reg_check(ctx_addr(c, CREG_STATUS));
+      reg_check(ctx_addr(c, CREG_IRQ_STATUS));
+      check_outputs();
+    end
+    check_all_regs();
+  endtask
+
   // A descriptor fetch that has passed its check when the host sets the ring
   // up again belongs to the old ring. The read still goes out, SQ_HEAD of the
   // new ring stays 0, no fault is raised, and the fetch ends as failed and
@@ -2314,6 +2420,7 @@ module tb_mhj_host_if;
       "fault_held":    test_fault_held();
       "ring_rewrite":  test_ring_rewrite();
       "fetch_rewrite": test_fetch_rewrite();
+      "fetch_hold":    test_fetch_hold();
       "rewrite_held":  test_rewrite_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();

@@ -92,6 +92,7 @@ package tb_mhj_host_if_pkg;
     int            abort_count   [MAX_CTXS];
     longint        irq_cycle     [MAX_CTXS] [3];
     int            fault_count   [MAX_CTXS];
+    int            ring_gen      [MAX_CTXS];
 
     logic   [63:0] scratch_base;
     logic   [15:0] scratch_pages;
@@ -128,6 +129,7 @@ package tb_mhj_host_if_pkg;
         sq_head[c]     = '0;
         cq_tail[c]     = '0;
         cq_head[c]     = '0;
+        ring_gen[c]    = 0;
         weight[c]      = 4'd1;
         quota[c]       = '0;
         irq_status[c]  = '0;
@@ -299,6 +301,7 @@ package tb_mhj_host_if_pkg;
             sq_tail[c]   = '0;
             cq_head[c]   = '0;
             cq_tail[c]   = '0;
+            ring_gen[c]++;
           end
         end
         8'h1C: begin

@@ -224,7 +224,9 @@ were built. The findings are listed below.
 A fourth review worked cases through the decisions taken for closure. The
 findings are listed below. R4-9 and R4-11 were found later, when the ring
 fault case was worked through the host interface, and R4-10 when a unit
-test of the memory port held reorder blocks behind long reads.
+test of the memory port held reorder blocks behind long reads. R4-12 was
+found when a host that writes every slot SQ_HEAD has passed was worked
+through the descriptor fetch with the AR channel held.
 
 .. list-table::
    :header-rows: 1
@@ -396,3 +398,17 @@ test of the memory port held reorder blocks behind long reads.
        never runs (interface, section 5.4). ``a_desc_current_ring`` checks
        that every descriptor that starts a job lies just below SQ_HEAD
      - Host interface ``fetch_rewrite``
+   * - R4-12
+     - A context has a ring of one entry and the memory holds the AR
+       channel. The fetch advanced SQ_HEAD when the memory port took its
+       read request, so SQ_HEAD read 1 while the read still waited. The host
+       wrote the next descriptor into slot 0, and the read returned it for
+       index 0, so that job ran twice and the one written for index 0 never
+       ran
+     - High
+     - SQ_HEAD advances on the last beat of the descriptor read, or when a
+       read that fails raises its fault, and a read of a ring set up again
+       advances nothing (interface, section 5.1). A descriptor under read
+       still counts as taken for eligibility. ``a_advance_on_data`` checks
+       that SQ_HEAD moves only on a last read beat
+     - Host interface ``fetch_hold``

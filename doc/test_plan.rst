@@ -309,6 +309,30 @@ named in each unit's ``tests.txt``.
        ready or valid output of the port that is high in reset after the
        first edge that samples it, or in the first cycle after reset, and on
        a response to a transfer from before the reset
+   * - ``sort_last_beat``
+     - Context 1 queues three on-chip joins of 300 by 300 rows of random
+       join types, and context 0 sorts 1 to 40 records beside them (33 in
+       the first round), at random latency of 50 to 400 cycles, for 24
+       rounds (12 on the small build). The sort's last record beat can then
+       wait in the result path behind join beats when its flush comes. Every
+       sort is checked against the lexsort order, every join against the
+       model, and every round must end within 200,000 cycles
+   * - ``sq_head_reuse``
+     - A host that writes each descriptor as soon as SQ_HEAD shows its ring
+       slot free, at a fixed 200-cycle latency. First a ring of one entry
+       with AR ready held low for 400 of every 460 cycles (8 jobs), then a
+       ring of two entries with AR ready on 15% of the cycles (40 jobs).
+       Every completion must carry the cookie of the job written for its
+       ring index, and every job must complete once
+   * - ``window_rows``
+     - The window ends at a 4 KiB boundary inside an output buffer, at a
+       fixed 200-cycle latency. A sort of 64 records with a 1,024-byte buffer
+       960 bytes below the boundary, and a left join whose pair buffer runs
+       at least 64 bytes past it on another context. Both end ST_WINDOW,
+       nothing at or past the boundary is written, and rows count exactly
+       the whole records in front of it (interface specification, sections
+       6.5 and 15.4), which must match the lexsort order or be pairs of the
+       model
    * - ``chaos``
      - Random jobs of every kind on every context at once, with random
        doorbell timing, weights, aborts, completion ring holds and memory

@@ -203,6 +203,11 @@ module mhj_axi_mem_bfm #(
     bvalid_pct  = pct;
   endfunction
 
+  // AR alone; 0 holds arready low until set again
+  function automatic void set_ar_ready(int pct);
+    arready_pct = pct;
+  endfunction
+
   // Fail count matching transactions after skipping the first skip ones;
   // a negative count fails every later match.
   function automatic void add_error(u64_t lo, u64_t hi, bit on_read, bit on_write, int skip,

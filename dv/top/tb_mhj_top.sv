@@ -1839,6 +1839,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_kill.svh"
 `include "tb_mhj_top_chaos.svh"
 `include "tb_mhj_top_hang.svh"
+`include "tb_mhj_top_order.svh"
 
   // ===========================================================================
   // Test selection
@@ -1936,6 +1937,9 @@ module tb_mhj_top;
   `MHJ_TEST("chain_abort", test_chain_abort)
   `MHJ_TEST("chain_match_bytes", test_chain_match_bytes)
   `MHJ_TEST("iso_sweep", test_iso_sweep)
+  `MHJ_TEST("sort_last_beat", test_sort_last_beat)
+  `MHJ_TEST("sq_head_reuse", test_sq_head_reuse)
+  `MHJ_TEST("window_rows", test_window_rows)
 
   initial begin
     wait (tests_go);

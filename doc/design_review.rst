@@ -411,4 +411,4 @@ through the descriptor fetch with the AR channel held.
        advances nothing (interface, section 5.1). A descriptor under read
        still counts as taken for eligibility. ``a_advance_on_data`` checks
        that SQ_HEAD moves only on a last read beat
-     - Host interface ``fetch_hold``
+     - Host interface ``fetch_hold``, top ``sq_head_reuse``

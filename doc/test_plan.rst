@@ -231,12 +231,14 @@ named in each unit's ``tests.txt``.
        written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
        grant and to each completion are printed
    * - ``hold_spill``, ``hold_sort``
-     - A partitioned join, or a sort, whose scratch writes get no response for
-       8,000 cycles from its first one, beside an on-chip join without
-       scratch traffic on another context, at a fixed 200-cycle latency. The
-       join's column read and output beats must not stop for more than 500
-       cycles while the writes are held (section 6), and every output is
-       checked against the models. The longest gap is printed
+     - An on-chip join without scratch traffic runs alone, and then again on
+       the same context beside a partitioned join, or a sort, whose scratch
+       writes get no response for 8,000 cycles from their first one, at a
+       fixed 200-cycle latency. Beside the held writes the join's build
+       reads, and its probe reads with its output, must not stop for more
+       than 500 cycles, and its step from build to probe reads must not be
+       more than 32 cycles longer than alone (section 6). Every output is
+       checked against the models. Both runs are printed phase by phase
    * - ``kill_then_each``
      - An on-chip join, a partitioned join and a sort each run alone, then
        each kind is killed halfway through its column stream and followed by
@@ -1031,11 +1033,27 @@ slot.
 =================================
 
 The tests ``hold_spill`` and ``hold_sort`` judge the join beside the held
-writer against a bound of their own, because the interface specification
-gives no figure for a stream's gaps. A stream that moves sees its next read
-beat within one 200-cycle round trip, and the step from build to probe reads
-costs at most one more, so the bound is 500 cycles. A join held behind the
-other context's writes stops for the whole hold of 8,000 cycles.
+writer against bounds of their own, because the interface specification
+gives no figure for a stream's gaps. The join is measured in three phases:
+its build reads, the step from its last build read to its first probe read,
+and its probe reads together with its output writes. A stream that moves
+sees its next beat within one 200-cycle round trip, so a gap within the
+build phase or the probe phase may last at most 500 cycles.
+
+The step is the join's own work and is judged against the same join run
+alone. The sequencer sends the probe command only when the build's last
+beat has left the column reader, and a stream reads up to half a column
+pool (512 rows of 8 bytes) ahead of the rows the table takes. The step
+therefore lasts as long as the table takes the rows still buffered at the
+last build read, plus the build end, the probe command and one round trip
+for the first probe read. The join alone takes 538 cycles for its step on
+the small build and 592 on the large build (``make regress``, ``hold_spill``
+and ``hold_sort``), so the step cannot be held to the 500 cycles of a gap
+within a phase. The step also shortens where the held slot keeps column
+blocks, because the stream then reads less far ahead. Beside the held
+writes the step may be at most 32 cycles longer than alone, the
+requirements' bound on a stall of another context's stream. A join held
+behind the other context's writes stops for the whole hold of 8,000 cycles.
 
 The column reader's unit test ``rate_held`` leaves one slot with four
 8-byte columns and no destination credit for 4,000 cycles, then streams one

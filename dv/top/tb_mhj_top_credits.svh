@@ -8,6 +8,7 @@
 
   localparam int HOLD_CYCLES = 8000;
   localparam int HOLD_GAP_LIMIT = 500;
+  localparam int HOLD_STEP_MARGIN = 32;
   localparam real KILL_RATE_TOLERANCE = 0.10;
   localparam int FLOOR_ACCEPT_LIMIT = 8;
   localparam int FLOOR_SORTS = 2;
@@ -118,28 +119,103 @@
   // Test: a held partitioner or run generator beside an on-chip join
   // ===========================================================================
 
-  // The held job's scratch writes get no response for HOLD_CYCLES once its
-  // first one is seen, so its write IDs and buffers fill. The join on
-  // another context has no scratch traffic, and its column reads and output
-  // writes must keep moving.
+  typedef struct {
+    longint build_first;
+    longint build_last;
+    longint probe_first;
+    longint last;
+    longint build_gap;
+    longint build_gap_at;
+    longint step;
+    longint probe_gap;
+    longint probe_gap_at;
+  } hold_phase_t;
+
+  function automatic longint beat_within(int handle, longint from, longint to, bit want_last);
+    longint found = -1;
+    foreach (iso_beats[handle][i]) begin
+      if (iso_beats[handle][i] >= from && iso_beats[handle][i] <= to) begin
+        if (!want_last) return iso_beats[handle][i];
+        found = iso_beats[handle][i];
+      end
+    end
+    return found;
+  endfunction
+
+  // Phases of one run of the join inside [from, to]: its build reads, the
+  // step from the last build read to the first probe read, and its probe
+  // reads with its output. A phase still open at cycle to ends there.
+  function automatic hold_phase_t hold_phases(int build, int probe, int out, longint from,
+                                              longint to);
+    hold_phase_t phase;
+    int          build_side[$];
+    int          probe_side[$];
+    build_side = '{build};
+    probe_side = '{probe, out};
+    phase.build_first = beat_within(build, from, to, 1'b0);
+    phase.build_last = beat_within(build, from, to, 1'b1);
+    if (phase.build_first < 0)
+      $fatal(1, "%s: no build read of the join from cycle %0d", test_name, from);
+    phase.probe_first = beat_within(probe, from, to, 1'b0);
+    if (phase.probe_first < 0) phase.probe_first = to;
+    phase.last = beat_within(probe, from, to, 1'b1);
+    if (beat_within(out, from, to, 1'b1) > phase.last) phase.last = beat_within(out, from, to, 1'b1);
+    if (phase.probe_first < phase.build_last)
+      $fatal(1, "%s: probe reads of the join before its last build read", test_name);
+    phase.build_gap = stream_gap(build_side, phase.build_first, phase.build_last, 1'b0,
+                                 phase.build_gap_at);
+    phase.step = phase.probe_first - phase.build_last;
+    phase.probe_gap = 0;
+    phase.probe_gap_at = phase.probe_first;
+    if (phase.probe_first < to)
+      phase.probe_gap = stream_gap(probe_side, phase.probe_first, to, 1'b1, phase.probe_gap_at);
+    return phase;
+  endfunction
+
+  function automatic void hold_print(string label, hold_phase_t phase);
+    $display(
+        "%s: join %s: build reads %0d cycles, longest gap %0d; step to probe reads %0d cycles (cycle %0d to %0d); probe reads and output longest gap %0d from cycle %0d",
+        test_name, label, phase.build_last - phase.build_first, phase.build_gap, phase.step,
+        phase.build_last, phase.probe_first, phase.probe_gap, phase.probe_gap_at);
+  endfunction
+
+  // The join runs alone first. Then the held job's scratch writes get no
+  // response for HOLD_CYCLES once its first one is seen, so its write IDs
+  // and buffers fill, and the same join runs again on another context. It
+  // has no scratch traffic, and each of its phases is judged against the
+  // same phase of its run alone.
   task automatic test_hold(bit sort_held);
     localparam int H = 1;
     localparam int J = 2;
-    desc_t  held;
-    desc_t  join_desc;
-    int     scratch_watch;
-    int     streams[$];
-    longint hold_at;
-    longint hold_end;
-    longint from;
-    longint to;
-    longint last;
-    longint gap;
-    longint gap_at;
-    int     outstanding;
-    int     beats_inside;
+    desc_t       held;
+    desc_t       join_desc;
+    hold_phase_t alone;
+    hold_phase_t beside;
+    int          scratch_watch;
+    int          streams[$];
+    longint      alone_at;
+    longint      hold_at;
+    longint      hold_end;
+    longint      last;
+    longint      step_limit;
+    int          outstanding;
+    int          beats_inside;
     iso_scratch();
     scratch_watch = u_mem.add_watch(iso_scratch_lo, iso_scratch_hi);
+    ctx_open(J);
+    join_desc = flat_join_job(J, HOLD_JOIN_BUILD, HOLD_JOIN_PROBE);
+    streams.push_back(iso_add_column("join build reads", join_desc, 1'b0, 1'b1));
+    streams.push_back(iso_add_column("join probe reads", join_desc, 1'b1, 1'b1));
+    streams.push_back(iso_add("join output", join_desc.out_addr, join_desc.out_addr + join_desc.out_size - 1,
+                              1'b1, 1'b1));
+
+    // the join alone
+    alone_at = cycle;
+    submit(J, join_desc);
+    wait_all_done();
+    alone = hold_phases(streams[0], streams[1], streams[2], alone_at, last_beat(streams));
+    hold_print("alone", alone);
+
     if (sort_held) begin
       sort_open(H);
       held = iso_sort_job(H, HOLD_SORT_ROWS);
@@ -149,12 +225,6 @@
       held = iso_part_job(H, HOLD_PART_BUILD, HOLD_PART_PROBE, 16);
       submit(H, held);
     end
-    ctx_open(J);
-    join_desc = flat_join_job(J, HOLD_JOIN_BUILD, HOLD_JOIN_PROBE);
-    streams.push_back(iso_add_column("join build reads", join_desc, 1'b0, 1'b1));
-    streams.push_back(iso_add_column("join probe reads", join_desc, 1'b1, 1'b1));
-    streams.push_back(iso_add("join output", join_desc.out_addr, join_desc.out_addr + join_desc.out_size - 1,
-                              1'b1, 1'b1));
 
     // hold from the first scratch write on
     for (int n = 0; n < 200000 && u_mem.watch_writes(scratch_watch) == 0; n++) @(posedge clk);
@@ -163,6 +233,7 @@
     u_mem.hold_writes(iso_scratch_lo, iso_scratch_hi, HOLD_CYCLES);
     hold_at = cycle;
     hold_end = cycle + HOLD_CYCLES;
+    image.fill(join_desc.out_addr, join_desc.out_size + 64, POISON);
     submit(J, join_desc);
     while (cycle < hold_end - 20) @(posedge clk);
     outstanding = u_mem.outstanding_in(iso_scratch_lo, iso_scratch_hi, 1'b1);
@@ -171,23 +242,29 @@
       $fatal(1, "%s: no scratch write was held at the end of the hold", test_name);
 
     // the join's beats inside the hold
-    from = first_beat(streams);
-    last = last_beat(streams);
-    if (from < 0 || from >= hold_end)
+    if (beat_within(streams[0], hold_at, hold_end, 1'b0) < 0)
       $fatal(1, "%s: the join moved no beat while the writes were held", test_name);
-    to = last < hold_end ? last : hold_end;
-    gap = stream_gap(streams, from, to, last >= hold_end, gap_at);
+    last = last_beat(streams);
+    beside = hold_phases(streams[0], streams[1], streams[2], hold_at, last < hold_end ? last : hold_end);
     beats_inside = 0;
     foreach (streams[s]) beats_inside += iso_seen_between(streams[s], hold_at, hold_end);
     $display(
         "[%0d] %s: %0d scratch writes held at the end of a %0d-cycle hold; join beats inside it %0d, first %0d cycles after the hold began, join %s inside it",
-        cycle, test_name, outstanding, HOLD_CYCLES, beats_inside, from - hold_at,
+        cycle, test_name, outstanding, HOLD_CYCLES, beats_inside, beside.build_first - hold_at,
         last < hold_end ? "finished" : "still running");
-    $display("%s: longest gap of the join while writes were held %0d cycles, from cycle %0d (limit %0d)",
-             test_name, gap, gap_at, HOLD_GAP_LIMIT);
-    if (gap > HOLD_GAP_LIMIT)
-      $fatal(1, "%s: the join stopped for %0d cycles while the %s writes were held, over %0d",
-             test_name, gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
+    hold_print("beside the held writes", beside);
+    step_limit = alone.step + HOLD_STEP_MARGIN;
+    $display("%s: limits: %0d cycles within a phase, %0d cycles for the step to probe reads",
+             test_name, HOLD_GAP_LIMIT, step_limit);
+    if (beside.build_gap > HOLD_GAP_LIMIT)
+      $fatal(1, "%s: the join's build reads stopped for %0d cycles while the %s writes were held, over %0d",
+             test_name, beside.build_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
+    if (beside.step > step_limit)
+      $fatal(1, "%s: the join's step to probe reads took %0d cycles while the %s writes were held, %0d alone, over %0d",
+             test_name, beside.step, sort_held ? "run" : "spill", alone.step, step_limit);
+    if (beside.probe_gap > HOLD_GAP_LIMIT)
+      $fatal(1, "%s: the join's probe reads and output stopped for %0d cycles while the %s writes were held, over %0d",
+             test_name, beside.probe_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
     if (sort_held) sort_finish();
     else finish_test();
   endtask

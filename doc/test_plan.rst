@@ -1049,11 +1049,12 @@ last build read, plus the build end, the probe command and one round trip
 for the first probe read. The join alone takes 538 cycles for its step on
 the small build and 592 on the large build (``make regress``, ``hold_spill``
 and ``hold_sort``), so the step cannot be held to the 500 cycles of a gap
-within a phase. The step also shortens where the held slot keeps column
-blocks, because the stream then reads less far ahead. Beside the held
-writes the step may be at most 32 cycles longer than alone, the
-requirements' bound on a stall of another context's stream. A join held
-behind the other context's writes stops for the whole hold of 8,000 cycles.
+within a phase. On the large build the step is shorter beside the held
+writes (434 cycles), which fits a stream that reads less far ahead while
+the held slot keeps column blocks. Beside the held writes the step may be
+at most 32 cycles longer than alone, the requirements' bound on a stall of
+another context's stream. A join held behind the other context's writes
+stops for the whole hold of 8,000 cycles.
 
 The column reader's unit test ``rate_held`` leaves one slot with four
 8-byte columns and no destination credit for 4,000 cycles, then streams one

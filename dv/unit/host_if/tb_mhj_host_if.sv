@@ -625,8 +625,8 @@ module tb_mhj_host_if;
       job.advance  = on_read_request(rd_req);
       job.ring_gen = model.ring_gen[int'(rd_req.ctx)];
       job.req      = rd_req;
-      job.due = cycle + longint'($urandom_range(lat_max, lat_min));
-      job.err = refused(rd_req.addr, 64, int'(rd_req.ctx));
+      job.due      = cycle + longint'($urandom_range(lat_max, lat_min));
+      job.err      = refused(rd_req.addr, 64, int'(rd_req.ctx));
       if (!job.err && rd_err_inject > 0) begin
         job.err = 1'b1;
         rd_err_inject--;
@@ -648,13 +648,18 @@ module tb_mhj_host_if;
     end
   end
 
+  // the head read has a beat due that is not held
+  function automatic bit beat_due();
+    if (rd_jobs.size() == 0 || rd_jobs[0].due > cycle) return 0;
+    return !(rd_last_hold && rd_beat == int'(rd_jobs[0].req.len));
+  endfunction
+
   // read beats come back in order, with random gaps
   always @(negedge clk) begin
     rd_valid = 1'b0;
     rd_last  = 1'b0;
     rd_err   = 1'b0;
-    if (rst_n && rd_jobs.size() != 0 && rd_jobs[0].due <= cycle &&
-        !(rd_last_hold && rd_beat == int'(rd_jobs[0].req.len)) && $urandom_range(3) != 0) begin
+    if (rst_n && beat_due() && $urandom_range(3) != 0) begin
       rd_valid = 1'b1;
       rd_err   = rd_jobs[0].err;
       rd_data  = rd_jobs[0].err ? '0 : rd_jobs[0].data[rd_beat*AXI_DW+:AXI_DW];

@@ -231,12 +231,14 @@ named in each unit's ``tests.txt``.
        written in ring order with ST_ABORTED. The cycles to PAGES 0, to the
        grant and to each completion are printed
    * - ``hold_spill``, ``hold_sort``
-     - A partitioned join, or a sort, whose scratch writes get no response for
-       8,000 cycles from its first one, beside an on-chip join without
-       scratch traffic on another context, at a fixed 200-cycle latency. The
-       join's column read and output beats must not stop for more than 500
-       cycles while the writes are held (section 6), and every output is
-       checked against the models. The longest gap is printed
+     - An on-chip join without scratch traffic runs alone, and then again on
+       the same context beside a partitioned join, or a sort, whose scratch
+       writes get no response for 8,000 cycles from their first one, at a
+       fixed 200-cycle latency. Beside the held writes the join's build
+       reads, and its probe reads with its output, must not stop for more
+       than 500 cycles, and its step from build to probe reads must not be
+       more than 32 cycles longer than alone (section 6). Every output is
+       checked against the models. Both runs are printed phase by phase
    * - ``kill_then_each``
      - An on-chip join, a partitioned join and a sort each run alone, then
        each kind is killed halfway through its column stream and followed by
@@ -309,6 +311,30 @@ named in each unit's ``tests.txt``.
        ready or valid output of the port that is high in reset after the
        first edge that samples it, or in the first cycle after reset, and on
        a response to a transfer from before the reset
+   * - ``sort_last_beat``
+     - Context 1 queues three on-chip joins of 300 by 300 rows of random
+       join types, and context 0 sorts 1 to 40 records beside them (33 in
+       the first round), at random latency of 50 to 400 cycles, for 24
+       rounds (12 on the small build). The sort's last record beat can then
+       wait in the result path behind join beats when its flush comes. Every
+       sort is checked against the lexsort order, every join against the
+       model, and every round must end within 200,000 cycles
+   * - ``sq_head_reuse``
+     - A host that writes each descriptor as soon as SQ_HEAD shows its ring
+       slot free, at a fixed 200-cycle latency. First a ring of one entry
+       with AR ready held low for 400 of every 460 cycles (8 jobs), then a
+       ring of two entries with AR ready on 15% of the cycles (40 jobs).
+       Every completion must carry the cookie of the job written for its
+       ring index, and every job must complete once
+   * - ``window_rows``
+     - The window ends at a 4 KiB boundary inside an output buffer, at a
+       fixed 200-cycle latency. A sort of 64 records with a 1,024-byte buffer
+       960 bytes below the boundary, and a left join whose pair buffer runs
+       at least 64 bytes past it on another context. Both end ST_WINDOW,
+       nothing at or past the boundary is written, and rows count exactly
+       the whole records in front of it (interface specification, sections
+       6.5 and 15.4), which must match the lexsort order or be pairs of the
+       model
    * - ``chaos``
      - Random jobs of every kind on every context at once, with random
        doorbell timing, weights, aborts, completion ring holds and memory
@@ -1007,11 +1033,28 @@ slot.
 =================================
 
 The tests ``hold_spill`` and ``hold_sort`` judge the join beside the held
-writer against a bound of their own, because the interface specification
-gives no figure for a stream's gaps. A stream that moves sees its next read
-beat within one 200-cycle round trip, and the step from build to probe reads
-costs at most one more, so the bound is 500 cycles. A join held behind the
-other context's writes stops for the whole hold of 8,000 cycles.
+writer against bounds of their own, because the interface specification
+gives no figure for a stream's gaps. The join is measured in three phases:
+its build reads, the step from its last build read to its first probe read,
+and its probe reads together with its output writes. A stream that moves
+sees its next beat within one 200-cycle round trip, so a gap within the
+build phase or the probe phase may last at most 500 cycles.
+
+The step is the join's own work and is judged against the same join run
+alone. The sequencer sends the probe command only when the build's last
+beat has left the column reader, and a stream reads up to half a column
+pool (512 rows of 8 bytes) ahead of the rows the table takes. The step
+therefore lasts as long as the table takes the rows still buffered at the
+last build read, plus the build end, the probe command and one round trip
+for the first probe read. The join alone takes 538 cycles for its step on
+the small build and 592 on the large build (``make regress``, ``hold_spill``
+and ``hold_sort``), so the step cannot be held to the 500 cycles of a gap
+within a phase. On the large build the step is shorter beside the held
+writes (434 cycles), which fits a stream that reads less far ahead while
+the held slot keeps column blocks. Beside the held writes the step may be
+at most 32 cycles longer than alone, the requirements' bound on a stall of
+another context's stream. A join held behind the other context's writes
+stops for the whole hold of 8,000 cycles.
 
 The column reader's unit test ``rate_held`` leaves one slot with four
 8-byte columns and no destination credit for 4,000 cycles, then streams one

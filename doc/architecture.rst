@@ -234,8 +234,8 @@ last column names the through-paths the check finds on the group.
      - Hash table, merge tree, result multiplexer (readies)
      - None
    * - Result multiplexer to result writer
-     - Beat, ``o_res_ready``
-     - Result multiplexer (beat), result writer
+     - Beat, ``o_res_ready``, ``o_slot_idle``
+     - Result multiplexer (beat, idle), result writer
      - None
    * - Run generator and merge tree to run writer
      - Records, ``o_rec_ready``
@@ -1313,6 +1313,22 @@ boundary. Consecutive runs are contiguous and share bursts. Every write is
 checked against the output buffer size, and a write past it ends the job
 with an output overflow and the rows that fit.
 
+A slot's flush, flush done and idle report never pass a beat of that slot
+still between the result producers and the packer. The hash table and the
+merge tree report a stream done once its last beat has left them, and the
+sequencer flushes the slot a few cycles later. That beat can still wait in a
+source buffer of the result multiplexer while beats of the other source go
+first, so the multiplexer counts the beats of each slot in its two buffers
+(``held_r``, at most four) and reports the slot idle when the count is zero.
+The packer counts the slot's beats in its input queue and split register
+(``queued_r``) and checks its piece register. A beat leaves the
+multiplexer's count in the edge in which it enters the packer's, so every
+beat is counted in one of them in every cycle. The packer takes a flush only
+when the multiplexer's idle flag is set and neither of its own counts holds a
+beat of the slot, so the flush closes the burst after the slot's last beat.
+The idle flag is a register, and no ready waits on it. The multiplexer's idle
+is joined to the writer's for the job end (section 12).
+
 A closed burst is queued for sending while fewer than two queued bursts wait
 to be read out of the buffer. Its request is offered to the memory port once
 its first beat has been read, or earlier while at least two beats of older
@@ -1352,10 +1368,11 @@ burst segments) is full whenever the engine is idle.
 
 Quiet is exact, so the fence is passed in the cycle after the end request is
 taken. Every unit counts a beat of the slot in its idle flag from the cycle it
-takes the beat until the next unit has taken it. The beat arbiter in front of
-the hash table, which merges normalizer and partition reader beats, is the
-one register between units that belongs to neither, so it reports its own
-idle flag, which is joined to the hash table's.
+takes the beat until the next unit has taken it. Two stages between units
+belong to neither of them: the beat arbiter in front of the hash table, which
+merges normalizer and partition reader beats, and the result multiplexer.
+Each reports its own idle flag, which is joined to that of the unit it feeds
+(the hash table and the result writer).
 
 A host abort clears the context's enable bit and ends every granted job of
 the context, active and shadow. The active job is discarded as above. The

@@ -679,8 +679,8 @@ banks. The small build has two slots, so the three streams take turns in the
 slot the walk leaves, and the walk and the job beside it hold at most four
 banks.
 
-3.9 Result path sharing at the unit
------------------------------------
+3.9 Result path at the unit
+---------------------------
 
 Two testbenches check that the result mux and the hash table's output share
 by rows (architecture, sections 3.1 and 8.5). Each runs on both builds, as
@@ -688,7 +688,9 @@ the variants ``mux`` and ``mux_small`` of the result writer suite and
 ``out`` and ``out_small`` of the hash table suite. A source is loaded when it
 has a beat or pair waiting in every cycle of the measure. Every beat and pair
 is checked to arrive exactly once, and in order for each source of the mux.
-The tests are listed below.
+The mux testbench also places the result writer behind the mux, as in the
+top level, to check the flush order of architecture section 11. The tests
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -705,6 +707,16 @@ The tests are listed below.
        more than one beat of each source. A fourth phase stalls a join beat
        picked alone until a record beat waits, then runs random valids and
        writer stalls for 20,000 cycles with ``a_share_range`` on
+   * - ``mux_flush``
+     - 300 rounds of a short stream in one slot beside a longer stream of
+       the other kind in another slot, both sent back to back. Each round
+       draws the pairs of its join beats as one a beat, mostly full beats, or
+       random counts. The short slot is flushed 0 to 6 cycles after its last beat
+       enters the mux, and the long slot likewise at its end. At every
+       flush done the rows written must equal the rows sent, and once the
+       slot is idle its output must hold every unit sent, in order. At
+       least one round in 20 of each kind must have sent its flush while a
+       beat of the slot was still in the mux
    * - ``out_share``
      - Table results of slot 0 on every port while credits allow, and chain
        pairs of slot 1 offered every cycle. With the writer ready in a

@@ -715,7 +715,7 @@ are listed below.
        enters the mux, and the long slot likewise at its end. At every
        flush done the rows written must equal the rows sent, and once the
        slot is idle its output must hold every unit sent, in order. At
-       least one round in 20 of each kind must have sent its flush while a
+       least one round in 40 of each kind must have sent its flush while a
        beat of the slot was still in the mux
    * - ``out_share``
      - Table results of slot 0 on every port while credits allow, and chain

@@ -6,25 +6,27 @@ module mhj_result_mux
   import mhj_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
-    localparam int LANES = num_lanes(BUILD)
+    localparam int LANES = num_lanes(BUILD),
+    localparam int SLOTS = num_slots(BUILD)
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // hash table results
-    input  logic      i_ht_valid,
-    output logic      o_ht_ready,
-    input  beat_hdr_t i_ht_hdr,
-    input  res_lane_t i_ht_lane  [LANES],
+    input  logic                  i_ht_valid,
+    output logic                  o_ht_ready,
+    input  beat_hdr_t             i_ht_hdr,
+    input  res_lane_t             i_ht_lane  [LANES],
     // final sort records
-    input  logic      i_rec_valid,
-    output logic      o_rec_ready,
-    input  rec_hdr_t  i_rec_hdr,
-    input  sort_rec_t i_rec      [LANES],
+    input  logic                  i_rec_valid,
+    output logic                  o_rec_ready,
+    input  rec_hdr_t              i_rec_hdr,
+    input  sort_rec_t             i_rec      [LANES],
     // result writer
-    output logic      o_res_valid,
-    input  logic      i_res_ready,
-    output beat_hdr_t o_res_hdr,
-    output res_lane_t o_res_lane [LANES]
+    output logic                  o_res_valid,
+    input  logic                  i_res_ready,
+    output beat_hdr_t             o_res_hdr,
+    output res_lane_t             o_res_lane [LANES],
+    output logic      [SLOTS-1:0] o_slot_idle
 );
 
   localparam int UNITS_PER_REC = REC_W / OUT_UNIT_W;
@@ -37,8 +39,10 @@ module mhj_result_mux
   localparam int REC_ENTRY_W = $bits(rec_hdr_t) + ROWS_W + LANES * $bits(sort_rec_t);
   localparam int COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BUFFER_DEPTH);
+  localparam int HELD_W = $clog2(2 * BUFFER_DEPTH + 1);
 
   typedef logic [ROWS_W-1:0] rows_t;
+  typedef logic [HELD_W-1:0] held_t;
   typedef logic signed [SHARE_W-1:0] share_t;
 
   localparam share_t SHARE_HIGH = share_t'(HT_ROWS_MAX);
@@ -220,6 +224,47 @@ module mhj_result_mux
   end
 
   // ===========================================================================
+  // Beats held a slot
+  // ===========================================================================
+
+  // The writer holds a slot's flush until this count is zero. A beat leaves
+  // the count in the edge that enters it in the writer's own count.
+  held_t [SLOTS-1:0] held_r;
+  held_t [SLOTS-1:0] held_nxt;
+  logic  [SLOTS-1:0] idle_r;
+  logic              ht_push;
+  logic              rec_push;
+  logic              ht_leave;
+  logic              rec_leave;
+
+  assign ht_push   = i_ht_valid && ht_buf_ready;
+  assign rec_push  = i_rec_valid && rec_buf_ready;
+  assign ht_leave  = ht_pop && ht_head_valid;
+  assign rec_leave = rec_pop && rec_head_valid;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      held_nxt[slot] = held_r[slot]
+          + held_t'(ht_push && i_ht_hdr.tag.slot == slot_t'(slot))
+          + held_t'(rec_push && i_rec_hdr.tag.slot == slot_t'(slot))
+          - held_t'(ht_leave && ht_head_hdr.tag.slot == slot_t'(slot))
+          - held_t'(rec_leave && rec_head_hdr.tag.slot == slot_t'(slot));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      idle_r <= '1;
+    end else begin
+      held_r <= held_nxt;
+      for (int slot = 0; slot < SLOTS; slot++) idle_r[slot] <= (held_nxt[slot] == '0);
+    end
+  end
+
+  assign o_slot_idle = idle_r;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -267,6 +312,32 @@ module mhj_result_mux
   a_favoured_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       taken && !stall_r && ht_head_valid && rec_head_valid |-> pick_rec == favour_rec);
+
+  // every buffered beat is counted in exactly one slot
+  int held_total;
+
+  always_comb begin
+    held_total = 0;
+    for (int slot = 0; slot < SLOTS; slot++) held_total += int'(held_r[slot]);
+  end
+
+  a_held_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_total == int'(ht_count) + int'(rec_count));
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
+    a_idle_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_slot_idle[slot] == (held_r[slot] == '0));
+
+    a_ht_head_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ht_head_valid && ht_head_hdr.tag.slot == slot_t'(slot) |-> !o_slot_idle[slot]);
+
+    a_rec_head_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rec_head_valid && rec_head_hdr.tag.slot == slot_t'(slot) |-> !o_slot_idle[slot]);
+  end
 
   a_rec_mask_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,7 @@ module mhj_result_writer
     input  logic        [   SLOTS-1:0] i_slot_clear,
     output logic        [   SLOTS-1:0] o_slot_idle,
     input  logic        [   SLOTS-1:0] i_flush,
+    input  logic        [   SLOTS-1:0] i_res_idle,
     output logic        [   SLOTS-1:0] o_flush_done,
     output logic        [        63:0] o_rows_written [SLOTS],
     output logic                       o_wr_req_valid,
@@ -77,6 +78,7 @@ module mhj_result_writer
       .i_slot_state    (i_slot_state),
       .i_slot_clear    (i_slot_clear),
       .i_flush         (i_flush),
+      .i_res_idle      (i_res_idle),
       .o_beat_valid    (beat_valid),
       .i_beat_ready    (beat_ready),
       .o_beat_slot     (beat_slot),
@@ -237,6 +239,9 @@ module mhj_result_writer
 
     a_flush_done_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_done[slot] |=> !o_flush_done[slot]);
+
+    a_flush_done_behind_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_done[slot] |-> i_res_idle[slot]);
   end
   // verilog_format: on
 `endif

@@ -21,6 +21,7 @@ module mhj_result_writer_pack
     input  slot_state_t                        i_slot_state    [SLOTS],
     input  logic        [     SLOTS-1:0]       i_slot_clear,
     input  logic        [     SLOTS-1:0]       i_flush,
+    input  logic        [     SLOTS-1:0]       i_res_idle,
     output logic                               o_beat_valid,
     input  logic                               i_beat_ready,
     output slot_t                              o_beat_slot,
@@ -236,8 +237,9 @@ module mhj_result_writer_pack
   // Flush selection
   // ===========================================================================
 
-  // A flush waits for every earlier beat of its slot. An overflow flush does
-  // not, because later beats of that slot are dropped anyway.
+  // A flush waits for every earlier beat of its slot, those still in the
+  // result mux included. An overflow flush does not, because later beats of
+  // that slot are dropped anyway.
   logic   [       SLOTS-1:0]                 flush_ready;
   logic                                      flush_any;
   slot_t                                     flush_slot;
@@ -248,8 +250,8 @@ module mhj_result_writer_pack
   always_comb begin
     flush_slot = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      flush_ready[slot] = overflow_req_r[slot] || (flush_req_r[slot] && queued_r[slot] == '0 &&
-          !(piece_valid_r && piece_counted_r && piece_slot_r == slot_t'(slot)));
+      flush_ready[slot] = overflow_req_r[slot] || (flush_req_r[slot] && i_res_idle[slot] &&
+          queued_r[slot] == '0 && !(piece_valid_r && piece_counted_r && piece_slot_r == slot_t'(slot)));
       if (flush_ready[slot]) flush_slot = slot_t'(slot);
     end
   end
@@ -473,6 +475,29 @@ module mhj_result_writer_pack
     a_queued_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         split_done && split_counted_r && split_slot_r == slot_t'(slot) |-> queued_r[slot] != '0);
+  end
+
+  // No live beat of a slot enters after its flush has closed the last burst,
+  // until the slot is cleared.
+  logic [SLOTS-1:0] flushed_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n || i_slot_clear[slot]) flushed_r[slot] <= 1'b0;
+      else if (o_flush_taken[slot] && !overflow_r[slot]) flushed_r[slot] <= 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_flush_checks
+    a_flush_behind_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_flush_taken[slot] && !overflow_req_r[slot] |-> i_res_idle[slot] &&
+        queued_r[slot] == '0 && !(piece_valid_r && piece_counted_r && piece_slot_r == slot_t'(slot)));
+
+    a_no_beat_after_flush :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_push && in_ready && in_entry.counted && in_entry.slot == slot_t'(slot) |->
+        !flushed_r[slot]);
   end
 
   a_beat_aligned :

@@ -313,6 +313,7 @@ module mhj_top
   logic [SLOTS-1:0]    ht_idle;
   logic [SLOTS-1:0]    ht_arb_idle;
   logic [SLOTS-1:0]    rw_idle;
+  logic [SLOTS-1:0]    mux_idle;
 
   err_evt_t            errors       [4];
 
@@ -530,7 +531,7 @@ module mhj_top
       .i_col_idle        (col_idle),
       .i_norm_idle       (norm_idle),
       .i_ht_idle         (ht_idle & ht_arb_idle),
-      .i_rw_idle         (rw_idle),
+      .i_rw_idle         (rw_idle & mux_idle),
       .i_sort_idle       (sort_idle),
       .i_err             (errors),
       .o_slot_quiet      (slot_quiet),
@@ -1093,7 +1094,8 @@ module mhj_top
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),
-      .o_res_lane (res_lane)
+      .o_res_lane (res_lane),
+      .o_slot_idle(mux_idle)
   );
 
   // ===========================================================================
@@ -1114,6 +1116,7 @@ module mhj_top
       .i_slot_clear    (slot_clear),
       .o_slot_idle     (rw_idle),
       .i_flush         (flush),
+      .i_res_idle      (mux_idle),
       .o_flush_done    (flush_done),
       .o_rows_written  (rows_written),
       .o_wr_req_valid  (wr_req_valid[WR_RESULT]),
@@ -1147,7 +1150,7 @@ module mhj_top
 
   always_comb begin
     engine_idle = slot_active == '0 && slot_shadow == '0 && (&col_idle) && (&norm_idle) &&
-        (&ht_idle) && (&rw_idle) && (&sort_idle) && u_host_if.u_cpl.outstanding_r == '0 &&
+        (&ht_idle) && (&rw_idle) && (&mux_idle) && (&sort_idle) && u_host_if.u_cpl.outstanding_r == '0 &&
         !u_host_if.u_cpl.issue_busy;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (mem_busy[slot] != 2'b00) engine_idle = 1'b0;

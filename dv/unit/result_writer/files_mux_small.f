@@ -1,4 +1,15 @@
 rtl/common/mhj_pkg.sv
 rtl/common/mhj_fifo.sv
+rtl/common/mhj_spram.sv
+rtl/common/mhj_banked_ram.sv
+rtl/common/models/fakeram7_128x64.sv
+rtl/common/models/fakeram7_2048x39.sv
+rtl/common/models/fakeram7_256x256.sv
+rtl/common/models/fakeram7_256x32.sv
+rtl/common/models/fakeram7_64x256.sv
 rtl/result_writer/mhj_result_mux.sv
+rtl/result_writer/mhj_result_writer_pack.sv
+rtl/result_writer/mhj_result_writer_burst.sv
+rtl/result_writer/mhj_result_writer.sv
+dv/unit/result_writer/tb_mhj_result_flush_env.sv
 dv/unit/result_writer/tb_mhj_result_mux.sv

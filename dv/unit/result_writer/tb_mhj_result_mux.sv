@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_mhj_result_mux.sv : unit test of row sharing at the result mux
+// tb_mhj_result_mux.sv : row sharing and flush order at the result mux
 // =============================================================================
 
 module tb_mhj_result_mux
@@ -63,6 +63,7 @@ module tb_mhj_result_mux
   logic      res_ready = 1'b0;
   beat_hdr_t res_hdr;
   res_lane_t res_lane  [LANES];
+  logic [num_slots(BUILD)-1:0] mux_slot_idle;
 
   mhj_result_mux #(
       .BUILD(BUILD)
@@ -80,7 +81,20 @@ module tb_mhj_result_mux
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),
-      .o_res_lane (res_lane)
+      .o_res_lane (res_lane),
+      .o_slot_idle(mux_slot_idle)
+  );
+
+  // Mux and writer together, for the flush order test
+  logic flush_start = 1'b0;
+  logic flush_done;
+
+  tb_mhj_result_flush_env #(
+      .BUILD(BUILD)
+  ) u_flush (
+      .i_clk  (clk),
+      .i_start(flush_start),
+      .o_done (flush_done)
   );
 
   // ===========================================================================
@@ -261,6 +275,7 @@ module tb_mhj_result_mux
       if (++waited > 1000) $fatal(1, "beats still waiting after %0d cycles", waited);
     end
     repeat (4) @(posedge clk);
+    if (!(&mux_slot_idle)) $fatal(1, "slots %b not idle with the mux empty", ~mux_slot_idle);
   endtask
 
   // Both sources loaded and the writer always ready
@@ -348,11 +363,18 @@ module tb_mhj_result_mux
     end
     reset_dut();
     case (test_name)
-      "mux_share", "mux_share_small": test_mux_share();
+      "mux_share", "mux_share_small": begin
+        test_mux_share();
+        if (ht_beats_out == 0 || rec_beats_out == 0) $fatal(1, "a source sent no beat");
+        $display("%s: %0d join beats and %0d record beats", test_name, ht_beats_out,
+                 rec_beats_out);
+      end
+      "mux_flush": begin
+        flush_start = 1'b1;
+        wait (flush_done);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    if (ht_beats_out == 0 || rec_beats_out == 0) $fatal(1, "a source sent no beat");
-    $display("%s: %0d join beats and %0d record beats", test_name, ht_beats_out, rec_beats_out);
     $display("TEST PASSED");
     $finish;
   end

@@ -106,6 +106,7 @@ module tb_mhj_result_writer_env
       .i_slot_clear   (slot_clear),
       .o_slot_idle    (slot_idle),
       .i_flush        (flush),
+      .i_res_idle     ('1),
       .o_flush_done   (flush_done),
       .o_rows_written (rows_written),
       .o_wr_req_valid (wr_req_valid),

@@ -11,6 +11,7 @@ module mhj_result_mux_gate_tb;
   localparam int LANE_W = 260;
   localparam int REC_W = 128;
   localparam int REC_HDR_W = 16;
+  localparam int SLOTS = 2;
   localparam int CYCLES = 400;
 
   logic                 clk = 1'b0;
@@ -27,6 +28,7 @@ module mhj_result_mux_gate_tb;
   logic                 res_ready;
   logic [    HDR_W-1:0] res_hdr;
   logic [   LANE_W-1:0] res_lane;
+  logic [    SLOTS-1:0] slot_idle;
   int                   errors = 0;
   int                   ht_taken = 0;
   int                   rec_taken = 0;
@@ -48,7 +50,8 @@ module mhj_result_mux_gate_tb;
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),
-      .o_res_lane (res_lane)
+      .o_res_lane (res_lane),
+      .o_slot_idle(slot_idle)
   );
 
   task automatic fail(input string what);
@@ -75,16 +78,24 @@ module mhj_result_mux_gate_tb;
   // Control outputs and handshake rules, sampled before the clock edge
   task automatic check_outputs(input bit in_reset);
     logic [HDR_W+LANE_W-1:0] out_beat;
-    if ((^{ht_ready, rec_ready, res_valid}) === 1'bx) begin
+    logic [SLOTS-1:0] slot_held;
+    if ((^{ht_ready, rec_ready, res_valid, slot_idle}) === 1'bx) begin
       fail($sformatf(
-           "control output unknown (ht_ready %b rec_ready %b res_valid %b)",
+           "control output unknown (ht_ready %b rec_ready %b res_valid %b slot_idle %b)",
            ht_ready,
            rec_ready,
-           res_valid
+           res_valid,
+           slot_idle
            ));
       return;
     end
     if (in_reset) return;
+
+    // a slot is idle exactly when neither buffer holds a beat of it
+    slot_held = '0;
+    foreach (ht_queue[index]) slot_held[ht_queue[index][HDR_W+LANE_W-1-:2]] = 1'b1;
+    foreach (rec_queue[index]) slot_held[rec_queue[index][HDR_W+LANE_W-1-:2]] = 1'b1;
+    if (slot_idle !== ~slot_held) fail("slot_idle does not show the buffered beats");
     if (res_valid !== (ht_queue.size() != 0 || rec_queue.size() != 0))
       fail("res_valid does not show the buffered beats");
     if (ht_ready !== (ht_queue.size() < 2)) fail("ht_ready is not the buffer room");
@@ -111,8 +122,8 @@ module mhj_result_mux_gate_tb;
     res_ready = ($urandom_range(0, 3) != 0);
     for (int word = 0; word < (LANE_W + 31) / 32; word++) ht_lane[word*32+:32] = $urandom;
     for (int word = 0; word < REC_W / 32; word++) rec[word*32+:32] = $urandom;
-    ht_hdr  = HDR_W'($urandom);
-    rec_hdr = {10'($urandom), 4'b0001, 1'b1, 1'($urandom)};
+    ht_hdr  = {1'b0, 13'($urandom)};
+    rec_hdr = {1'b0, 9'($urandom), 4'b0001, 1'b1, 1'($urandom)};
   endtask
 
   initial begin

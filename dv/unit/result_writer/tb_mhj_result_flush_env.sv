@@ -30,25 +30,25 @@ module tb_mhj_result_flush_env
   } rows_e;
 
   typedef struct {
-    bit                   sort;
-    beat_hdr_t            ht_hdr;
-    res_lane_t            ht_lane[LANES];
-    rec_hdr_t             rec_hdr;
-    sort_rec_t            rec    [LANES];
-    logic      [63:0]     units  [$];
+    bit          sort;
+    beat_hdr_t   ht_hdr;
+    res_lane_t   ht_lane[LANES];
+    rec_hdr_t    rec_hdr;
+    sort_rec_t   rec[LANES];
+    logic [63:0] values[$];
   } beat_t;
 
   // ===========================================================================
   // Knobs and counters
   // ===========================================================================
 
-  int          rounds = 300;
-  string       short_kind = "any";
-  rows_e       join_rows = ROWS_FULL;
-  int          hits_sort = 0;
-  int          hits_join = 0;
-  int          flushes = 0;
-  int          units_checked = 0;
+  int                         rounds = 300;
+  string                      short_kind = "any";
+  rows_e                      join_rows = ROWS_FULL;
+  int                         hits_sort = 0;
+  int                         hits_join = 0;
+  int                         flushes = 0;
+  int                         units_checked = 0;
 
   // ===========================================================================
   // DUT: result mux in front of the result writer, as in the top level
@@ -58,23 +58,23 @@ module tb_mhj_result_flush_env
   logic                       ht_valid = 1'b0;
   logic                       ht_ready;
   beat_hdr_t                  ht_hdr = '0;
-  res_lane_t                  ht_lane        [LANES];
+  res_lane_t                  ht_lane               [LANES];
   logic                       rec_valid = 1'b0;
   logic                       rec_ready;
   rec_hdr_t                   rec_hdr = '0;
-  sort_rec_t                  rec            [LANES];
+  sort_rec_t                  rec                   [LANES];
   logic                       res_valid;
   logic                       res_ready;
   beat_hdr_t                  res_hdr;
-  res_lane_t                  res_lane       [LANES];
-  slot_job_t                  slot_job       [SLOTS];
-  slot_state_t                slot_state     [SLOTS];
+  res_lane_t                  res_lane              [LANES];
+  slot_job_t                  slot_job              [SLOTS];
+  slot_state_t                slot_state            [SLOTS];
   logic        [   SLOTS-1:0] slot_clear = '0;
   logic        [   SLOTS-1:0] writer_idle;
   logic        [   SLOTS-1:0] mux_idle;
   logic        [   SLOTS-1:0] flush = '0;
   logic        [   SLOTS-1:0] flush_done;
-  logic        [        63:0] rows_written   [SLOTS];
+  logic        [        63:0] rows_written          [SLOTS];
   logic                       wr_req_valid;
   logic                       wr_req_ready = 1'b0;
   mem_req_t                   wr_req;
@@ -84,7 +84,7 @@ module tb_mhj_result_flush_env
   logic        [AXI_DW/8-1:0] wr_strb;
   logic                       wr_resp_valid = 1'b0;
   err_evt_t                   err;
-  hold_t                      hold           [SLOTS];
+  hold_t                      hold                  [SLOTS];
 
   mhj_result_mux #(
       .BUILD(BUILD)
@@ -148,12 +148,12 @@ module tb_mhj_result_flush_env
 
   int           cycle = 0;
   addr_t        next_region = 64'h0000_0040_0000_0000;
-  beat_t        beat_queue    [SLOTS][$];
-  logic  [63:0] expected      [SLOTS][$];
-  int           in_mux        [SLOTS];
-  bit           last_taken    [SLOTS];
-  logic  [63:0] memory        [addr_t];
-  int           flush_done_seen[SLOTS];
+  beat_t        beat_queue                            [ SLOTS] [$];
+  logic  [63:0] expected                              [ SLOTS] [$];
+  int           in_mux                                [ SLOTS];
+  bit           last_taken                            [ SLOTS];
+  logic  [63:0] memory                                [addr_t];
+  int           flush_done_seen                       [ SLOTS];
   bit           error_seen = 1'b0;
 
   typedef struct {
@@ -242,8 +242,8 @@ module tb_mhj_result_flush_env
         if (!ht_valid && beat_queue[slot].size() != 0 && !beat_queue[slot][0].sort) begin
           beat_t beat;
           beat = beat_queue[slot].pop_front();
-          ht_hdr   = beat.ht_hdr;
-          ht_lane  = beat.ht_lane;
+          ht_hdr = beat.ht_hdr;
+          ht_lane = beat.ht_lane;
           ht_valid = 1'b1;
         end
       end
@@ -253,7 +253,7 @@ module tb_mhj_result_flush_env
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (!rec_valid && beat_queue[slot].size() != 0 && beat_queue[slot][0].sort) begin
           beat_t beat;
-          beat = beat_queue[slot].pop_front();
+          beat      = beat_queue[slot].pop_front();
           rec_hdr   = beat.rec_hdr;
           rec       = beat.rec;
           rec_valid = 1'b1;
@@ -273,26 +273,27 @@ module tb_mhj_result_flush_env
     for (int index = 0; index < beats; index++) begin
       beat_t beat;
       bit    last;
-      last                = (index == beats - 1);
-      beat.sort           = sort;
-      beat.ht_hdr         = '0;
-      beat.ht_hdr.tag     = '{slot: slot_t'(slot), epoch: slot_state[slot].epoch};
-      beat.ht_hdr.kind    = KIND_PROBE;
-      beat.ht_hdr.last    = last;
-      beat.rec_hdr        = '0;
-      beat.rec_hdr.tag    = beat.ht_hdr.tag;
-      beat.rec_hdr.last   = last;
-      beat.units.delete();
+      last              = (index == beats - 1);
+      beat.sort         = sort;
+      beat.ht_hdr       = '0;
+      beat.ht_hdr.tag   = '{slot: slot_t'(slot), epoch: slot_state[slot].epoch};
+      beat.ht_hdr.kind  = KIND_PROBE;
+      beat.ht_hdr.last  = last;
+      beat.rec_hdr      = '0;
+      beat.rec_hdr.tag  = beat.ht_hdr.tag;
+      beat.rec_hdr.last = last;
+      beat.values.delete();
       if (sort) begin
         int records;
         records = last ? $urandom_range(LANES, 1) : LANES;
         beat.rec_hdr.mask = MAX_LANES'((1 << records) - 1);
         for (int lane = 0; lane < LANES; lane++) begin
-          beat.rec[lane] = {16'(round), 8'(slot), 8'hA0, 32'(made), 32'hC0DE_0000 | 32'(lane),
-                            32'(made + 1)};
+          beat.rec[lane] = {
+            16'(round), 8'(slot), 8'hA0, 32'(made), 32'hC0DE_0000 | 32'(lane), 32'(made + 1)
+          };
           if (lane < records) begin
             for (int half = 0; half < UNITS_PER_REC; half++) begin
-              beat.units.push_back(beat.rec[lane][half*OUT_UNIT_W+:OUT_UNIT_W]);
+              beat.values.push_back(beat.rec[lane][half*OUT_UNIT_W+:OUT_UNIT_W]);
             end
             made += 2;
           end
@@ -300,9 +301,10 @@ module tb_mhj_result_flush_env
       end else begin
         int rows;
         case (join_rows)
-          ROWS_ONE:  rows = 1;
-          ROWS_FULL: rows = ($urandom_range(99) < 70) ? HT_ROWS_MAX : $urandom_range(HT_ROWS_MAX, 1);
-          default:   rows = $urandom_range(HT_ROWS_MAX, 1);
+          ROWS_ONE: rows = 1;
+          ROWS_FULL:
+          rows = ($urandom_range(99) < 70) ? HT_ROWS_MAX : $urandom_range(HT_ROWS_MAX, 1);
+          default: rows = $urandom_range(HT_ROWS_MAX, 1);
         endcase
         for (int lane = 0; lane < LANES; lane++) begin
           beat.ht_lane[lane] = '0;
@@ -310,13 +312,13 @@ module tb_mhj_result_flush_env
             beat.ht_lane[lane].unit[unit] = {16'(round), 8'(slot), 8'h50, 32'(made)};
             if (lane * OUT_UNITS + unit < rows) begin
               beat.ht_lane[lane].mask[unit] = 1'b1;
-              beat.units.push_back(beat.ht_lane[lane].unit[unit]);
+              beat.values.push_back(beat.ht_lane[lane].unit[unit]);
               made++;
             end
           end
         end
       end
-      foreach (beat.units[place]) expected[slot].push_back(beat.units[place]);
+      foreach (beat.values[place]) expected[slot].push_back(beat.values[place]);
       beat_queue[slot].push_back(beat);
     end
   endfunction
@@ -340,7 +342,7 @@ module tb_mhj_result_flush_env
   // the sequencer does once its producer is done, then check every unit.
   task automatic flush_and_check(int slot, bit sort);
     int waited;
-    int units;
+    int unit_total;
     waited = 0;
     while (!last_taken[slot]) begin
       @(negedge i_clk);
@@ -366,10 +368,11 @@ module tb_mhj_result_flush_env
                STALL_LIMIT);
       end
     end
-    units = expected[slot].size();
-    if (rows_written[slot] != 64'(sort ? units / UNITS_PER_REC : units)) begin
+    unit_total = expected[slot].size();
+    if (rows_written[slot] != 64'(sort ? unit_total / UNITS_PER_REC : unit_total)) begin
       $fatal(1, "slot %0d %s: rows written %0d at flush done, %0d sent", slot,
-             sort ? "sort" : "join", rows_written[slot], sort ? units / UNITS_PER_REC : units);
+             sort ? "sort" : "join", rows_written[slot],
+             sort ? unit_total / UNITS_PER_REC : unit_total);
     end
 
     waited = 0;
@@ -377,15 +380,17 @@ module tb_mhj_result_flush_env
       @(negedge i_clk);
       if (++waited > STALL_LIMIT) $fatal(1, "slot %0d: not idle after flush done", slot);
     end
-    for (int index = 0; index < units; index++) begin
+    for (int index = 0; index < unit_total; index++) begin
       addr_t unit_addr;
       unit_addr = slot_job[slot].out_addr + addr_t'(8 * index);
       waited    = 0;
-      while (!memory.exists(unit_addr)) begin
+      while (!memory.exists(
+          unit_addr
+      )) begin
         @(negedge i_clk);
         if (++waited > STALL_LIMIT) begin
           $fatal(1, "slot %0d %s: unit %0d of %0d not written", slot, sort ? "sort" : "join",
-                 index, units);
+                 index, unit_total);
         end
       end
       if (memory[unit_addr] != expected[slot][index]) begin
@@ -394,7 +399,7 @@ module tb_mhj_result_flush_env
       end
       memory.delete(unit_addr);
     end
-    units_checked += units;
+    units_checked += unit_total;
   endtask
 
   task automatic close_job(int slot);
@@ -417,9 +422,9 @@ module tb_mhj_result_flush_env
     bit short_sort;
     int short_beats;
     int long_beats;
-    short_slot = $urandom_range(SLOTS - 1);
-    long_slot  = (short_slot + $urandom_range(SLOTS - 1, 1)) % SLOTS;
-    short_sort = (short_kind == "any") ? 1'($urandom_range(1)) : (short_kind == "sort");
+    short_slot  = $urandom_range(SLOTS - 1);
+    long_slot   = (short_slot + $urandom_range(SLOTS - 1, 1)) % SLOTS;
+    short_sort  = (short_kind == "any") ? 1'($urandom_range(1)) : (short_kind == "sort");
     short_beats = $urandom_range(12, 1);
     long_beats  = short_beats + $urandom_range(40, 12);
     join_rows   = rows_e'($urandom_range(ROWS_RANDOM));

@@ -164,20 +164,6 @@ of ``make regress`` on both builds was run on this revision.
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
        kill ran within 0.7% of its rate alone
-   * - ``top/chaos_s2``
-     - A hang, brought in by this revision's RTL: the revision before it,
-       with the same testbench, passes the seed (cycle 453,179). At about
-       cycle 18,900 the sort of context 2 in slot 0 enters the sequencer's
-       flush state and never leaves it, because the result writer never
-       reports slot 0 idle, although every other unit is quiet for the slot
-       and no memory transaction is outstanding. The slot keeps the sort
-       lock, so the sorts in the other three slots wait for it, every slot
-       also holds a loaded shadow (SLOT_STATUS 0x0f0f), and no completion
-       is written after cycle 55,564 until the watchdog expires at cycle
-       2,120,475. The likely holder is a queued count of the result
-       writer's packer that is never given back, which the result
-       multiplexer's sharing by rows may have exposed. It is not confirmed,
-       and the fault is open. ``+hang_trace`` prints the state used here
 
 4 Waived and incomplete checks
 ==============================

@@ -1324,10 +1324,12 @@ The packer counts the slot's beats in its input queue and split register
 (``queued_r``) and checks its piece register. A beat leaves the
 multiplexer's count in the edge in which it enters the packer's, so every
 beat is counted in one of them in every cycle. The packer takes a flush only
-when the multiplexer's idle flag is set and neither of its own counts holds a
-beat of the slot, so the flush closes the burst after the slot's last beat.
-The idle flag is a register, and no ready waits on it. The multiplexer's idle
-is joined to the writer's for the job end (section 12).
+when the multiplexer's idle flag is set and neither its count nor its piece
+register holds a beat of the slot, so the flush closes the burst after the
+slot's last beat. The idle flag is a register, and no ready waits on it. The
+multiplexer's idle is joined to the writer's for the job end (section 12).
+An output overflow closes the slot's burst at once, because its later beats
+are dropped.
 
 A closed burst is queued for sending while fewer than two queued bursts wait
 to be read out of the buffer. Its request is offered to the memory port once

@@ -948,8 +948,8 @@ may take eight more. The floors and caps are listed below.
      - Large
      - Small
    * - Walk places, one walk store entry each
-     - 64
-     - 16
+     - 96
+     - 24
    * - Walk place floor of each slot
      - 8
      - 4
@@ -994,6 +994,20 @@ still enter the engine. A slot alone reaches its caps, which cover the
 probe target's walks (section 14). A floor of places covers two beats on the
 large build and four on the small build, so a slot held to its floor still
 keeps more than one beat in flight.
+
+A probe holds its place from window entry to its bank result even when it
+does not walk, so a slot's lookups in flight need places as well as its
+walks. At one probe beat a cycle a slot holds at most 24 places on the large
+build and 11 on the small build (hash table unit test ``iso_walk_rate``),
+within its cap. There are as many places as two caps and the floors of the
+other slots (96 = 2 x 40 + 2 x 8 on the large build, 24 = 2 x 12 on the
+small build), so a slot whose walks hold its cap leaves every other slot
+room for its cap, and another slot's lookups keep one beat a cycle. A
+check at elaboration in ``mhj_ht_walks`` enforces the count. Chain engine
+entries are taken only by walks as they enter the engine, so lookups in
+flight hold none, and the floors and caps of the entries need no such room.
+The walk store keeps its free entries as a ring of indexes that wraps at
+the count of places, which is not a power of two.
 
 8.4 Outer scan
 --------------
@@ -1594,7 +1608,8 @@ floor to 8 cycles.
 
 Walk places and chain engine entries are shared in the same way, and a walk
 is not an event. The floors of section 8.3 keep places and entries for every
-slot, so the long walks of one slot stop only its own lookups. A log scan
+slot, so the long walks of one slot stop only its own lookups, and the count
+of places leaves another slot its cap, so its lookups keep one beat a cycle. A log scan
 burst needs an aligned group of eight free entries, which the floors do not
 keep free. While another slot's long walks hold the engine, an outer join's
 log scan can therefore wait for a free group, though its bucket scan goes on.

@@ -223,8 +223,9 @@ were built. The findings are listed below.
 
 A fourth review worked cases through the decisions taken for closure. The
 findings are listed below. R4-9 and R4-11 were found later, when the ring
-fault case was worked through the host interface, and R4-10 when a unit
-test of the memory port held reorder blocks behind long reads.
+fault case was worked through the host interface, R4-10 when a unit test
+of the memory port held reorder blocks behind long reads, and R4-12 when a
+join of one context was run beside a long walk of another.
 
 .. list-table::
    :header-rows: 1
@@ -396,3 +397,16 @@ test of the memory port held reorder blocks behind long reads.
        never runs (interface, section 5.4). ``a_desc_current_ring`` checks
        that every descriptor that starts a job lies just below SQ_HEAD
      - Host interface ``fetch_rewrite``
+   * - R4-12
+     - Beside a walk of 100 probes down 1,500 equal keys on one context, an
+       on-chip join of another took 13,303 cycles against 4,226 alone. A
+       probe holds its walk place through its lookup whether it walks or
+       not, and with the walking slot near its cap and two idle slots keeping
+       their floors of 8, the join's slot could hold about 14 of the 64
+       places, so its beats entered the table at about 0.09 a cycle
+     - High
+     - The walk places are as many as two caps and the floors of the other
+       slots, 96 on the large build and 24 on the small build, so another
+       slot keeps its cap, which carries one beat a cycle (interface,
+       section 19.1, and architecture, section 8.3)
+     - Hash table unit ``iso_walk_rate`` (both builds)

@@ -1795,7 +1795,7 @@ cap on all it holds (architecture, section 8.3), as listed below.
      - Large cap
      - Small floor
      - Small cap
-   * - Walk places (64 large, 16 small)
+   * - Walk places (96 large, 24 small)
      - 8
      - 40
      - 4
@@ -1805,6 +1805,16 @@ cap on all it holds (architecture, section 8.3), as listed below.
      - 58
      - 4
      - 28
+
+A probe holds its place through its lookup whether it walks or not, so a
+slot's lookups in flight hold places in proportion to their rate. A slot
+that sends one probe beat a cycle holds at most 24 places on the large build
+and 11 on the small build (hash table unit test ``iso_walk_rate``), which its
+cap covers. The walk places are therefore as many as two caps and the floors
+of the remaining slots. While one slot's walks hold its cap, another slot can
+still take its whole cap, and its lookups enter the table at one beat a
+cycle. A chain engine entry is taken only by a walk that enters the engine,
+so lookups in flight hold no entry.
 
 A context whose walks hold all that its slot may take stops only its own
 lookups. The lookups and chain walks of other contexts keep entering the

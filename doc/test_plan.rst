@@ -538,9 +538,9 @@ must charge no sweep hold, and the measure of section 3.1 applies.
 3.6 Hash table isolation at the unit
 ------------------------------------
 
-Three tests of the hash table's own testbench check the sweep wait and the
-floors and caps of walk places and chain engine entries (architecture,
-section 8.3). The testbench chooses a beat only of a slot whose
+Four tests of the hash table's own testbench check the sweep wait and the
+floors, caps and count of walk places and chain engine entries
+(architecture, section 8.3). The testbench chooses a beat only of a slot whose
 ``o_slot_open`` bit is set, or of a killed job, and fails when the table
 finds no walk places for a live beat it offers. The tests are listed below.
 
@@ -572,6 +572,13 @@ finds no walk places for a live beat it offers. The tests are listed below.
        still walking. A beat of slot 1 may wait at most 32 cycles at the
        table input, and slot 1 may keep walks in the store for at most 1,000
        cycles in a row with none of them entering the engine
+   * - ``iso_walk_rate``
+     - Slot 1 runs an inner join of 1,000 unique build keys and 1,000 probe
+       beats, a quarter matching, on the top half of the banks (the top two
+       on the small build), first alone and then beside the same long walks
+       of slot 0. Its probe beats must enter the table at 0.8 a cycle or
+       more both times, and slot 0's probes must still be walking when slot
+       1's join completes
 
 3.7 Sizes
 ---------

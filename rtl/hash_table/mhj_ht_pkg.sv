@@ -28,9 +28,12 @@ package mhj_ht_pkg;
   localparam int FILTER_PAD_W = FILTER_PART_W * FILTER_PARTS - FILTER_W;
 
   // Walk places: one walk store entry each, with a floor a slot and a cap on
-  // all one slot holds. A floor of the large build covers two beats.
+  // all one slot holds. A floor of the large build covers two beats. There
+  // are places for two slots at their caps and the floors of the others,
+  // because a probe holds its place through its lookup and a slot needs
+  // about its cap to keep one beat a cycle in flight.
   function automatic int walk_places(mhj_pkg::build_e build);
-    return (build == mhj_pkg::BUILD_SMALL) ? 16 : 64;
+    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 96;
   endfunction
 
   function automatic int walk_place_floor(mhj_pkg::build_e build);

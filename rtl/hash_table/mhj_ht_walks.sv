@@ -44,9 +44,16 @@ module mhj_ht_walks
   localparam int LANE_W = $clog2(LANES + 1);
 
   typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [IDX_W:0] ptr_t;
+  typedef logic [IDX_W:0] ring_sum_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [PLACES-1:0] entry_mask_t;
+
+  // ring position step places past a position, for any count of places
+  function automatic idx_t ring_step(idx_t position, idx_t step);
+    ring_sum_t sum;
+    sum = ring_sum_t'(position) + ring_sum_t'(step);
+    return (sum >= ring_sum_t'(PLACES)) ? idx_t'(sum - ring_sum_t'(PLACES)) : idx_t'(sum);
+  endfunction
 
   function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
     logic result;
@@ -146,16 +153,23 @@ module mhj_ht_walks
   // in lane order, and the entries that leave go back at the tail, at most
   // two a cycle. The places bound the walks, so a push always finds one.
   idx_t              free_r      [PLACES];
-  ptr_t              head_r;
-  ptr_t              tail_r;
+  idx_t              head_r;
+  idx_t              tail_r;
   logic [LANE_W-1:0] push_count;
   logic [       1:0] leave_count;
   idx_t              leave_idx   [     2];
+  idx_t              head_at     [ LANES];
 
   always_comb begin
+    for (int lane = 0; lane < LANES; lane++) head_at[lane] = ring_step(head_r, idx_t'(lane));
     push_count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      push_idx[lane] = free_r[idx_t'(head_r[IDX_W-1:0]+idx_t'(push_count))];
+      idx_t position;
+      position = head_r;
+      for (int ahead = 0; ahead < LANES; ahead++) begin
+        if (push_count == LANE_W'(unsigned'(ahead))) position = head_at[ahead];
+      end
+      push_idx[lane] = free_r[position];
       if (push[lane]) push_count = push_count + 1'b1;
     end
 
@@ -175,13 +189,13 @@ module mhj_ht_walks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r <= '0;
-      tail_r <= ptr_t'(PLACES);
+      tail_r <= '0;
       for (int entry = 0; entry < PLACES; entry++) free_r[entry] <= idx_t'(entry);
     end else begin
-      head_r <= head_r + ptr_t'(push_count);
-      tail_r <= tail_r + ptr_t'(leave_count);
-      if (leave_count != '0) free_r[tail_r[IDX_W-1:0]] <= leave_idx[0];
-      if (leave_count == 2'd2) free_r[idx_t'(tail_r[IDX_W-1:0]+1'b1)] <= leave_idx[1];
+      head_r <= ring_step(head_r, idx_t'(push_count));
+      tail_r <= ring_step(tail_r, idx_t'(leave_count));
+      if (leave_count != '0) free_r[tail_r] <= leave_idx[0];
+      if (leave_count == 2'd2) free_r[ring_step(tail_r, idx_t'(1))] <= leave_idx[1];
     end
   end
 
@@ -315,19 +329,27 @@ module mhj_ht_walks
   a_places_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_sum <= PLACES);
 
-  ptr_t free_count;
+  // free entries on the ring, counted apart from the pointers
+  int free_count;
 
-  assign free_count = tail_r - head_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_count <= PLACES;
+    else free_count <= free_count - int'(push_count) + int'(leave_count);
+  end
 
   a_push_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_t'(push_count) <= free_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(push_count) <= free_count);
+
+  a_ring_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_step(head_r, (free_count == PLACES) ? '0 : idx_t'(free_count)) == tail_r);
 
   a_push_to_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (set_mask & valid_r) == '0);
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(free_count) + $countones(valid_r) == PLACES);
+      free_count + $countones(valid_r) == PLACES);
 
   a_enter_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -336,6 +358,11 @@ module mhj_ht_walks
   a_offer_stands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_valid |-> walk_r[offer_idx_r] == offer_walk_r);
+
+  // one slot at its cap leaves another its whole cap beside the floors
+  if (PLACES < 2 * CAP + (SLOTS - 2) * FLOOR) begin : g_size_check
+    $error("walk places %0d leave another slot less than its cap", PLACES);
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_walks_hold_places :

@@ -290,6 +290,7 @@ module tb_mhj_hash_table #(
   bit           done_seen            [     SLOTS] [NUM_KINDS];
   int           stream_beats         [     SLOTS];
   int           fired_beats          [     SLOTS];
+  int           probe_beats          [     SLOTS];
   int unsigned  probe_first_cycle    [     SLOTS];
   int unsigned  probe_last_cycle     [     SLOTS];
   int unsigned  build_first_cycle    [     SLOTS];
@@ -330,6 +331,7 @@ module tb_mhj_hash_table #(
         void'(beat_q[beat_slot].pop_front());
         fired_beats[beat_slot]++;
         if (beat_hdr.kind == KIND_PROBE) begin
+          probe_beats[beat_slot]++;
           if (probe_first_cycle[beat_slot] == 0) probe_first_cycle[beat_slot] = cycle;
           probe_last_cycle[beat_slot] = cycle;
         end
@@ -825,6 +827,7 @@ module tb_mhj_hash_table #(
     build_first_cycle[slot]       = 0;
     build_last_cycle[slot]        = 0;
     stream_beats[slot]            = 0;
+    probe_beats[slot]             = 0;
     for (int kind = 0; kind < NUM_KINDS; kind++) begin
       exp_total[slot][kind] = 0;
       rcv_total[slot][kind] = 0;
@@ -1597,6 +1600,51 @@ module tb_mhj_hash_table #(
     end
   endtask
 
+  // Slot 1 probes a table without chains while slot 0's walks hold all the
+  // places it may take. Its probe beats must still enter about one a cycle,
+  // as they do with the table to itself.
+  localparam int RATE_BANKS_LOG2 = SMALL ? 1 : 3;
+  localparam real MIN_BEAT_RATE = 0.8;
+
+  function automatic job_cfg_t rate_cfg();
+    job_cfg_t cfg;
+    cfg            = default_cfg(1, JT_INNER);
+    cfg.log2       = RATE_BANKS_LOG2;
+    cfg.base       = BANKS - (1 << RATE_BANKS_LOG2);
+    cfg.build_rows = 1000;
+    cfg.probe_rows = 1000 * LANES;
+    cfg.pool_size  = cfg.build_rows;
+    cfg.dup_pct    = 0;
+    cfg.match_pct  = 25;
+    cfg.old_pct    = 0;
+    cfg.never_pct  = 0;
+    return cfg;
+  endfunction
+
+  function automatic real probe_beat_rate(int slot);
+    return real'(probe_beats[slot]) / real'(probe_last_cycle[slot] - probe_first_cycle[slot] + 1);
+  endfunction
+
+  task automatic test_iso_walk_rate();
+    real alone;
+    real beside;
+    submit(rate_cfg());
+    wait_workers();
+    alone = probe_beat_rate(1);
+    start_long_walks();
+    submit(rate_cfg());
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) @(negedge clk);
+    beside = probe_beat_rate(1);
+    check_long_walks();
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's walks ended before slot 1's join");
+    $display("iso_walk_rate: slot 1 probe beats %0.2f a cycle alone, %0.2f beside slot 0's walks, holding at most %0d places",
+             alone, beside, place_peak[1]);
+    if (alone < MIN_BEAT_RATE) $fatal(1, "slot 1 alone sent %0.2f probe beats a cycle", alone);
+    if (beside < MIN_BEAT_RATE) begin
+      $fatal(1, "slot 1 sent %0.2f probe beats a cycle beside the walks", beside);
+    end
+  endtask
+
   // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
   // With the wait for the sweep, slot 0's input must keep moving. Without it,
   // slot 1's inserts wait in the window for the sweep, and the measure must
@@ -2210,12 +2258,13 @@ module tb_mhj_hash_table #(
       "scan_empty":           test_scan_empty();
       "walk_floors":          test_walk_floors();
       "iso_walks":            test_iso_walks();
+      "iso_walk_rate":        test_iso_walk_rate();
       "iso_sweep":            test_iso_sweep();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
-                          "build_rate", "walk_floors", "iso_walks"} &&
+                          "build_rate", "walk_floors", "iso_walks", "iso_walk_rate"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

@@ -1007,7 +1007,9 @@ check at elaboration in ``mhj_ht_walks`` enforces the count. Chain engine
 entries are taken only by walks as they enter the engine, so lookups in
 flight hold none, and the floors and caps of the entries need no such room.
 The walk store keeps its free entries as a ring of indexes that wraps at
-the count of places, which is not a power of two.
+the count of places, which is not a power of two. It keeps each walk's key
+apart from the rest of the walk, so that no array of flops passes 4,096 bits
+at the small build's sizes.
 
 8.4 Outer scan
 --------------

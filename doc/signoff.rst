@@ -478,10 +478,10 @@ The merge cell was not run alone on this revision.
 
 The hash table was synthesized and timed alone on the large build by
 ``syn/run_synth.sh mhj_hash_table``, a unit run and not a run of the whole
-design. The script raises the flow's memory limit to 18,816 bits for this
-unit alone, because the walk store holds 96 walks of 196 bits in
-flip-flops. The figures below are of a store of 64 walks, and the unit has
-not been synthesized with 96. Before the walk place and engine entry counts were kept in
+design. The script raises the flow's memory limit to 12,288 bits for this
+unit alone, because the walk store holds the keys of its 96 walks, 128 bits
+each, in flip-flops. The figures below are of a store of 64 walks of 196
+bits in one array, and the unit has not been synthesized with 96. Before the walk place and engine entry counts were kept in
 registers (architecture, section 8.3), the unit missed 2.5 ns by -381.1 ps
 with a total negative slack of -5,446.7 ps over 16 endpoints. Its worst
 paths ran from the chain engine's count over its entries into the walk

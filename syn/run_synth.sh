@@ -95,10 +95,10 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
 # A black box has no area, so the flow's keep-by-size step is replaced by
 # keeping every module, which is what a size of 0 does anyway.
 [ -n "${MHJ_BLACKBOXES:-}" ] && flow+=(SYNTH_MINIMUM_KEEP_SIZE=)
-# The hash table's walk store is 96 places of 196 bits held in flip-flops,
+# The hash table's walk store keeps 96 keys of 128 bits in flip-flops,
 # which the flow's 4,096-bit memory limit would refuse.
 case "$top" in
-  mhj_hash_table) flow+=(SYNTH_MEMORY_MAX_BITS=18816) ;;
+  mhj_hash_table) flow+=(SYNTH_MEMORY_MAX_BITS=12288) ;;
 esac
 [ -n "${MHJ_TOP_PARAMS:-}" ] && flow+=(VERILOG_TOP_PARAMS="$MHJ_TOP_PARAMS")
 results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")

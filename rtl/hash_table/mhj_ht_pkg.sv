@@ -175,6 +175,41 @@ package mhj_ht_pkg;
     logic                  matched;
   } chain_walk_t;
 
+  // A walk without its key, as the walk store keeps it beside the key
+  typedef struct packed {
+    mhj_pkg::job_tag_t     tag;
+    mhj_pkg::stream_kind_e kind;
+    mhj_pkg::join_type_e   join_type;
+    mhj_pkg::row_t         row;
+    mhj_pkg::node_ptr_t    head;
+    logic                  matched;
+  } walk_info_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the key is stored apart
+  function automatic walk_info_t walk_info(chain_walk_t walk);
+    walk_info_t info;
+    info.tag       = walk.tag;
+    info.kind      = walk.kind;
+    info.join_type = walk.join_type;
+    info.row       = walk.row;
+    info.head      = walk.head;
+    info.matched   = walk.matched;
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic chain_walk_t walk_join(walk_info_t info, mhj_pkg::key_t key);
+    chain_walk_t walk;
+    walk.tag       = info.tag;
+    walk.kind      = info.kind;
+    walk.join_type = info.join_type;
+    walk.row       = info.row;
+    walk.key       = key;
+    walk.head      = info.head;
+    walk.matched   = info.matched;
+    return walk;
+  endfunction
+
   // A spilled bucket: its four rows, the old chain head and the node's place
   // in the log. Match bits ride along so the layout is the full node.
   typedef struct packed {

@@ -68,20 +68,25 @@ module mhj_ht_walks
   // Store state
   // ===========================================================================
 
-  entry_mask_t             valid_r;
-  chain_walk_t             walk_r        [PLACES];
-  entry_mask_t             live;
-  logic        [LANES-1:0] push;
-  idx_t                    push_idx      [ LANES];
-  logic        [SLOTS-1:0] take_ok;
-  logic                    offer_valid_r;
-  idx_t                    offer_idx_r;
-  chain_walk_t             offer_walk_r;
-  logic                    take;
-  logic                    drop_any;
-  idx_t                    drop_idx;
+  entry_mask_t               valid_r;
+  walk_info_t                info_r        [PLACES];
+  mhj_pkg::key_t             key_r         [PLACES];
+  chain_walk_t               walk_r        [PLACES];
+  entry_mask_t               live;
+  logic          [LANES-1:0] push;
+  idx_t                      push_idx      [ LANES];
+  logic          [SLOTS-1:0] take_ok;
+  logic                      offer_valid_r;
+  idx_t                      offer_idx_r;
+  chain_walk_t               offer_walk_r;
+  logic                      take;
+  logic                      drop_any;
+  idx_t                      drop_idx;
 
   always_comb begin
+    for (int entry = 0; entry < PLACES; entry++) begin
+      walk_r[entry] = walk_join(info_r[entry], key_r[entry]);
+    end
     for (int entry = 0; entry < PLACES; entry++) begin
       live[entry] = valid_r[entry] &&
           slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, walk_r[entry].tag);
@@ -221,9 +226,15 @@ module mhj_ht_walks
     else valid_r <= (valid_r & ~clear_mask) | set_mask;
   end
 
+  // The keys are kept apart from the rest of each walk, so that neither
+  // array of flops passes the layout flow's 4,096-bit memory limit at the
+  // small build's sizes.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (push[lane]) walk_r[push_idx[lane]] <= i_walk[lane];
+      if (push[lane]) begin
+        info_r[push_idx[lane]] <= walk_info(i_walk[lane]);
+        key_r[push_idx[lane]]  <= i_walk[lane].key;
+      end
     end
   end
 

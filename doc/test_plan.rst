@@ -273,6 +273,46 @@ named in each unit's ``tests.txt``.
        on the memory port or at a shared stage, while it has a job running
        is measured over the walk and held to the bound of section 3.8.
        Every output is checked against the models
+   * - ``held_out_writes``
+     - A left outer on-chip join of 300 build and 3,000 probe rows on
+       context 0, whose output write responses the memory model holds from
+       its first output write until the test releases them, and an inner
+       on-chip join of 60 build and 4,000 probe rows with distinct build
+       keys on context 1, at a fixed 200-cycle latency with every ready
+       high. The join of context 1 runs alone first. Beside the held writes
+       it must complete within twice its time alone, counted from its
+       doorbell to its completion write, while context 0 still has output
+       writes held and no completion. The margin covers the column reader,
+       hash table and memory port that context 0 shares until its output
+       stops. Context 0 must complete once the responses are released, and
+       both outputs are checked against the models
+   * - ``walk_beat_rate``
+     - An inner on-chip join on context 0 whose 1,500 build rows hold one
+       8-byte key, with 100 probes of that key (1,024 build rows on the
+       small build, so that its two banks and the other join's two fit the
+       four). 2,000 cycles after its first column read, context 1 submits
+       an inner on-chip join of 1,000 build and 3,000 probe rows with
+       distinct random 8-byte keys, no bucket past four rows and a quarter
+       of the probes matching, at a fixed 200-cycle latency. The join of
+       context 1 runs alone first. Its beats into the hash table are
+       counted at the table input, as a rate over the span from its first
+       beat to its last. Beside the walk the rate must reach 90% of the
+       rate alone, and the time from its descriptor read to its completion
+       write must stay within 125% of the time alone. The walk must still
+       run when the join completes. The probe column rate and the cycles in
+       which the table refused a beat of context 1 are printed. Every
+       output is checked against the models, and the judgments follow the
+       end-of-test checks
+   * - ``iso_diff_abort``, ``iso_diff_commit``
+     - The differential measure of ``iso_diff`` on two more workloads, in
+       which context 1 raises the events and context 0 streams an on-chip
+       join and then a partitioned join of fan-out 8. In
+       ``iso_diff_abort`` context 1 runs six sorts of 500 records one after
+       the other and each is aborted. In ``iso_diff_commit`` context 1
+       rings a sort of zero records and then a full outer join of 10 by 20
+       rows while an on-chip join of its own runs, so that both commit
+       behind it. The largest charge must not exceed 32 cycles, judged
+       after the end-of-test checks (section 3.3)
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
        joins and context 3 sorts: a job refused at commit whose completion
@@ -489,6 +529,44 @@ The large build makes nine runs of about 190,000 cycles in all, which took
 50 s of wall time without coverage (``make test`` line of ``iso_diff``) and
 12 s on the small build. The time with coverage built in has not been
 measured.
+
+The tests ``iso_diff_abort`` and ``iso_diff_commit`` apply the same runs,
+windows and charges to events of context 1, while context 0 streams an
+on-chip join and then a partitioned join of fan-out 8 from cycle 1,500 of
+each run. Context 1's jobs and events are listed below.
+
+* ``iso_diff_abort``: six sorts of 500 records, the first rung at cycle
+  3,000. Sort k is aborted at (k + 1)/7 of its time from doorbell to
+  completion write in the run without that abort, and that run sets the
+  next doorbell 500 cycles after the completion write, rounded up to a
+  multiple of 100. The runs without each abort come first, in order, and
+  each stops 1,000 cycles after its sort's completion write. Run A comes
+  last and runs every job to its end.
+* ``iso_diff_commit``: an on-chip join rung at cycle 3,000, then a sort of
+  zero records at cycle 4,500 and a full outer join of 10 by 20 rows at
+  4,800. Both doorbells must fall before the running join completes. Run
+  A comes first, and each run without a commit stops at the end of that
+  commit's window.
+
+The sizes of these runs are listed in the following table. Rows are build
+and probe rows of one job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job
+     - Large build
+     - Small build
+   * - On-chip join of context 0
+     - 3,000 and 45,000
+     - 1,000 and 15,000
+   * - Partitioned join of context 0, fan-out 8
+     - 9,000 and 27,000
+     - 3,000 and 9,000
+   * - Running join of context 1 (``iso_diff_commit``)
+     - 1,500 and 24,000
+     - 500 and 8,000
 
 Each event prints its window, its charge, the stream and beat of the charge
 with the cycles of that beat in both runs, the number of beats judged and

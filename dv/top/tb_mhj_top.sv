@@ -596,7 +596,7 @@ module tb_mhj_top;
   endtask
 
   // Quiet period, then no stray completion, no job left and no bus traffic
-  task automatic finish_test();
+  task automatic end_checks();
     bit [31:0] data;
     wait_all_done();
     wait_cycles(3000);
@@ -619,6 +619,10 @@ module tb_mhj_top;
     u_mem.report(test_name);
     $display("%s: %0d completion writes, each matched to one submitted job", test_name,
              cpl_total_writes());
+  endtask
+
+  task automatic finish_test();
+    end_checks();
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1839,6 +1843,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_kill.svh"
 `include "tb_mhj_top_chaos.svh"
 `include "tb_mhj_top_hang.svh"
+`include "tb_mhj_top_stream.svh"
 
   // ===========================================================================
   // Test selection
@@ -1936,6 +1941,10 @@ module tb_mhj_top;
   `MHJ_TEST("chain_abort", test_chain_abort)
   `MHJ_TEST("chain_match_bytes", test_chain_match_bytes)
   `MHJ_TEST("iso_sweep", test_iso_sweep)
+  `MHJ_TEST("held_out_writes", test_held_out_writes)
+  `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
+  `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
+  `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)
 
   initial begin
     wait (tests_go);

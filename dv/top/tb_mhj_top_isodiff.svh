@@ -52,7 +52,12 @@
     return 1 + event_index;
   endfunction
 
+  // Events of context 0 unless a test names them and their context
+  int    isodiff_ev_ctx = 0;
+  string isodiff_names[ISODIFF_EVENTS];
+
   function automatic string isodiff_event_name(int event_index);
+    if (isodiff_names[event_index] != "") return isodiff_names[event_index];
     if (event_index < ISODIFF_COMMITS) return $sformatf("commit %0d", event_index);
     return event_index == ISODIFF_EV_BUILD ? "abort in build" : "abort in probe";
   endfunction
@@ -146,14 +151,14 @@
   end
 
   // ===========================================================================
-  // Completion writes of context 0
+  // Completion writes of the event context
   // ===========================================================================
 
   // A run with a stop event ends its window's margin after that event's job
   // has written its completion.
   always @(posedge clk) begin
     if (isodiff_run_index >= 0 && rst_n) begin
-      while (isodiff_cpl_count < cpl_writes[0]) begin
+      while (isodiff_cpl_count < cpl_writes[isodiff_ev_ctx]) begin
         isodiff_cpl_count++;
         isodiff_cpl_at[isodiff_run_index].push_back(isodiff_now());
       end

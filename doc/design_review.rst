@@ -409,4 +409,6 @@ join of one context was run beside a long walk of another.
        slots, 96 on the large build and 24 on the small build, so another
        slot keeps its cap, which carries one beat a cycle (interface,
        section 19.1, and architecture, section 8.3)
-     - Hash table unit ``iso_walk_rate`` (both builds)
+     - Hash table unit ``iso_walk_rate`` (both builds), top
+       ``walk_beat_rate`` (small build, and failing and listed on the large
+       build for another cause)

@@ -160,6 +160,12 @@ of ``make regress`` on both builds was run on this revision.
        section 6), the same on this revision as before it. No client issues
        a request in the gap, which is the join's own step from build to
        probe reads at one row a cycle. The large build passes
+   * - ``top/walk_beat_rate``
+     - Context 1's beats entered the hash table at 0.253 a cycle beside the
+       walk against 0.355 alone (71%, at least 90%), and its join took 5,106
+       cycles against 3,942 alone (130%, at most 125%), on this revision.
+       Walk places no longer limit it (section 6.2, window room beside a
+       long chain build)
    * - ``top/kill_full_rate``
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
@@ -392,14 +398,18 @@ The weaknesses of isolation and progress are listed in the following table.
        ``credit_part_hold``, ``credit_sort_hold`` and ``credit_kill`` pass
        on both builds on this revision. On the small build ``hold_spill``
        and ``hold_sort`` exceed their bound on this revision (section 3)
-   * - Walk places beside a long walk
-     - Walk places and chain engine entries have a floor and a cap a slot,
-       and the table's input queue keeps a list a slot and offers only the
-       beats of slots that hold places, so a slot without places stops its
-       own beats alone. Beside a walk of 64 probes down 2,000 equal keys,
-       ``walk_isolation`` found the table input taking the other contexts'
-       beats on only about a third of the cycles (section 6.2, walk
-       isolation), and why has not been found
+   * - Window room beside a long chain build
+     - The walk places are as many as two caps and the floors of the other
+       slots (architecture, section 8.3), so a slot beside a long walk
+       keeps its whole cap of places for its lookups. ``walk_beat_rate``
+       passes on the small build, at 0.862 table beats a cycle beside the
+       walk against 0.931 alone, and fails on the large build (section 3).
+       In its join beside the walk, context 0 is still building its 1,500
+       equal keys, every slot's walk place flags stay set, and the table
+       refuses context 1's beats for want of window room. The window most
+       likely holds context 0's inserts into one bucket, which the hazard
+       rules take one at a time. This is not confirmed, and it is not
+       mended
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log

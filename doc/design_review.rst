@@ -226,7 +226,8 @@ findings are listed below. R4-9 and R4-11 were found later, when the ring
 fault case was worked through the host interface, and R4-10 when a unit
 test of the memory port held reorder blocks behind long reads. R4-12 was
 found when a host that writes every slot SQ_HEAD has passed was worked
-through the descriptor fetch with the AR channel held.
+through the descriptor fetch with the AR channel held, and R4-13 when a join of one
+context was run beside a long walk of another.
 
 .. list-table::
    :header-rows: 1
@@ -412,3 +413,18 @@ through the descriptor fetch with the AR channel held.
        still counts as taken for eligibility. ``a_advance_on_data`` checks
        that SQ_HEAD moves only on a last read beat
      - Host interface ``fetch_hold``, top ``sq_head_reuse``
+   * - R4-13
+     - Beside a walk of 100 probes down 1,500 equal keys on one context, an
+       on-chip join of another took 13,303 cycles against 4,226 alone. A
+       probe holds its walk place through its lookup whether it walks or
+       not, and with the walking slot near its cap and two idle slots keeping
+       their floors of 8, the join's slot could hold about 14 of the 64
+       places, so its beats entered the table at about 0.09 a cycle
+     - High
+     - The walk places are as many as two caps and the floors of the other
+       slots, 96 on the large build and 24 on the small build, so another
+       slot keeps its cap, which carries one beat a cycle (interface,
+       section 19.1, and architecture, section 8.3)
+     - Hash table unit ``iso_walk_rate`` (both builds), top
+       ``walk_beat_rate`` (small build, and failing and listed on the large
+       build for another cause)

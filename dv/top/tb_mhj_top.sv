@@ -596,7 +596,7 @@ module tb_mhj_top;
   endtask
 
   // Quiet period, then no stray completion, no job left and no bus traffic
-  task automatic finish_test();
+  task automatic end_checks();
     bit [31:0] data;
     wait_all_done();
     wait_cycles(3000);
@@ -619,6 +619,10 @@ module tb_mhj_top;
     u_mem.report(test_name);
     $display("%s: %0d completion writes, each matched to one submitted job", test_name,
              cpl_total_writes());
+  endtask
+
+  task automatic finish_test();
+    end_checks();
     $display("TEST PASSED");
     $finish;
   endtask
@@ -1840,6 +1844,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_chaos.svh"
 `include "tb_mhj_top_hang.svh"
 `include "tb_mhj_top_order.svh"
+`include "tb_mhj_top_stream.svh"
 
   // ===========================================================================
   // Test selection
@@ -1940,6 +1945,10 @@ module tb_mhj_top;
   `MHJ_TEST("sort_last_beat", test_sort_last_beat)
   `MHJ_TEST("sq_head_reuse", test_sq_head_reuse)
   `MHJ_TEST("window_rows", test_window_rows)
+  `MHJ_TEST("held_out_writes", test_held_out_writes)
+  `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
+  `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
+  `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)
 
   initial begin
     wait (tests_go);

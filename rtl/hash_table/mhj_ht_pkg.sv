@@ -28,9 +28,12 @@ package mhj_ht_pkg;
   localparam int FILTER_PAD_W = FILTER_PART_W * FILTER_PARTS - FILTER_W;
 
   // Walk places: one walk store entry each, with a floor a slot and a cap on
-  // all one slot holds. A floor of the large build covers two beats.
+  // all one slot holds. A floor of the large build covers two beats. There
+  // are places for two slots at their caps and the floors of the others,
+  // because a probe holds its place through its lookup and a slot needs
+  // about its cap to keep one beat a cycle in flight.
   function automatic int walk_places(mhj_pkg::build_e build);
-    return (build == mhj_pkg::BUILD_SMALL) ? 16 : 64;
+    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 96;
   endfunction
 
   function automatic int walk_place_floor(mhj_pkg::build_e build);
@@ -171,6 +174,41 @@ package mhj_ht_pkg;
     mhj_pkg::node_ptr_t    head;
     logic                  matched;
   } chain_walk_t;
+
+  // A walk without its key, as the walk store keeps it beside the key
+  typedef struct packed {
+    mhj_pkg::job_tag_t     tag;
+    mhj_pkg::stream_kind_e kind;
+    mhj_pkg::join_type_e   join_type;
+    mhj_pkg::row_t         row;
+    mhj_pkg::node_ptr_t    head;
+    logic                  matched;
+  } walk_info_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the key is stored apart
+  function automatic walk_info_t walk_info(chain_walk_t walk);
+    walk_info_t info;
+    info.tag       = walk.tag;
+    info.kind      = walk.kind;
+    info.join_type = walk.join_type;
+    info.row       = walk.row;
+    info.head      = walk.head;
+    info.matched   = walk.matched;
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic chain_walk_t walk_join(walk_info_t info, mhj_pkg::key_t key);
+    chain_walk_t walk;
+    walk.tag       = info.tag;
+    walk.kind      = info.kind;
+    walk.join_type = info.join_type;
+    walk.row       = info.row;
+    walk.key       = key;
+    walk.head      = info.head;
+    walk.matched   = info.matched;
+    return walk;
+  endfunction
 
   // A spilled bucket: its four rows, the old chain head and the node's place
   // in the log. Match bits ride along so the layout is the full node.

@@ -11,10 +11,13 @@ tests that fail, checks that are waived or have not run, features that are
 not built and weaknesses found by probes or by reasoning.
 
 The failing tests are also listed one a line in ``dv/known_failures.txt``,
-which the test runner reads. A listed test is run and reported, and its
-failure does not fail ``make test``. Where a figure below was last measured
-before the present revision, the entry says so, and the sign-off document
-gives the figures of the present revision.
+which the test runner and the coverage report read. A line holds the build
+variant and test, the message the failing line of the log must contain and
+the reason, separated by bars (test plan, section 4). A listed test is run
+and reported. Its failure does not fail ``make test`` when the failing line
+matches the expected message, and any other failure of it does. Where a
+figure below was last measured before the present revision, the entry says
+so, and the sign-off document gives the figures of the present revision.
 
 2 Missed targets
 ================

@@ -728,6 +728,27 @@ are further seeds, larger sizes, soaks, rate variants and second tests of a
 feature that the CI list already covers on the same build. A release passes
 ``make regress``.
 
+A test that fails stays in its list and is entered in
+``dv/known_failures.txt``, with a coverage shortfall of section 5. Each line
+of that file holds three fields separated by a space, a bar and a space: the
+entry, the expected message and the reason. The entry is the build variant
+and the test (``top_small/probe_rate_k8``), or ``coverage/line``,
+``coverage/branch`` or ``coverage/<cover point>``. The expected message is an
+extended regular expression (``grep -E``) that the failing line must contain,
+and it holds no bar. The failing line of a test is the first line of its log
+that holds ``%Fatal`` or ``%Error``, or ``wall-clock time-out`` where the
+runner stopped a test that printed neither. The failing line of a coverage
+shortfall is the report's message for it. A listed failure is reported as
+known, and does not fail the run, only when its failing line matches. Any
+other failure of a listed test is reported as a failure.
+
+A rate or isolation test judges its target only after every end-of-test
+check has passed: the scratch pool and page registers where the test checks
+them, completions against ``CQ_TAIL``, ``STATUS.BUSY``, ``SLOT_STATUS``,
+memory transactions outstanding and accesses outside every window. A missed
+target is printed when it is measured and fails the test after those checks,
+with the same message.
+
 4.1 Tests only in make regress
 ------------------------------
 

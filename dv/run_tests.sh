@@ -4,8 +4,10 @@
 # =============================================================================
 # A suite is a folder with files.f and one or more tests*.txt. A tests file may
 # start with "#! <verilator arguments>" for its build variant, and a
-# files<suffix>.f beside tests<suffix>.txt replaces files.f for that variant. Failing tests
-# named in dv/known_failures.txt are reported as known and do not fail the run.
+# files<suffix>.f beside tests<suffix>.txt replaces files.f for that variant. A
+# failing test listed in dv/known_failures.txt is reported as known, and does
+# not fail the run, only when its failing line matches the entry's expected
+# message.
 # A test line that ends in the word "regress" runs only with REGRESS=1 (make
 # regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
 # names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
@@ -122,6 +124,20 @@ build_one() {
   echo $((SECONDS - start)) >"$dir/build.seconds"
 }
 
+# expected message of a listed test, empty when the test is not listed
+known_message() {
+  awk -F ' [|] ' -v entry="$1" '$1 == entry && NF >= 3 { print $2; exit }' \
+    dv/known_failures.txt 2>/dev/null
+}
+
+# A failing line is the first error the simulator printed, or the reason the
+# runner stopped a test that printed none.
+failing_line() {
+  local log=$1 reason=$2 line
+  line=$(grep -m 1 -E '%(Fatal|Error)' "$log" 2>/dev/null)
+  echo "${line:-$reason}"
+}
+
 # a test's own +wall_seconds=N replaces the default wall-clock limit
 wall_limit() {
   case " $1 " in
@@ -148,14 +164,24 @@ run_one() {
   { time timeout "$limit" "$dir/obj/sim" $args +test="$name" \
     +verilator+rand+reset+2 "${cover[@]}" >"$log" 2>&1; } 2>"$dir/$name.cpu"
   local rc=$? took=$((SECONDS - start))
-  if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
-    echo "PASS $variant/$name" >"$dir/$name.result"
-  elif [ $rc -eq 124 ]; then
-    echo "FAIL $variant/$name (wall-clock time-out)" >"$dir/$name.result"
-  else
-    echo "FAIL $variant/$name (rc $rc, see $log)" >"$dir/$name.result"
-  fi
   echo "$took" >"$dir/$name.seconds"
+  if [ $rc -eq 0 ] && [ "$(grep -v '^- ' "$log" | grep -v '^\s*$' | tail -n 1)" = "TEST PASSED" ]; then
+    echo "PASS $variant/$name" >"$dir/$name.result"; return
+  fi
+
+  # failure, known only with the expected message
+  local reason="rc $rc, see $log" expected line
+  [ $rc -eq 124 ] && reason="wall-clock time-out"
+  expected=$(known_message "$variant/$name")
+  line=$(failing_line "$log" "$reason")
+  if [ -n "$expected" ] && grep -qE -- "$expected" <<<"$line"; then
+    echo "KNOWN $variant/$name ($reason): $line" >"$dir/$name.result"
+  elif [ -n "$expected" ]; then
+    echo "FAIL $variant/$name ($reason): listed as known with \"$expected\", failed with: $line" \
+      >"$dir/$name.result"
+  else
+    echo "FAIL $variant/$name ($reason): $line" >"$dir/$name.result"
+  fi
 }
 
 # ----------------------------------------------------------------------------
@@ -217,15 +243,11 @@ for entry in "${variants[@]}"; do
     took=$(cat "$build/$variant/$name.seconds" 2>/dev/null || echo "?")
     case "$result" in
       PASS*) passed=$((passed + 1)); echo "$result in $took s" ;;
-      *)
-        if grep -q "^$variant/$name[[:space:]]" dv/known_failures.txt 2>/dev/null; then
-          known=$((known + 1)); echo "KNOWN ${result#FAIL }"
-        else
-          failed=$((failed + 1)); echo "$result"
-        fi ;;
+      KNOWN*) known=$((known + 1)); echo "$result" ;;
+      *) failed=$((failed + 1)); echo "$result" ;;
     esac
   done < <(selected "$list")
 done
-echo "known failing (listed in dv/known_failures.txt): $known"
+echo "known failing (listed in dv/known_failures.txt, expected message seen): $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

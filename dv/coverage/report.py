@@ -11,7 +11,8 @@ exclusion is stale or reached, the cover points of the test plan's table
 (section 5.3) and of the cover sources differ, or any input line cannot be
 parsed. A shortfall
 (coverage/line, coverage/branch or coverage/<cover point>) listed in
-dv/known_failures.txt is reported as known and does not fail the run.
+dv/known_failures.txt is reported as known, and does not fail the run, when its
+message matches the entry's expected message.
 """
 import re
 import sys
@@ -29,17 +30,25 @@ def fail(message):
     errors.append(message)
 
 
-def listed(entry):
+def expected(entry):
+    """Expected message of a listed entry, None when it is not listed."""
     try:
         with open("dv/known_failures.txt", encoding="utf-8") as listing:
-            return any(text.split()[:1] == [entry] for text in listing)
+            for text in listing:
+                fields = text.rstrip("\n").split(" | ")
+                if len(fields) >= 3 and fields[0] == entry:
+                    return fields[1]
     except OSError:
-        return False
+        pass
+    return None
 
 
 def shortfall(entry, message):
-    if listed(entry):
+    pattern = expected(entry)
+    if pattern is not None and re.search(pattern, message):
         known.append(f"{message} (known, listed as {entry})")
+    elif pattern is not None:
+        fail(f"{message} (listed as {entry} with {pattern!r}, which does not match)")
     else:
         fail(message)
 

@@ -45,8 +45,9 @@ for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
   for test in $(tests_of "$list"); do
     dat="$dir/$test.dat"
     result=$(cat "$dir/$test.result" 2>/dev/null || echo "no result")
-    # A listed failing test stops before it writes its data
-    if [[ $result == FAIL* ]] && grep -q "^$variant/$test[[:space:]]" dv/known_failures.txt; then
+    # A known failure (dv/run_tests.sh matched its message) stops before it
+    # writes its data
+    if [[ $result == KNOWN* ]]; then
       echo "known failing $variant/$test: no data taken"; continue
     fi
     if [ ! -f "$dat" ]; then
@@ -55,7 +56,7 @@ for list in dv/unit/*/tests*.txt dv/top/tests*.txt; do
       echo "stale $variant/$test: data older than its simulator"
     elif [ -n "$stale_src" ]; then
       echo "stale $variant/$test: $stale_src changed after the build"
-    elif [[ $result != PASS* ]] && ! grep -q "^$variant/$test[[:space:]]" dv/known_failures.txt; then
+    elif [[ $result != PASS* ]]; then
       echo "failed $variant/$test: $result"
     else
       dats+=("$dat"); continue

@@ -91,6 +91,7 @@ module tb_mhj_top;
   string  test_name = "smoke";
   bit     tests_go = 1'b0;
   int     tests_started = 0;
+  string  missed_target = "";
 
   always #5 clk = ~clk;
 
@@ -619,9 +620,17 @@ module tb_mhj_top;
     u_mem.report(test_name);
     $display("%s: %0d completion writes, each matched to one submitted job", test_name,
              cpl_total_writes());
+    if (missed_target != "") $fatal(1, "%s", missed_target);
     $display("TEST PASSED");
     $finish;
   endtask
+
+  // A rate or isolation test that misses its target still runs to the end
+  // checks, and the first miss is reported only after they pass.
+  function automatic void miss_target(string message);
+    $display("[%0d] %s", cycle, message);
+    if (missed_target == "") missed_target = message;
+  endfunction
 
   // Watches every key column and bitmap of one side of a job
   function automatic void watch_columns(desc_t desc, ref int handles[$]);
@@ -1819,7 +1828,8 @@ module tb_mhj_top;
     $display("probe phase: %0d cycles, %0d matches", last - first + 1, match_rows);
     $display("probe rate: %0.2f probes/cycle", rate);
     $display("read channel: %0.3f beats/cycle over the probe phase", read_util(first, last));
-    if (rate < min_rate) $fatal(1, "%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate);
+    if (rate < min_rate)
+      miss_target($sformatf("%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate));
     finish_test();
   endtask
 

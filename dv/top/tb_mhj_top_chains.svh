@@ -383,7 +383,8 @@
              last - probe_first + 1, probe_last - probe_first + 1, e.result.pairs.size());
     $display("probe rate: %0.2f probes/cycle", rate);
     $display("read channel: %0.3f beats/cycle over the probe phase", read_util(probe_first, last));
-    if (rate < min_rate) $fatal(1, "%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate);
+    if (rate < min_rate)
+      miss_target($sformatf("%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate));
     chain_pool_check("after the job");
     finish_test();
   endtask

@@ -186,8 +186,8 @@
     $display("%s: longest gap of the join while writes were held %0d cycles, from cycle %0d (limit %0d)",
              test_name, gap, gap_at, HOLD_GAP_LIMIT);
     if (gap > HOLD_GAP_LIMIT)
-      $fatal(1, "%s: the join stopped for %0d cycles while the %s writes were held, over %0d",
-             test_name, gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
+      miss_target($sformatf("%s: the join stopped for %0d cycles while the %s writes were held, over %0d",
+                            test_name, gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT));
     if (sort_held) sort_finish();
     else finish_test();
   endtask
@@ -307,8 +307,8 @@
       end
     end
     if (failures != 0)
-      $fatal(1, "%s: %0d jobs after a kill ran more than %0.0f%% away from their rate alone",
-             test_name, failures, 100.0 * KILL_RATE_TOLERANCE);
+      miss_target($sformatf("%s: %0d jobs after a kill ran more than %0.0f%% away from their rate alone",
+                            test_name, failures, 100.0 * KILL_RATE_TOLERANCE));
     sort_finish();
   endtask
 

@@ -687,9 +687,9 @@
     if (u_dut.iso_judged[ISO_EV_END] == 0)
       $fatal(1, "%s: no job end fell while another slot was ready", test_name);
     if (worst > ISO_STALL_LIMIT)
-      $fatal(1, "%s: an event held another context for %0d cycles, over %0d", test_name, worst,
-             ISO_STALL_LIMIT);
-    if (over != 0) $fatal(1, "%s: %0d stage holds over their bounds", test_name, over);
+      miss_target($sformatf("%s: an event held another context for %0d cycles, over %0d",
+                            test_name, worst, ISO_STALL_LIMIT));
+    if (over != 0) miss_target($sformatf("%s: %0d stage holds over their bounds", test_name, over));
   endtask
 
   // ===========================================================================

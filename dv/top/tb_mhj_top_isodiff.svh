@@ -719,8 +719,8 @@
       $fatal(1, "%s: %0d events met no beat of another context in their windows", test_name,
              unjudged);
     if (stall > ISO_STALL_LIMIT)
-      $fatal(1, "%s: %s delayed another context's beat by %0d cycles against the run without it, over %0d",
-             test_name, stall_event, stall, ISO_STALL_LIMIT);
+      miss_target($sformatf("%s: %s delayed another context's beat by %0d cycles against the run without it, over %0d",
+                            test_name, stall_event, stall, ISO_STALL_LIMIT));
   endtask
 
   // The plant run must match run A on every handshake before the planted
@@ -747,12 +747,13 @@
       $fatal(1, "%s: no beat of another context in the window of %s", test_name,
              isodiff_event_name(event_index));
     if (own.charge > ISO_STALL_LIMIT)
-      $fatal(1, "%s: %s is charged %0d cycles without the hold, over %0d, so the hold cannot be told apart",
-             test_name, isodiff_event_name(event_index), own.charge, ISO_STALL_LIMIT);
+      miss_target($sformatf("%s: %s is charged %0d cycles without the hold, over %0d, so the hold cannot be told apart",
+                            test_name, isodiff_event_name(event_index), own.charge,
+                            ISO_STALL_LIMIT));
     if (planted.charge <= ISO_STALL_LIMIT)
-      $fatal(1, "%s: a hold of %0d cycles at %s is charged %0d cycles, not over %0d", test_name,
-             isodiff_plant_cycles, isodiff_event_name(event_index), planted.charge,
-             ISO_STALL_LIMIT);
+      miss_target($sformatf("%s: a hold of %0d cycles at %s is charged %0d cycles, not over %0d",
+                            test_name, isodiff_plant_cycles, isodiff_event_name(event_index),
+                            planted.charge, ISO_STALL_LIMIT));
   endtask
 
   // A last run that stopped leaves jobs in flight. The engine is reset and

@@ -258,7 +258,7 @@
       end
     end
     if (failures != 0)
-      $fatal(1, "%s: %0d jobs after the kill missed their rate", test_name, failures);
+      miss_target($sformatf("%s: %0d jobs after the kill missed their rate", test_name, failures));
     sort_finish();
   endtask
 

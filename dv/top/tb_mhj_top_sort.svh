@@ -863,6 +863,7 @@
              real'(meter_r_at_last) / real'(meter_last - meter_first + 1),
              real'(meter_w_at_last) / real'(meter_last - meter_first + 1));
     $display("sort rate: %0.2f records/cycle", rate);
-    if (rate < min_rate) $fatal(1, "%s: sort rate %0.2f below %0.2f", test_name, rate, min_rate);
+    if (rate < min_rate)
+      miss_target($sformatf("%s: sort rate %0.2f below %0.2f", test_name, rate, min_rate));
     sort_finish();
   endtask

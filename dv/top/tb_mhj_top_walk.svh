@@ -694,8 +694,8 @@
       $fatal(1, "%s: the walk took %0d cycles, under %0d", test_name, walk_close_at - walk_open_at,
              WALK_MIN_WINDOW);
     if (failures != 0)
-      $fatal(1, "%s: %0d contexts stood still for more than %0d cycles beside the walk",
-             test_name, failures, WALK_GAP_LIMIT);
+      miss_target($sformatf("%s: %0d contexts stood still for more than %0d cycles beside the walk",
+                            test_name, failures, WALK_GAP_LIMIT));
     walk_on = 1'b0;
     sort_finish();
   endtask

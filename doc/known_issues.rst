@@ -37,7 +37,8 @@ following table.
      - Reason
    * - 3.0 probes a cycle with 8-byte keys on another key set, large build
      - ``top/kill_full_rate``
-     - 2.982 on this revision, and 2.981 for the same job before the kill
+     - 2.977 after the kill on this revision, and 2.982 for the same job
+       alone before it
      - ``make regress``
      - The test lays out its own 12,288 uniform build rows and 64K probes
        with 25% matches for each context. The job of context 1 misses 3.0
@@ -137,8 +138,12 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. Every top-level test
-of ``make regress`` on both builds was run on this revision.
+a row an entry or a group of entries with one reason. Every listed test was
+run on this revision and failed with its expected message, after passing its
+end-of-test checks where it reaches them. The other top-level tests of
+``make regress`` were run on the same RTL before the rate and isolation
+tests were made to judge their targets after those checks, which changes
+nothing in a test that meets its target.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +169,10 @@ of ``make regress`` on both builds was run on this revision.
        a request in the gap, which is the join's own step from build to
        probe reads at one row a cycle. The large build passes
    * - ``top/kill_full_rate``
-     - The on-chip join of context 1 reached 2.982 probes a cycle after the
-       kill and 2.981 alone, against 3.0 (section 2). Every job after the
-       kill ran within 0.7% of its rate alone
+     - The on-chip join of context 1 reached 2.977 probes a cycle after the
+       kill and 2.982 alone, against 3.0 (section 2). Every job after the
+       kill ran within 5% of its rate alone, the sort on the killed context
+       being the furthest at 95.3%
    * - ``top/chaos_s2``
      - A hang, brought in by this revision's RTL: the revision before it,
        with the same testbench, passes the seed (cycle 453,179). At about

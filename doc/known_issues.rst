@@ -35,6 +35,18 @@ following table.
      - Last figure
      - Make target
      - Reason
+   * - 3.0 probes a cycle with 8-byte keys over key sets, large build
+     - ``top/probe_rate_k8``, ``top/probe_rate_k8_s1`` to
+       ``top/probe_rate_k8_s4``
+     - 2.880 to 3.084 over five key sets on this revision, missed on two
+       (2.950 and 2.880)
+     - ``make test`` (``probe_rate_k8``), ``make regress``
+     - Each key set holds 12,288 uniform build rows and 64K probes with 25%
+       matches. The default key set gives 3.079 and those of ``+key_seed=1``
+       to ``4`` give 3.084, 2.950, 3.011 and 2.880. The rate falls as more
+       probes read a chain node: 6.51% of the probes at 3.084, 6.92% at
+       2.950 and 7.17% at 2.880, with the read channel carrying 0.77 to 0.79
+       beats a cycle over the probe phase
    * - 3.0 probes a cycle with 8-byte keys on another key set, large build
      - ``top/kill_full_rate``
      - 2.977 after the kill on this revision, and 2.982 for the same job
@@ -47,8 +59,7 @@ following table.
        blocks on 88% of the cycles and the table's input queue was empty on
        25%, the chain engine's read requests waited at the memory port on
        72%, and chain and column reads held 45.5 and 10.4 read IDs on
-       average (``+probe_stats``). ``probe_rate_k8`` meets the target on its
-       own key set
+       average (``+probe_stats``)
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
      - 2.64 on this revision
@@ -66,13 +77,17 @@ following table.
        and about 8.3 bytes of node reads a probe allow about 2.6 probes a
        cycle, and about 74 read IDs would be needed at 3.0
    * - 3.0 probes a cycle as a full outer join, scan included, large build
-     - ``top/probe_rate_full``
-     - 2.49 on this revision
+     - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
+       ``top/probe_rate_full_s4``
+     - 2.348 to 2.504 over five key sets on this revision (2.488 on the
+       default key set)
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
        cycles. Reading the log takes at least 1,526 cycles of the read
-       channel, so a faster scan alone would give about 2.8
+       channel, so a faster scan alone would give about 2.8 on the default
+       key set. The key sets are those of the 8-byte rows above, and the
+       lowest figure is again on the key set with the most chain node reads
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
@@ -155,6 +170,11 @@ nothing in a test that meets its target.
        ``top/probe_rate_full``
      - Probe target missed with 12-byte keys (2.64 a cycle), 16-byte keys
        (2.34) and as a full outer join (2.49), on this revision (section 2)
+   * - ``top/probe_rate_k8_s2``, ``top/probe_rate_k8_s4``,
+       ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
+     - Probe target missed with 8-byte keys on two of the four added key
+       sets (2.950 and 2.880 a cycle) and as a full outer join on all four
+       (2.348 to 2.504), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93

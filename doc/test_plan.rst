@@ -98,6 +98,13 @@ named in each unit's ``tests.txt``.
        a full outer join, with the build time printed (DR-3, R2-4, R3-2,
        R3-3). The small build builds 3,072 rows and must reach one probe a
        cycle
+   * - ``probe_rate_k8_s1`` to ``probe_rate_k8_s4``, ``probe_rate_full_s1``
+       to ``probe_rate_full_s4`` (large build)
+     - The probe target with 8-byte keys and as a full outer join on four
+       other uniform key sets of the same shape, drawn after
+       ``+key_seed=1`` to ``4`` (a nonzero seed reseeds the random
+       generator before the keys are drawn). The target must hold on every
+       key set
    * - ``equal_keys``
      - All build keys equal (3,000 rows and more) in one long chain, every
        join type, with random output backpressure
@@ -770,6 +777,11 @@ same feature. A test is on both builds unless the table says otherwise.
        ``probe_rate_full``
      - Rate variants: keys that fit the buckets, longer keys and a full
        outer join
+     - ``probe_rate_k8`` (the probe target)
+   * - ``probe_rate_k8_s1`` to ``probe_rate_k8_s4``, ``probe_rate_full_s1``
+       to ``probe_rate_full_s4`` (large build)
+     - The probe target on four more key sets each, with 8-byte keys and as
+       a full outer join
      - ``probe_rate_k8`` (the probe target)
    * - ``sort_rate_equal``, ``sort_rate_presorted`` (large build)
      - Rate variants of the sort target

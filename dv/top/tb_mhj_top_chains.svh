@@ -290,6 +290,7 @@
     int       build_rows = 12288;
     int       probe_rows = 65536;
     real      min_rate = 0.0;
+    int       key_seed = 0;
     plan_t    plan;
     desc_t    desc;
     tuple_t   build[$];
@@ -310,12 +311,14 @@
     void'($value$plusargs("build_rows=%d", build_rows));
     void'($value$plusargs("probe_rows=%d", probe_rows));
     void'($value$plusargs("min_rate=%f", min_rate));
+    void'($value$plusargs("key_seed=%d", key_seed));
     chain_scratch(CHAIN_BUILD_PAGES);
     chain_open(0);
     u_mem.set_latency(200, 200);
     u_mem.set_ready(100);
 
     // uniform keys, 25% of the probes match
+    if (key_seed != 0) void'($urandom(key_seed));
     plan = chain_plan(join_type, width0, width1);
     chain_unique(plan, build_rows, build, used);
     map = chain_map_of(plan, build);
@@ -369,8 +372,8 @@
     last = probe_last;
     if (u_mem.watches[out_watch].last > last) last = u_mem.watches[out_watch].last;
     rate = real'(probe_rows) / real'(last - probe_first + 1);
-    $display("key bytes %0d, join type %0d, %0d build rows, %0d probes", key_bytes(plan),
-             join_type, build_rows, probe_rows);
+    $display("key bytes %0d, join type %0d, key seed %0d, %0d build rows, %0d probes",
+             key_bytes(plan), join_type, key_seed, build_rows, probe_rows);
     $display("build phase: %0d cycles from first build read to first probe read",
              probe_first - build_first);
     $display("chain log: %0d nodes in the model, %0d scratch writes, last scratch access at +%0d cycles",
@@ -381,7 +384,7 @@
              100.0 * real'(expect_reads) / real'(probe_rows));
     $display("probe phase: %0d cycles (%0d to the last probe read), %0d pairs",
              last - probe_first + 1, probe_last - probe_first + 1, e.result.pairs.size());
-    $display("probe rate: %0.2f probes/cycle", rate);
+    $display("probe rate: %0.3f probes/cycle", rate);
     $display("read channel: %0.3f beats/cycle over the probe phase", read_util(probe_first, last));
     if (rate < min_rate)
       miss_target($sformatf("%s: probe rate %0.2f below %0.2f", test_name, rate, min_rate));

@@ -736,13 +736,13 @@ feature that the CI list already covers on the same build. A release passes
 ``make regress``.
 
 A test that fails stays in its list and is entered in
-``dv/known_failures.txt``, with a coverage shortfall of section 5. Each line
-of that file holds three fields separated by a space, a bar and a space: the
-entry, the expected message and the reason. The entry is the build variant
-and the test (``top_small/probe_rate_k8``), or ``coverage/line``,
-``coverage/branch`` or ``coverage/<cover point>``. The expected message is an
-extended regular expression (``grep -E``) that the failing line must contain,
-and it holds no bar. The failing line of a test is the first line of its log
+``dv/known_failures.txt``, as is a coverage shortfall of section 5. Each
+line of that file holds three fields separated by a space, a bar and a
+space: the entry, the expected message and the reason. The entry is the
+build variant and the test (``top_small/probe_rate_k8``), or
+``coverage/line``, ``coverage/branch`` or ``coverage/<cover point>``. The
+expected message is an extended regular expression (``grep -E``) that the
+failing line must contain, and it holds no bar. The failing line of a test is the first line of its log
 that holds ``%Fatal`` or ``%Error``, or ``wall-clock time-out`` where the
 runner stopped a test that printed neither. The failing line of a coverage
 shortfall is the report's message for it. A listed failure is reported as

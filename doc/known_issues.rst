@@ -11,10 +11,13 @@ tests that fail, checks that are waived or have not run, features that are
 not built and weaknesses found by probes or by reasoning.
 
 The failing tests are also listed one a line in ``dv/known_failures.txt``,
-which the test runner reads. A listed test is run and reported, and its
-failure does not fail ``make test``. Where a figure below was last measured
-before the present revision, the entry says so, and the sign-off document
-gives the figures of the present revision.
+which the test runner and the coverage report read. A line holds the build
+variant and test, the message the failing line of the log must contain and
+the reason, separated by bars (test plan, section 4). A listed test is run
+and reported. Its failure does not fail ``make test`` when the failing line
+matches the expected message, and any other failure of it does. Where a
+figure below was last measured before the present revision, the entry says
+so, and the sign-off document gives the figures of the present revision.
 
 2 Missed targets
 ================
@@ -32,9 +35,22 @@ following table.
      - Last figure
      - Make target
      - Reason
+   * - 3.0 probes a cycle with 8-byte keys over key sets, large build
+     - ``top/probe_rate_k8``, ``top/probe_rate_k8_s1`` to
+       ``top/probe_rate_k8_s4``
+     - 2.880 to 3.084 over five key sets on this revision, missed on two
+       (2.950 and 2.880)
+     - ``make test`` (``probe_rate_k8``), ``make regress``
+     - Each key set holds 12,288 uniform build rows and 64K probes with 25%
+       matches. The default key set gives 3.079 and those of ``+key_seed=1``
+       to ``4`` give 3.084, 2.950, 3.011 and 2.880. The rate falls as more
+       probes read a chain node: 6.51% of the probes at 3.084, 6.92% at
+       2.950 and 7.17% at 2.880, with the read channel carrying 0.77 to 0.79
+       beats a cycle over the probe phase
    * - 3.0 probes a cycle with 8-byte keys on another key set, large build
      - ``top/kill_full_rate``
-     - 2.982 on this revision, and 2.981 for the same job before the kill
+     - 2.977 after the kill on this revision, and 2.982 for the same job
+       alone before it
      - ``make regress``
      - The test lays out its own 12,288 uniform build rows and 64K probes
        with 25% matches for each context. The job of context 1 misses 3.0
@@ -43,8 +59,7 @@ following table.
        blocks on 88% of the cycles and the table's input queue was empty on
        25%, the chain engine's read requests waited at the memory port on
        72%, and chain and column reads held 45.5 and 10.4 read IDs on
-       average (``+probe_stats``). ``probe_rate_k8`` meets the target on its
-       own key set
+       average (``+probe_stats``)
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
      - 2.64 on this revision
@@ -62,13 +77,17 @@ following table.
        and about 8.3 bytes of node reads a probe allow about 2.6 probes a
        cycle, and about 74 read IDs would be needed at 3.0
    * - 3.0 probes a cycle as a full outer join, scan included, large build
-     - ``top/probe_rate_full``
-     - 2.49 on this revision
+     - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
+       ``top/probe_rate_full_s4``
+     - 2.348 to 2.504 over five key sets on this revision (2.488 on the
+       default key set)
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
        cycles. Reading the log takes at least 1,526 cycles of the read
-       channel, so a faster scan alone would give about 2.8
+       channel, so a faster scan alone would give about 2.8 on the default
+       key set. The key sets are those of the 8-byte rows above, and the
+       lowest figure is again on the key set with the most chain node reads
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
@@ -134,8 +153,12 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. Every top-level test
-of ``make regress`` on both builds was run on this revision.
+a row an entry or a group of entries with one reason. Every listed test was
+run on this revision and failed with its expected message, after passing its
+end-of-test checks where it reaches them. The other top-level tests of
+``make regress`` were run on the same RTL before the rate and isolation
+tests were made to judge their targets after those checks, which changes
+nothing in a test that meets its target.
 
 .. list-table::
    :header-rows: 1
@@ -147,6 +170,11 @@ of ``make regress`` on both builds was run on this revision.
        ``top/probe_rate_full``
      - Probe target missed with 12-byte keys (2.64 a cycle), 16-byte keys
        (2.34) and as a full outer join (2.49), on this revision (section 2)
+   * - ``top/probe_rate_k8_s2``, ``top/probe_rate_k8_s4``,
+       ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
+     - Probe target missed with 8-byte keys on two of the four added key
+       sets (2.950 and 2.880 a cycle) and as a full outer join on all four
+       (2.348 to 2.504), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
@@ -162,9 +190,10 @@ of ``make regress`` on both builds was run on this revision.
        Walk places no longer limit it (section 6.2, window room beside a
        long chain build)
    * - ``top/kill_full_rate``
-     - The on-chip join of context 1 reached 2.982 probes a cycle after the
-       kill and 2.981 alone, against 3.0 (section 2). Every job after the
-       kill ran within 0.7% of its rate alone
+     - The on-chip join of context 1 reached 2.977 probes a cycle after the
+       kill and 2.982 alone, against 3.0 (section 2). Every job after the
+       kill ran within 5% of its rate alone, the sort on the killed context
+       being the furthest at 95.3%
 
 4 Waived and incomplete checks
 ==============================

@@ -98,6 +98,13 @@ named in each unit's ``tests.txt``.
        a full outer join, with the build time printed (DR-3, R2-4, R3-2,
        R3-3). The small build builds 3,072 rows and must reach one probe a
        cycle
+   * - ``probe_rate_k8_s1`` to ``probe_rate_k8_s4``, ``probe_rate_full_s1``
+       to ``probe_rate_full_s4`` (large build)
+     - The probe target with 8-byte keys and as a full outer join on four
+       other uniform key sets of the same shape, drawn after
+       ``+key_seed=1`` to ``4`` (a nonzero seed reseeds the random
+       generator before the keys are drawn). The target must hold on every
+       key set
    * - ``equal_keys``
      - All build keys equal (3,000 rows and more) in one long chain, every
        join type, with random output backpressure
@@ -851,6 +858,27 @@ are further seeds, larger sizes, soaks, rate variants and second tests of a
 feature that the CI list already covers on the same build. A release passes
 ``make regress``.
 
+A test that fails stays in its list and is entered in
+``dv/known_failures.txt``, as is a coverage shortfall of section 5. Each
+line of that file holds three fields separated by a space, a bar and a
+space: the entry, the expected message and the reason. The entry is the
+build variant and the test (``top_small/probe_rate_k8``), or
+``coverage/line``, ``coverage/branch`` or ``coverage/<cover point>``. The
+expected message is an extended regular expression (``grep -E``) that the
+failing line must contain, and it holds no bar. The failing line of a test is the first line of its log
+that holds ``%Fatal`` or ``%Error``, or ``wall-clock time-out`` where the
+runner stopped a test that printed neither. The failing line of a coverage
+shortfall is the report's message for it. A listed failure is reported as
+known, and does not fail the run, only when its failing line matches. Any
+other failure of a listed test is reported as a failure.
+
+A rate or isolation test judges its target only after every end-of-test
+check has passed: the scratch pool and page registers where the test checks
+them, completions against ``CQ_TAIL``, ``STATUS.BUSY``, ``SLOT_STATUS``,
+memory transactions outstanding and accesses outside every window. A missed
+target is printed when it is measured and fails the test after those checks,
+with the same message.
+
 4.1 Tests only in make regress
 ------------------------------
 
@@ -872,6 +900,11 @@ same feature. A test is on both builds unless the table says otherwise.
        ``probe_rate_full``
      - Rate variants: keys that fit the buckets, longer keys and a full
        outer join
+     - ``probe_rate_k8`` (the probe target)
+   * - ``probe_rate_k8_s1`` to ``probe_rate_k8_s4``, ``probe_rate_full_s1``
+       to ``probe_rate_full_s4`` (large build)
+     - The probe target on four more key sets each, with 8-byte keys and as
+       a full outer join
      - ``probe_rate_k8`` (the probe target)
    * - ``sort_rate_equal``, ``sort_rate_presorted`` (large build)
      - Rate variants of the sort target

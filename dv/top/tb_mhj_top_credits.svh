@@ -257,14 +257,14 @@
     $display("%s: limits: %0d cycles within a phase, %0d cycles for the step to probe reads",
              test_name, HOLD_GAP_LIMIT, step_limit);
     if (beside.build_gap > HOLD_GAP_LIMIT)
-      $fatal(1, "%s: the join's build reads stopped for %0d cycles while the %s writes were held, over %0d",
-             test_name, beside.build_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
+      miss_target($sformatf("%s: the join's build reads stopped for %0d cycles while the %s writes were held, over %0d",
+                                     test_name, beside.build_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT));
     if (beside.step > step_limit)
-      $fatal(1, "%s: the join's step to probe reads took %0d cycles while the %s writes were held, %0d alone, over %0d",
-             test_name, beside.step, sort_held ? "run" : "spill", alone.step, step_limit);
+      miss_target($sformatf("%s: the join's step to probe reads took %0d cycles while the %s writes were held, %0d alone, over %0d",
+                                     test_name, beside.step, sort_held ? "run" : "spill", alone.step, step_limit));
     if (beside.probe_gap > HOLD_GAP_LIMIT)
-      $fatal(1, "%s: the join's probe reads and output stopped for %0d cycles while the %s writes were held, over %0d",
-             test_name, beside.probe_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT);
+      miss_target($sformatf("%s: the join's probe reads and output stopped for %0d cycles while the %s writes were held, over %0d",
+                                     test_name, beside.probe_gap, sort_held ? "run" : "spill", HOLD_GAP_LIMIT));
     if (sort_held) sort_finish();
     else finish_test();
   endtask
@@ -384,8 +384,8 @@
       end
     end
     if (failures != 0)
-      $fatal(1, "%s: %0d jobs after a kill ran more than %0.0f%% away from their rate alone",
-             test_name, failures, 100.0 * KILL_RATE_TOLERANCE);
+      miss_target($sformatf("%s: %0d jobs after a kill ran more than %0.0f%% away from their rate alone",
+                            test_name, failures, 100.0 * KILL_RATE_TOLERANCE));
     sort_finish();
   endtask
 

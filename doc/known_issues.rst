@@ -178,6 +178,20 @@ of ``make regress`` on both builds was run on this revision.
        writer's packer that is never given back, which the result
        multiplexer's sharing by rows may have exposed. It is not confirmed,
        and the fault is open. ``+hang_trace`` prints the state used here
+   * - ``top/sq_head_reuse``, ``top_small/sq_head_reuse``
+     - SQ_HEAD advances when the descriptor read is issued, before its data
+       has returned. On a ring of one entry with AR ready held low, a host
+       that writes the next descriptor into the slot SQ_HEAD shows free gets
+       the completion of index 0 with the cookie of the job after it
+       (0xb9f80001). Expected is SQ_HEAD counting a descriptor only once its
+       read data has returned
+   * - ``top/window_rows``, ``top_small/window_rows``
+     - A sort of 64 records whose output buffer runs 64 bytes past the
+       window end completes ST_WINDOW with rows 64, although only the 60
+       records in front of the boundary are written. The records of the
+       refused burst are counted. Expected is rows 60 (interface
+       specification, sections 6.5 and 15.4). The join case of the test
+       runs after the sort and has not yet been judged
 
 4 Waived and incomplete checks
 ==============================

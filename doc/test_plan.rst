@@ -310,13 +310,16 @@ named in each unit's ``tests.txt``.
        first edge that samples it, or in the first cycle after reset, and on
        a response to a transfer from before the reset
    * - ``sort_last_beat``
-     - Context 1 queues three on-chip joins of 300 by 300 rows of random
-       join types, and context 0 sorts 1 to 40 records beside them (33 in
-       the first round), at random latency of 50 to 400 cycles, for 24
-       rounds (12 on the small build). The sort's last record beat can then
-       wait in the result path behind join beats when its flush comes. Every
-       sort is checked against the lexsort order, every join against the
-       model, and every round must end within 200,000 cycles
+     - Context 1 queues three on-chip joins of random join types, and
+       context 0 sorts 1 to 40 records beside them, at random latency of 50
+       to 400 cycles, for 16 rounds. The first round has joins of 300 by 300
+       rows and one sort of 33 records. Each later round has joins of 300
+       build rows and 6,000 probe rows (2,000 on the small build) with 30%
+       matches, whose beats of one or two pairs hold the result writer while
+       six sorts pass, so that a sort's last record beat can wait in the
+       result path when its flush comes. Every sort is checked against the
+       lexsort order, every join against the model, and every round must
+       end within 200,000 cycles
    * - ``sq_head_reuse``
      - A host that writes each descriptor as soon as SQ_HEAD shows its ring
        slot free, at a fixed 200-cycle latency. First a ring of one entry

@@ -7,9 +7,11 @@
   // ===========================================================================
 
 `ifdef MHJ_SMALL
-  localparam int LAST_BEAT_ROUNDS = 12;
+  localparam int LAST_BEAT_ROUNDS = 16;
+  localparam int LAST_BEAT_PROBE = 2000;
 `else
-  localparam int LAST_BEAT_ROUNDS = 24;
+  localparam int LAST_BEAT_ROUNDS = 16;
+  localparam int LAST_BEAT_PROBE = 6000;
 `endif
   localparam longint ORDER_ROUND_CYCLES = 200_000;
 
@@ -35,7 +37,10 @@
 
   // Context 1 queues three on-chip joins and context 0 sorts a few records
   // beside them, so the sort's last record beat can wait in the result path
-  // behind join beats when its flush comes.
+  // behind join beats when its flush comes. The first round is 300 by 300
+  // rows and one sort of 33 records. Later rounds probe longer with few
+  // matches, so that beats of one or two pairs hold the writer while six
+  // sorts pass.
   task automatic test_sort_last_beat();
     int rounds = LAST_BEAT_ROUNDS;
     void'($value$plusargs("rounds=%d", rounds));
@@ -46,19 +51,29 @@
     sort_set_quota(1, 16'hFFFF);
 
     for (int round = 0; round < rounds; round++) begin
-      int        records;
-      sort_gen_t g;
+      int probe_rows;
+      int sorts;
+      probe_rows = round == 0 ? 300 : LAST_BEAT_PROBE;
+      sorts = round == 0 ? 1 : 6;
 
-      for (int n = 0; n < 3; n++)
-        submit(1, jobs.make_join(1, gen_default(random_join_plan(8'($urandom_range(5))), 300, 300)));
+      for (int n = 0; n < 3; n++) begin
+        gen_t g;
+        g = gen_default(random_join_plan(8'($urandom_range(5))), 300, probe_rows);
+        if (round != 0) g.match_pct = 30;
+        submit(1, jobs.make_join(1, g));
+      end
 
-      wait_cycles($urandom_range(1500));
-      records = round == 0 ? 33 : $urandom_range(40, 1);
-      g = sort_gen_default(round % 2 == 0 ? sort_plan(CT_UNSIGNED, 4, 1'b0, 1'b0) :
-                               random_sort_plan(), records);
-      sort_random_job(0, g);
-      $display("[%0d] %s: round %0d, sort of %0d records beside three joins", cycle, test_name,
-               round, records);
+      for (int n = 0; n < sorts; n++) begin
+        int        records;
+        sort_gen_t g;
+        wait_cycles($urandom_range(round == 0 ? 1500 : 800));
+        records = round == 0 ? 33 : $urandom_range(40, 1);
+        g = sort_gen_default(n % 2 == 0 ? sort_plan(CT_UNSIGNED, 4, 1'b0, 1'b0) :
+                                 random_sort_plan(), records);
+        sort_random_job(0, g);
+        $display("[%0d] %s: round %0d, sort of %0d records beside three joins", cycle,
+                 test_name, round, records);
+      end
       order_round_wait(round, ORDER_ROUND_CYCLES);
     end
     sort_finish();

@@ -178,6 +178,11 @@ of ``make regress`` on both builds was run on this revision.
        writer's packer that is never given back, which the result
        multiplexer's sharing by rows may have exposed. It is not confirmed,
        and the fault is open. ``+hang_trace`` prints the state used here
+   * - ``top/sort_last_beat``
+     - A hang with ``+seed=2``. In round 12, from about cycle 270,000, four
+       sorts of context 0 never complete after the three joins of context 1
+       have ended, and the round bound of 200,000 cycles expires. The small
+       build passes seeds 1 to 4
    * - ``top/sq_head_reuse``, ``top_small/sq_head_reuse``
      - SQ_HEAD advances when the descriptor read is issued, before its data
        has returned. On a ring of one entry with AR ready held low, a host

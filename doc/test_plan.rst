@@ -319,7 +319,7 @@ named in each unit's ``tests.txt``.
        six sorts pass, so that a sort's last record beat can wait in the
        result path when its flush comes. Every sort is checked against the
        lexsort order, every join against the model, and every round must
-       end within 200,000 cycles
+       end within 200,000 cycles. The large build runs ``+seed=2``
    * - ``sq_head_reuse``
      - A host that writes each descriptor as soon as SQ_HEAD shows its ring
        slot free, at a fixed 200-cycle latency. First a ring of one entry

@@ -740,6 +740,14 @@ ID. Without floors the chain engine and the merge tree could between them
 hold nearly every read ID for a whole final merge pass or chain walk, and
 starve every other context's column reads.
 
+The port sees one request of each client at a time and keeps no queue of a
+client's requests, so the order in which the writes of a client's slots
+reach it is the client's own choice. An accepted write takes its ID at the
+issue stage without waiting, and its response frees that ID alone, so no
+write in the port waits for the response of another write. A client that
+serves several slots divides its cap among them (section 8.3 for the chain
+log).
+
 Every outstanding transaction has its own 6-bit ID, so memory may answer in
 any order. Reads are up to 1 KiB. Read data of an ordered client lands in a
 reorder buffer of 16 KiB in two beat-interleaved banks, allocated in 128-byte
@@ -897,10 +905,38 @@ build beat and keeps one page drawn ahead, within the job's bound of B / 128
 + 1 pages. A spill waits only while no page is in hand. The node pointer is
 assigned in the bank's decision cycle from population counts of that cycle's
 spills, and the node enters the log buffer one register stage later, where
-its log index is added. The burst stage (``mhj_ht_log_burst``) holds the log
-buffer, drains it in runs of up to eight nodes a write and counts each slot's
-writes in flight. The log's last partial burst is flushed when the build ends,
-and the log starts again for each partition.
+its log index is added. The log's last partial burst is flushed when the
+build ends, and the log starts again for each partition.
+
+The log buffer has LANES banks of 512 nodes, and each slot owns a region of
+512 / SLOTS rows in every bank (128 on the large build, 256 on the small
+build). The spills of one cycle take consecutive banks from a rotating bank
+pointer, so no two share a bank, and each takes the next row of its slot's
+region in its bank. A queue for each slot, in flops, records the bank of
+each of its nodes in log order. A slot's inserts are granted only while each
+of its regions has room for the spills of six cycles, one a cycle. The table
+is open to a slot's beats (``o_slot_open``) only while each region also has
+room for every insert the slot can still have in flight when it closes: a
+full window, two beats chosen before the close, and six cycles of flag lag
+and pipeline (36 inserts on the large build, 18 on the small build). A slot
+whose log writes wait therefore keeps its beats upstream, and its inserts
+never fill the window while they wait for log room. Because the spills of
+other slots can place every spill of one slot in the same bank, the room is
+counted for each bank and not for the region as a whole. A slot building
+alone fills its banks evenly and holds up to 344 nodes on the large build
+before it closes.
+
+The burst stage (``mhj_ht_log_burst``) drains each slot's queue in runs of
+up to eight nodes of one aligned segment of the log, so a run is one write
+that never crosses a page. A run is closed when it reaches the end of its
+segment, when its slot's build has ended, or when its slot's queue is half
+full. Each time the stage is free it picks, round robin, a slot whose head
+run is closed and which may take another write, or a slot whose job has
+ended, whose nodes it drops at one a cycle. It counts each slot's writes in
+flight and gives each slot a floor of one write and a cap of the client's
+cap less the other slots' floors (interface specification, section 14.2).
+A slot whose writes wait for their responses therefore keeps its runs in its
+own queue, and the runs of other slots pass it.
 
 The normalizer marks a row never-match when a key column is null or NaN. A
 never-match build row is not inserted, and right and full outer joins emit it
@@ -913,7 +949,15 @@ which follows chains from memory with up to 64 probes in flight (32 on the
 small build). Chain reads wait until the build's log writes are
 acknowledged. Right and full outer joins record chain matches. The first
 8,192 nodes of each slot's log keep their match bits on chip, and a match in
-a later node sets the node's match bytes with one strobed write. Semi joins
+a later node sets the node's match bytes with one strobed write. The match
+byte writes wait in a queue of two for each slot and leave one at a time,
+picked round robin over the slots that may take another write, under a
+floor and a slot cap for each slot as for the chain log's writes. A node whose match bytes
+find its slot's queue full is not stepped. Its walk returns to wait on the
+same node, emits nothing, and is read again once the queue has room, one
+such walk of a slot at a time. The node pipeline therefore never waits for
+match byte room, and a slot whose match writes wait for their responses
+holds only its own walks. Semi joins
 stop at the first match, and anti joins decide after the whole chain. The
 scan of section 8.4 reads the log through the same engine.
 
@@ -1505,8 +1549,8 @@ The stages below were read and hold nothing of another slot:
   or a slot clear changes nothing of another slot.
 * A killed walk frees its chain engine entry at once, or when its read
   returns, which is never later than a live walk would.
-* Dead chain log nodes leave the shared log buffer at one a cycle, faster than
-  they would drain. A restart waits in the sequencer for the slot's own log to
+* Dead chain log nodes leave their slot's queue in the log buffer at one a
+  cycle, faster than they would drain. A restart waits in the sequencer for the slot's own log to
   be acknowledged and holds only the slot's own page draws.
 * Match bits, fill tables and partition state words of a slot are cleared in
   flops in one cycle.
@@ -1886,8 +1930,8 @@ The large build's RAMs are listed below.
      - 16 × fakeram7_256x256 used at half depth, and 4 × fakeram7_64x256
        for validity bitmaps
    * - Chain log buffer
-     - 6 KiB
-     - 12 × fakeram7_64x256
+     - 2,048 nodes of 715 bits
+     - 24 × fakeram7_256x256, six a bank
    * - Run writer burst buffer
      - 8 KiB
      - 4 × fakeram7_64x256 in two banks

@@ -1422,14 +1422,14 @@ holds 24 write IDs on the large build and 10 on the small build.
      - 11
    * - Chain log
      - 1
-     - 8
+     - 11
      - 1
-     - 4
+     - 5
    * - Match bytes
      - 1
-     - 4
+     - 7
      - 1
-     - 4
+     - 5
    * - Run writer
      - 1
      - 16
@@ -1450,6 +1450,27 @@ No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine
 and column reader together can hold 60, the probe target's 47 node reads and
 13 column reads of 8-byte keys.
+
+The chain log and the match bytes each serve every join slot. Each divides
+its cap among the slots in the way the port divides its IDs among the
+clients: a slot has a floor of one write that no other slot uses and a slot
+cap of the client's cap less the floors of the other slots, which is 8 for
+the chain log and 4 for the match bytes on the large build, and 4 for both
+on the small build. A write of a slot is offered to the port only while the
+slot holds fewer writes than its floor, or fewer than its slot cap while the
+client's writes above the floors leave room. The writes of different slots
+are offered in no fixed order, and none waits behind a write of another
+slot. A join whose chain log or match byte writes wait for their responses
+therefore holds back only its own writes of that client, and the other
+slots keep their floors of the client's writes.
+
+The partitioner and the run writer each serve one job at a time. A job takes
+either unit when it starts the phase that needs it and keeps it until the job
+is released, which is after its last write response (section 15.1). Their
+write requests are therefore those of one job. A job whose partition or run
+writes wait keeps the unit, and a job of another slot waits to start its
+partitioning or sort, but no running stream of another slot waits on these
+writes.
 
 14.3 Window check
 -----------------
@@ -1768,7 +1789,9 @@ cycles for any event and any other context.
 
 A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep
-moving their column reads and output writes beside it. A join whose chain
+moving their column reads and output writes beside it. If the held job keeps
+the partitioner or the sort path, a job of another context that needs that
+unit waits to start it (section 14.2). A join whose chain
 walks fill the hash table's places for its slot is not an event either. The
 table takes no more of that join's beats until a walk ends, and it keeps
 taking those of other contexts. While one job is held in either way, the jobs of the other

@@ -507,8 +507,7 @@ revision.
    * - Hash table build
      - A 12,288-row build takes 4,017 cycles in the hash table alone on
        this revision (unit test ``build_rate``),
-       against the architecture's estimate of about 3,100, and builds in
-       several slots share one log buffer and make short bursts
+       against the architecture's estimate of about 3,100
    * - Page allocator
      - One list operation at a time, a draw every three cycles. Owner
        entries are not cleared at release, and a stale entry is taken for

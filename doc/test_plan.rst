@@ -538,9 +538,10 @@ must charge no sweep hold, and the measure of section 3.1 applies.
 3.6 Hash table isolation at the unit
 ------------------------------------
 
-Three tests of the hash table's own testbench check the sweep wait and the
-floors and caps of walk places and chain engine entries (architecture,
-section 8.3). The testbench chooses a beat only of a slot whose
+Four tests of the hash table's own testbench and one of the chain engine's
+check the sweep wait, the floors and caps of walk places and chain engine
+entries, and the slot caps of the chain log and match byte writes
+(architecture, section 8.3). The testbench chooses a beat only of a slot whose
 ``o_slot_open`` bit is set, or of a killed job, and fails when the table
 finds no walk places for a live beat it offers. The tests are listed below.
 
@@ -572,6 +573,21 @@ finds no walk places for a live beat it offers. The tests are listed below.
        still walking. A beat of slot 1 may wait at most 32 cycles at the
        table input, and slot 1 may keep walks in the store for at most 1,000
        cycles in a row with none of them entering the engine
+   * - ``log_hold``
+     - The testbench's memory applies the port's cap of the chain log
+       client and holds every write response of slot 0. Slot 0 builds a
+       chain of 2,400 equal keys, and 4,000 cycles after its first beat
+       slot 1 builds a chain of 400 equal keys in its own banks. Slot 1's
+       join must write its log and complete, with its results checked,
+       within 60,000 cycles while slot 0's responses are still held
+   * - ``match_hold`` (chain engine)
+     - The testbench's memory applies the port's cap of the match byte
+       client and holds every write response of slot 0. Slot 0 runs a
+       right outer join whose walks cross node 8,192 of its log, so they
+       write match bytes, and slot 1 then runs an inner join of 100 walks.
+       Slot 1's walks must all be taken and its engine work end within
+       50,000 cycles. Slot 0's responses are then released, and both
+       joins, with slot 0's outer scan, are checked against the model
 
 3.7 Sizes
 ---------

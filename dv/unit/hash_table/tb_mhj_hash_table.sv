@@ -1652,6 +1652,59 @@ module tb_mhj_hash_table #(
     if (longest[1] <= ISO_BOUND) $fatal(1, "the measure did not see the hold without the wait");
   endtask
 
+  // Slot 0's chain log writes get no response, as from a slow target, while
+  // the memory applies the port's cap on the client. Slot 1 then builds long
+  // chains of its own, and its log writes must keep going and its join
+  // complete before slot 0's responses are released.
+  localparam int LOG_HOLD_BOUND = 60_000;
+
+  task automatic test_log_hold();
+    job_cfg_t    held;
+    job_cfg_t    other;
+    int          waited;
+    int unsigned other_start;
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    u_mem.wr_lat_min = 100;
+    u_mem.wr_lat_max = 200;
+    u_mem.wr_cap_on  = 1'b1;
+    u_mem.held_slot  = 0;
+
+    held                 = default_cfg(0, JT_INNER);
+    held.build_rows      = 0;
+    held.full_key_copies = 2400;
+    held.probe_rows      = 40;
+    held.match_pct       = 50;
+    held.old_pct         = 0;
+    held.never_pct       = 0;
+    submit(held);
+    while (build_first_cycle[0] == 0 && !abort_all) @(negedge clk);
+    wait_cycles(4000);
+    if (u_mem.writes_of_slot[0][0] == 0) $fatal(1, "slot 0 wrote no chain log");
+
+    other                 = held;
+    other.slot            = 1;
+    other.base            = BANKS / SLOTS;
+    other.full_key_copies = 400;
+    submit(other);
+    other_start = cycle;
+    waited      = 0;
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > LOG_HOLD_BOUND) begin
+        $fatal(1, "slot 1 wrote %0d log bursts and did not complete in %0d cycles beside slot 0's %0d held log writes",
+               u_mem.writes_of_slot[0][1], LOG_HOLD_BOUND, u_mem.writes_of_slot[0][0]);
+      end
+    end
+    $display("log_hold: slot 1 wrote %0d log bursts and completed in %0d cycles, slot 0 held %0d",
+             u_mem.writes_of_slot[0][1], cycle - other_start, u_mem.writes_of_slot[0][0]);
+    if (u_mem.writes_of_slot[0][1] == 0) $fatal(1, "slot 1 wrote no chain log");
+    if (u_mem.resps_of_slot[0][0] != 0) $fatal(1, "a response of slot 0 was not held");
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's join ended while its writes were held");
+    u_mem.held_slot = -1;
+  endtask
+
   // A probe stream into a large table with no stalls and no backpressure.
   task automatic test_throughput();
     job_cfg_t cfg;
@@ -2211,11 +2264,12 @@ module tb_mhj_hash_table #(
       "walk_floors":          test_walk_floors();
       "iso_walks":            test_iso_walks();
       "iso_sweep":            test_iso_sweep();
+      "log_hold":             test_log_hold();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
-                          "build_rate", "walk_floors", "iso_walks"} &&
+                          "build_rate", "walk_floors", "iso_walks", "log_hold"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

@@ -70,6 +70,15 @@ module tb_mhj_ht_mem #(
   int match_writes = 0;
   int chain_reads = 0;
 
+  // The port's cap of each write client is applied only when wr_cap_on is
+  // set. Responses to writes of held_slot wait until it is set back to -1.
+  bit wr_cap_on = 1'b0;
+  int wr_cap[2];
+  int wr_held[2] = '{0, 0};
+  int held_slot = -1;
+  int writes_of_slot[2][SLOTS];
+  int resps_of_slot[2][SLOTS];
+
   longint unsigned rng = 64'h1234_5678_9ABC_DEF1;
 
   function automatic longint unsigned next_rand();
@@ -256,7 +265,10 @@ module tb_mhj_ht_mem #(
     wr_resp_err   = 1'b0;
     for (int client = 0; client < 2; client++) wr_resp_user[client] = '0;
     if (!rst_n) begin
-      for (int client = 0; client < 2; client++) writes[client].delete();
+      for (int client = 0; client < 2; client++) begin
+        writes[client].delete();
+        wr_held[client] = 0;
+      end
       landing.delete();
       land_client.delete();
       wr_req_ready  = '0;
@@ -265,9 +277,11 @@ module tb_mhj_ht_mem #(
       // one response a client a cycle, in any order
       for (int client = 0; client < 2; client++) begin
         foreach (landing[index]) begin
-          if (land_client[index] == client && landing[index].due <= now) begin
+          if (land_client[index] == client && landing[index].due <= now &&
+              int'(landing[index].req.tag.slot) != held_slot) begin
             write_t entry;
             entry = landing[index];
+            wr_held[client]--;
             for (int beat = 0; beat < entry.data.size(); beat++) begin
               write_beat(longint'(entry.req.addr) + longint'(beat * BEAT_BYTES), entry.data[beat],
                          entry.strb[beat]);
@@ -275,6 +289,7 @@ module tb_mhj_ht_mem #(
             if (tag_live(entry.req.tag)) begin
               wr_resp_valid[client] = 1'b1;
               wr_resp_user[client]  = entry.req.user;
+              resps_of_slot[client][entry.req.tag.slot]++;
             end
             landing.delete(index);
             land_client.delete(index);
@@ -283,7 +298,8 @@ module tb_mhj_ht_mem #(
         end
       end
       for (int client = 0; client < 2; client++) begin
-        wr_req_ready[client]  = pick(0, 99) < ready_pct;
+        wr_req_ready[client] = pick(0, 99) < ready_pct &&
+            (!wr_cap_on || wr_held[client] < wr_cap[client]);
         wr_data_ready[client] = pick(0, 99) < ready_pct + 20;
       end
     end
@@ -300,6 +316,8 @@ module tb_mhj_ht_mem #(
           check_owner(client == 0 ? "log write" : "match write", wr_req[client],
                       (int'(wr_req[client].len) + 1) * BEAT_BYTES);
           writes[client].push_back(entry);
+          wr_held[client]++;
+          writes_of_slot[client][wr_req[client].tag.slot]++;
           if (client == 0) log_writes++;
           else match_writes++;
         end
@@ -404,7 +422,13 @@ module tb_mhj_ht_mem #(
   end
 
   initial begin
+    wr_cap[0] = mhj_mem_port_pkg::wr_credit(BUILD, WR_CHAIN);
+    wr_cap[1] = mhj_mem_port_pkg::wr_credit(BUILD, WR_MATCH);
     for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int client = 0; client < 2; client++) begin
+        writes_of_slot[client][slot] = 0;
+        resps_of_slot[client][slot]  = 0;
+      end
       page_bound[slot] = 0;
       draws[slot]      = 0;
       max_draws[slot]  = 0;

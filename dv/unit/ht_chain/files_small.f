@@ -1,5 +1,6 @@
 -f rtl/common/common.f
 -f rtl/common/models.f
+rtl/mem_port/mhj_mem_port_pkg.sv
 rtl/hash_table/mhj_ht_pkg.sv
 rtl/hash_table/mhj_ht_chain_pkg.sv
 rtl/hash_table/mhj_ht_chain_emit.sv

@@ -204,6 +204,13 @@ module tb_mhj_ht_chain #(
   int wr_ready_pct = 60;
   int wr_lat_min = 4;
   int wr_lat_max = 80;
+
+  // The port's cap of the client is applied only when wr_cap_on is set.
+  // Responses to writes of held_slot wait until it is set back to -1.
+  bit wr_cap_on = 1'b0;
+  int wr_cap = mhj_mem_port_pkg::wr_credit(BUILD, WR_MATCH);
+  int wr_held = 0;
+  int held_slot = -1;
   int res_ready_pct = 70;
   int walk_gap_max = 3;
 
@@ -324,6 +331,7 @@ module tb_mhj_ht_chain #(
   int scan_done_seen[SLOTS];
   int results_seen = 0;
   int match_writes = 0;
+  int match_writes_of[SLOTS];
 
   function automatic pair_key_t pair_key(job_tag_t tag, stream_kind_e kind, row_t build_row,
                                          row_t probe_row);
@@ -648,6 +656,8 @@ module tb_mhj_ht_chain #(
       wr_resps.delete();
     end else begin
       if (wr_req_valid && wr_req_ready) begin
+        wr_held++;
+        match_writes_of[wr_req.tag.slot]++;
         if (!wr_req.scratch || wr_req.host || wr_req.len != 0) fail("match write request fields");
         if (wr_req.ctx != slot_job[wr_req.tag.slot].ctx) fail("match write context");
         wr_reqs.push_back('{addr: wr_req.addr, tag: wr_req.tag, user: wr_req.user});
@@ -691,19 +701,29 @@ module tb_mhj_ht_chain #(
                              due: cycle + rnd_range(wr_lat_min, wr_lat_max)});
         end
       end
-      wr_req_ready  <= chance(wr_ready_pct);
+      // a request taken in this cycle counts before the next ready
+      wr_req_ready <= chance(wr_ready_pct) &&
+          (!wr_cap_on || wr_held + int'(wr_req_valid && wr_req_ready) < wr_cap);
       wr_data_ready <= chance(wr_ready_pct);
 
       for (int index = wr_resps.size() - 1; index >= 0; index--) begin
-        if (!tag_live(wr_resps[index].tag)) wr_resps.delete(index);
+        if (!tag_live(wr_resps[index].tag)) begin
+          wr_resps.delete(index);
+          wr_held--;
+        end
       end
       wr_resp_valid <= 1'b0;
-      if (wr_resps.size() != 0 && wr_resps[0].due <= cycle) begin
-        wr_resp_t resp;
-        resp = wr_resps.pop_front();
-        wr_resp_valid <= 1'b1;
-        wr_resp_user  <= resp.user;
-        wr_resp_err   <= 1'b0;
+      foreach (wr_resps[index]) begin
+        if (wr_resps[index].due <= cycle && int'(wr_resps[index].tag.slot) != held_slot) begin
+          wr_resp_t resp;
+          resp = wr_resps[index];
+          wr_resps.delete(index);
+          wr_held--;
+          wr_resp_valid <= 1'b1;
+          wr_resp_user  <= resp.user;
+          wr_resp_err   <= 1'b0;
+          break;
+        end
       end
     end
   end
@@ -1092,6 +1112,74 @@ module tb_mhj_ht_chain #(
     end
   endtask
 
+  // Slot 0's match byte writes get no response, as from a slow target, while
+  // the memory applies the port's cap on the client. Slot 1 then runs an
+  // inner join, whose walks must keep moving and complete before slot 0's
+  // responses are released.
+  localparam int MATCH_HOLD_BOUND = 50_000;
+
+  task automatic test_match_hold();
+    int     walks;
+    longint start;
+    res_ready_pct = 90;
+    walk_gap_max  = 1;
+    wr_lat_min    = 50;
+    wr_lat_max    = 200;
+    wr_cap_on     = 1'b1;
+    held_slot     = 0;
+
+    // more walks of slot 0 than it may hold entries would stop the driver
+    walks         = SMALL ? 20 : 40;
+    start_job(0, JT_RIGHT);
+    build_log(0, ONCHIP_NODES + 96, 40, 2, ONCHIP_NODES - 24, 48);
+    log_acked[0] <= 1'b1;
+    for (int count = 0; count < walks; count++) begin
+      chain_walk_t item;
+      item           = '0;
+      item.tag       = '{slot: slot_t'(0), epoch: slot_state[0].epoch};
+      item.kind      = KIND_PROBE;
+      item.join_type = JT_RIGHT;
+      item.row       = row_t'(row_counter++);
+      item.key       = chance(85) ? bucket_keys[0][rnd_range(0, 1)] : rnd_key();
+      item.head      = log_ptr(0, bucket_head[0][0]);
+      item.matched   = chance(10);
+      model_walk(item, 0, bucket_head[0][0]);
+      walks_sent[0]++;
+      walk_queue.push_back('{walk: item, gap: rnd_range(0, 2)});
+    end
+    start = cycle;
+    while (walks_taken[0] != walks_sent[0] || match_writes_of[0] == 0) begin
+      @(posedge clk);
+      if (cycle - start > MATCH_HOLD_BOUND) begin
+        $fatal(1, "slot 0: %0d of %0d walks taken, %0d match writes", walks_taken[0],
+               walks_sent[0], match_writes_of[0]);
+      end
+    end
+    wait_cycles(2000);
+
+    start_job(1, JT_INNER);
+    build_log(1, 100, 8, 2, 0, 0);
+    log_acked[1] <= 1'b1;
+    for (int count = 0; count < 100; count++) queue_walk(1, 60, 20);
+    start = cycle;
+    while (walks_taken[1] != walks_sent[1] || busy[1]) begin
+      @(posedge clk);
+      if (cycle - start > MATCH_HOLD_BOUND) begin
+        $fatal(1, "slot 1: %0d of %0d walks taken in %0d cycles beside slot 0's %0d held match writes",
+               walks_taken[1], walks_sent[1], MATCH_HOLD_BOUND, match_writes_of[0]);
+      end
+    end
+    $display("- match_hold: slot 1 done in %0d cycles beside slot 0's %0d held match writes",
+             cycle - start, match_writes_of[0]);
+    end_job(1, 1'b0);
+
+    held_slot = -1;
+    wait_idle(0, 400_000);
+    run_scan(0, 1_000_000);
+    wait_idle(0, 10_000);
+    end_job(0, 1'b0);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1113,6 +1201,7 @@ module tb_mhj_ht_chain #(
       scanning[slot]       = 1'b0;
       job_on[slot]         = 1'b0;
       ack_due[slot]        = -1;
+      match_writes_of[slot] = 0;
     end
     walk_valid = 1'b0;
     walk       = '0;
@@ -1137,6 +1226,7 @@ module tb_mhj_ht_chain #(
         run_rounds(test_name, 2);
       end
       "match_boundary": test_match_boundary();
+      "match_hold":     test_match_hold();
       "reset":          test_reset();
       "kill": begin
         rd_lat_min = 20;

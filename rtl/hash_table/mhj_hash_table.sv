@@ -195,19 +195,27 @@ module mhj_hash_table
   // Dispatch window
   // ===========================================================================
 
-  logic        [LANES-1:0] grant_lane;
-  logic        [LANES-1:0] port_valid;
-  lookup_t                 port         [LANES];
-  logic        [BANKS-1:0] bank_valid;
-  port_t                   bank_port    [BANKS];
-  logic        [BANKS-1:0] bank_hold;
-  logic                    credit_ok;
-  logic        [SLOTS-1:0] window_busy;
-  logic        [SLOTS-1:0] dead_held;
-  logic        [SLOTS-1:0] sweep_held;
-  logic        [SLOTS-1:0] spill_ok;
-  logic        [SLOTS-1:0] spill_ok_new;
-  drop_count_t             probe_drop   [SLOTS];
+  logic    [LANES-1:0] grant_lane;
+  logic    [LANES-1:0] port_valid;
+  lookup_t             port         [LANES];
+  logic    [BANKS-1:0] bank_valid;
+  port_t               bank_port    [BANKS];
+  logic    [BANKS-1:0] bank_hold;
+  logic                credit_ok;
+  logic    [SLOTS-1:0] window_busy;
+  logic    [SLOTS-1:0] dead_held;
+  logic    [SLOTS-1:0] sweep_held;
+  logic    [SLOTS-1:0] spill_ok;
+  logic    [SLOTS-1:0] spill_ok_new;
+  logic    [SLOTS-1:0] walks_open;
+  logic    [SLOTS-1:0] log_open;
+
+  // A slot is open to its upstream while it has walk places for two beats and
+  // chain log room for every insert it can still have in flight, so a slot
+  // whose log writes wait keeps its beats upstream and never fills the window
+  // with inserts that wait for log room.
+  assign o_slot_open = walks_open & log_open;
+  drop_count_t probe_drop[SLOTS];
 
   mhj_ht_window #(
       .BUILD(BUILD)
@@ -377,7 +385,7 @@ module mhj_hash_table
       .i_walk_ready   (walk_ready),
       .o_walk         (walk),
       .o_take_ok      (take_ok),
-      .o_slot_open    (o_slot_open),
+      .o_slot_open    (walks_open),
       .o_slot_busy    (walks_busy)
   );
 
@@ -420,6 +428,7 @@ module mhj_hash_table
       .o_spill_node    (spill_node),
       .o_spill_ok      (spill_ok),
       .o_spill_ok_new  (spill_ok_new),
+      .o_log_open      (log_open),
       .i_resv_held     (i_resv_held),
       .o_draw_valid    (o_draw_valid),
       .o_draw_slot     (o_draw_slot),

@@ -113,6 +113,8 @@ module mhj_ht_chain
   logic               [ENTRIES-1:0] killed_r;
   logic               [ENTRIES-1:0] err_r;
   logic               [ENTRIES-1:0] entry_live;
+  logic               [ENTRIES-1:0] parked_r;
+  logic               [ENTRIES-1:0] waking_r;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -255,10 +257,27 @@ module mhj_ht_chain
   logic                            req_drop;
   logic                            req_offered_r;
 
+  // A walk parked for match byte room is read again once its slot's queue
+  // has room, one parked walk of a slot at a time, so that the room a write
+  // response frees costs one node read and not one for every parked walk.
+  logic              [  SLOTS-1:0] byte_room;
+  logic              [  SLOTS-1:0] byte_room_r;
+  logic              [  SLOTS-1:0] waking_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) byte_room_r <= '0;
+    else byte_room_r <= byte_room;
+  end
+
   always_comb begin
+    waking_slot = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (waking_r[entry]) waking_slot[slot_r[entry]] = 1'b1;
+    end
     for (int entry = 0; entry < ENTRIES; entry++) begin
       eligible[entry] = (state_r[entry] == E_WAIT) && i_log_acked[slot_r[entry]] &&
-          !killed_r[entry];
+          !killed_r[entry] &&
+          !(parked_r[entry] && !(byte_room_r[slot_r[entry]] && !waking_slot[slot_r[entry]]));
     end
   end
 
@@ -360,6 +379,7 @@ module mhj_ht_chain
   logic                             upd_continue;
   mhj_pkg::node_ptr_t               upd_ptr;
   logic                             upd_matched;
+  logic                             upd_park;
   logic                             scan_node_done;
   mhj_pkg::job_tag_t                scan_node_tag;
   logic                             emit_valid;
@@ -369,7 +389,6 @@ module mhj_ht_chain
   logic                             bits_ready;
   bits_set_t                        bits;
   logic                             byte_valid;
-  logic                             byte_ready;
   byte_write_t                      byte_write;
   logic                             bits_read_valid;
   bits_set_t                        bits_read;
@@ -417,6 +436,7 @@ module mhj_ht_chain
       .o_upd_continue   (upd_continue),
       .o_upd_ptr        (upd_ptr),
       .o_upd_matched    (upd_matched),
+      .o_upd_park       (upd_park),
       .o_scan_node_done (scan_node_done),
       .o_scan_node_tag  (scan_node_tag),
       .o_emit_valid     (emit_valid),
@@ -426,7 +446,7 @@ module mhj_ht_chain
       .i_bits_ready     (bits_ready),
       .o_bits           (bits),
       .o_byte_valid     (byte_valid),
-      .i_byte_ready     (byte_ready),
+      .i_byte_room      (byte_room),
       .o_byte           (byte_write),
       .o_bits_read_valid(bits_read_valid),
       .o_bits_read      (bits_read),
@@ -527,6 +547,21 @@ module mhj_ht_chain
     end
   end
 
+  // parked walks and the one of each slot read again
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!i_rst_n || state_r[entry] == E_FREE) begin
+        parked_r[entry] <= 1'b0;
+        waking_r[entry] <= 1'b0;
+      end else if (upd_valid && upd_entry == entry_t'(entry)) begin
+        parked_r[entry] <= upd_continue && upd_park;
+        waking_r[entry] <= 1'b0;
+      end else if (pick_take && arb_idx == entry_t'(entry) && parked_r[entry]) begin
+        waking_r[entry] <= 1'b1;
+      end
+    end
+  end
+
   // ===========================================================================
   // Results
   // ===========================================================================
@@ -570,7 +605,7 @@ module mhj_ht_chain
       .o_bits_read_data (bits_read_data),
       .i_bits_clear     (bits_clear | i_slot_clear),
       .i_byte_valid     (byte_valid),
-      .o_byte_ready     (byte_ready),
+      .o_byte_room      (byte_room),
       .i_byte           (byte_write),
       .o_wr_req_valid   (o_wr_req_valid),
       .i_wr_req_ready   (i_wr_req_ready),
@@ -790,10 +825,24 @@ module mhj_ht_chain
   a_walk_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready);
 
+  a_park_walks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((parked_r | waking_r) & scan_r) == '0);
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_held_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         int'(slot_held[slot]) == held_count[slot]);
+
+    logic [ENTRIES-1:0] slot_waking;
+
+    always_comb begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        slot_waking[entry] = waking_r[entry] && slot_r[entry] == slot_idx_t'(slot);
+      end
+    end
+
+    a_one_waking :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_waking));
   end
 
   a_busy_walks :

@@ -21,9 +21,9 @@ module mhj_ht_chain_match
     output logic                                o_bits_read_grant,
     output row_mask_t                           o_bits_read_data,
     input  logic                 [   SLOTS-1:0] i_bits_clear,
-    // match bytes
+    // match bytes, a queue a slot
     input  logic                                i_byte_valid,
-    output logic                                o_byte_ready,
+    output logic                 [   SLOTS-1:0] o_byte_room,
     input  byte_write_t                         i_byte,
     output logic                                o_wr_req_valid,
     input  logic                                i_wr_req_ready,
@@ -51,6 +51,17 @@ module mhj_ht_chain_match
   localparam int MATCH_LANE = mhj_pkg::NODE_MATCH_OFF - MATCH_BEAT_OFF;
   localparam int DEPTH = 2;
   localparam int OUTSTANDING_W = 8;
+
+  // Write IDs of the client, shared among the slots as the port shares its
+  // IDs among the clients
+  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_MATCH);
+  localparam int SLOT_FLOOR = 1;
+  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
+  localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
+
+  if (SHARED < 0) begin : g_bad_share
+    $error("mhj_ht_chain_match: client cap below the slot floors");
+  end
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
@@ -163,61 +174,120 @@ module mhj_ht_chain_match
   assign o_bits_read_data = read_valid_r ? ram_rdata[ROWS*int'(read_node_r)+:ROWS] : '0;
 
   // ===========================================================================
+  // Match byte queues
+  // ===========================================================================
+
+  logic        [SLOTS-1:0] byte_valid;
+  logic        [SLOTS-1:0] byte_pop;
+  logic        [SLOTS-1:0] byte_live;
+  byte_write_t             byte_head    [SLOTS];
+  logic        [SLOTS-1:0] id_ok;
+  logic        [SLOTS-1:0] offer_req;
+  logic        [SLOTS-1:0] offer_grant;
+  slot_idx_t               offer_idx;
+  logic                    offer_any;
+  logic                    offer_take;
+  logic                    offer_r;
+  slot_idx_t               offer_slot_r;
+  logic                    req_done_r;
+  logic                    req_fire;
+  logic                    data_fire;
+  byte_write_t             send_head;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_byte_queue
+    /* verilator lint_off UNUSEDSIGNAL */  // the ready flag tells the room
+    logic [1:0] byte_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    mhj_fifo #(
+        .WIDTH($bits(byte_write_t)),
+        .DEPTH(DEPTH)
+    ) u_byte_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .i_valid(i_byte_valid && i_byte.tag.slot == mhj_pkg::slot_t'(slot)),
+        .o_ready(o_byte_room[slot]),
+        .i_data (i_byte),
+        .o_valid(byte_valid[slot]),
+        .i_ready(byte_pop[slot]),
+        .o_data (byte_head[slot]),
+        .o_count(byte_count)
+    );
+
+    assign byte_live[slot] = slot_set#(SLOTS)::tag_live(
+        i_slot_state, i_slot_clear, byte_head[slot].tag
+    );
+  end
+
+  // ===========================================================================
   // Match byte writes
   // ===========================================================================
 
-  logic              byte_valid;
-  logic        [1:0] byte_count;
-  logic              byte_pop;
-  byte_write_t       byte_head;
-  logic              byte_live;
-  logic              req_done_r;
-  logic              req_fire;
-  logic              data_fire;
+  // One write is offered at a time, picked round robin over the slots whose
+  // head may take a write ID. An offered request stays until the port takes
+  // it, even after a kill, and its data beat follows it.
+  assign offer_req  = (offer_r || req_done_r) ? '0 : (byte_valid & byte_live & id_ok);
+  assign offer_take = offer_any && !offer_r && !req_done_r;
 
-  mhj_fifo #(
-      .WIDTH($bits(byte_write_t)),
-      .DEPTH(DEPTH)
-  ) u_byte_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_byte_valid),
-      .o_ready(o_byte_ready),
-      .i_data (i_byte),
-      .o_valid(byte_valid),
-      .i_ready(byte_pop),
-      .o_data (byte_head),
-      .o_count(byte_count)
+  mhj_rr_arb #(
+      .N(SLOTS)
+  ) u_offer (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (offer_req),
+      .i_advance  (offer_take),
+      .o_grant    (offer_grant),
+      .o_grant_idx(offer_idx),
+      .o_valid    (offer_any)
   );
 
-  // The data beat follows its taken request, live or not.
-  assign byte_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, byte_head.tag);
-  assign o_wr_req_valid = byte_valid && byte_live && !req_done_r;
-  assign req_fire = o_wr_req_valid && i_wr_req_ready;
-  assign o_wr_data_valid = byte_valid && req_done_r;
-  assign data_fire = o_wr_data_valid && i_wr_data_ready;
-  assign byte_pop = byte_valid && ((!req_done_r && !byte_live) || data_fire);
+  assign send_head       = byte_head[offer_slot_r];
+  assign o_wr_req_valid  = offer_r;
+  assign req_fire        = o_wr_req_valid && i_wr_req_ready;
+  assign o_wr_data_valid = req_done_r;
+  assign data_fire       = o_wr_data_valid && i_wr_data_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || byte_pop) req_done_r <= 1'b0;
-    else if (req_fire) req_done_r <= 1'b1;
+    if (!i_rst_n) begin
+      offer_r    <= 1'b0;
+      req_done_r <= 1'b0;
+    end else begin
+      if (offer_take) offer_r <= 1'b1;
+      else if (req_fire) offer_r <= 1'b0;
+      if (req_fire) req_done_r <= 1'b1;
+      else if (data_fire) req_done_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_take) offer_slot_r <= offer_idx;
+  end
+
+  // Dead heads leave at once, except the one being sent.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic sending;
+      sending = (offer_r || req_done_r) && offer_slot_r == slot_idx_t'(slot);
+      byte_pop[slot] = byte_valid[slot] &&
+          ((!sending && !byte_live[slot]) || (data_fire && offer_slot_r == slot_idx_t'(slot)));
+    end
   end
 
   always_comb begin
     o_wr_req         = '0;
-    o_wr_req.addr    = byte_head.addr + mhj_pkg::addr_t'(MATCH_BEAT_OFF);
+    o_wr_req.addr    = send_head.addr + mhj_pkg::addr_t'(MATCH_BEAT_OFF);
     o_wr_req.len     = '0;
-    o_wr_req.tag     = byte_head.tag;
-    o_wr_req.ctx     = byte_head.ctx;
+    o_wr_req.tag     = send_head.tag;
+    o_wr_req.ctx     = send_head.ctx;
     o_wr_req.host    = 1'b0;
     o_wr_req.scratch = 1'b1;
-    o_wr_req.user    = mhj_pkg::MEM_USER_W'(byte_head.tag);
+    o_wr_req.user    = mhj_pkg::MEM_USER_W'(send_head.tag);
     o_wr_data        = '0;
     o_wr_strb        = '0;
     for (int row = 0; row < ROWS; row++) begin
-      o_wr_data[8*(MATCH_LANE+row)+:8] = {7'd0, byte_head.mask[row]};
-      o_wr_strb[MATCH_LANE+row]        = byte_head.mask[row];
+      o_wr_data[8*(MATCH_LANE+row)+:8] = {7'd0, send_head.mask[row]};
+      o_wr_strb[MATCH_LANE+row]        = send_head.mask[row];
     end
   end
 
@@ -244,12 +314,12 @@ module mhj_ht_chain_match
         logic add;
         logic sub;
         logic alive;
-        add = req_fire && byte_head.tag.slot == mhj_pkg::slot_t'(slot);
+        add = req_fire && offer_slot_r == slot_idx_t'(slot);
         sub   = i_wr_resp_valid && resp_tag.slot == mhj_pkg::slot_t'(slot) &&
             resp_tag.epoch == outstanding_epoch_r[slot] && outstanding_r[slot] != '0;
         alive = mhj_pkg::beat_live(i_slot_state[slot], outstanding_epoch_r[slot]) &&
             !i_slot_clear[slot];
-        if (add) outstanding_epoch_r[slot] <= byte_head.tag.epoch;
+        if (add) outstanding_epoch_r[slot] <= send_head.tag.epoch;
         if (add && (!alive || outstanding_r[slot] == '0)) outstanding_r[slot] <= outstanding_t'(1);
         else if (!alive) outstanding_r[slot] <= '0;
         else if (add && !sub) outstanding_r[slot] <= outstanding_r[slot] + 1'b1;
@@ -258,12 +328,28 @@ module mhj_ht_chain_match
     end
   end
 
+  // write share of each slot
+  outstanding_t above_sum;
+
+  always_comb begin
+    above_sum = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (outstanding_r[slot] > outstanding_t'(SLOT_FLOOR)) begin
+        above_sum = above_sum + outstanding_r[slot] - outstanding_t'(SLOT_FLOOR);
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      id_ok[slot] = outstanding_r[slot] < outstanding_t'(SLOT_FLOOR) ||
+          (outstanding_r[slot] < outstanding_t'(SLOT_CAP) && above_sum < outstanding_t'(SHARED));
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_busy[slot] = (outstanding_r[slot] != '0) ||
           (set_valid && set_head.tag.slot == mhj_pkg::slot_t'(slot)) ||
           (rmw_write_r && rmw_slot_r == slot_idx_t'(slot)) ||
-          (byte_valid && byte_head.tag.slot == mhj_pkg::slot_t'(slot));
+          byte_valid[slot] || ((offer_r || req_done_r) && offer_slot_r == slot_idx_t'(slot));
     end
   end
 
@@ -271,7 +357,7 @@ module mhj_ht_chain_match
   /* verilator lint_off UNUSEDSIGNAL */  // error, spare user and count bits
   logic unused_inputs;
   assign unused_inputs = i_wr_resp_err ^ (|i_wr_resp_user) ^ (|i_bits_read.mask) ^
-      (|set_count) ^ (|byte_count) ^ (|i_bits_read.tag.epoch);
+      (|set_count) ^ (|i_bits_read.tag.epoch) ^ (|offer_grant);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -286,7 +372,15 @@ module mhj_ht_chain_match
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready && byte_live |=> o_wr_req_valid && $stable(o_wr_req));
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(o_wr_req));
+
+  a_send_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_r || req_done_r |-> byte_valid[offer_slot_r]);
+
+  a_offer_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_take |-> id_ok[offer_idx] && byte_live[offer_idx]);
 
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -301,6 +395,40 @@ module mhj_ht_chain_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       outstanding_r[0] != '1);
   // verilog_format: on
+
+  int out_sum;
+
+  always_comb begin
+    out_sum = 0;
+    for (int slot = 0; slot < SLOTS; slot++) out_sum += int'(outstanding_r[slot]);
+  end
+
+  a_client_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_sum <= CLIENT_CAP);
+
+  // Offers to other slots while a slot's head may take a write. Round robin
+  // passes it over at most SLOTS - 1 times.
+  int passed_over_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n || !(byte_valid[slot] && byte_live[slot] && id_ok[slot]) ||
+          (offer_take && offer_idx == slot_idx_t'(slot))) begin
+        passed_over_r[slot] <= 0;
+      end else if (offer_take) begin
+        passed_over_r[slot] <= passed_over_r[slot] + 1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    a_slot_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        outstanding_r[slot] <= outstanding_t'(SLOT_CAP));
+
+    a_offer_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);
+  end
 `endif
 
 endmodule

@@ -45,6 +45,7 @@ module mhj_ht_chain_node
     output logic                                  o_upd_continue,
     output mhj_pkg::node_ptr_t                    o_upd_ptr,
     output logic                                  o_upd_matched,
+    output logic                                  o_upd_park,
     output logic                                  o_scan_node_done,
     output mhj_pkg::job_tag_t                     o_scan_node_tag,
     // results
@@ -56,7 +57,7 @@ module mhj_ht_chain_node
     input  logic                                  i_bits_ready,
     output bits_set_t                             o_bits,
     output logic                                  o_byte_valid,
-    input  logic                                  i_byte_ready,
+    input  logic                 [     SLOTS-1:0] i_byte_room,
     output byte_write_t                           o_byte,
     output logic                                  o_bits_read_valid,
     output bits_set_t                             o_bits_read,
@@ -352,6 +353,7 @@ module mhj_ht_chain_node
   logic                             need_emit;
   logic                             need_bits;
   logic                             need_byte;
+  logic                             park;
   node_emit_t                       step_emit;
   row_mask_t                        byte_mask;
   mhj_pkg::ctx_t                    dec_ctx;
@@ -405,10 +407,24 @@ module mhj_ht_chain_node
       endcase
     end
     need_emit = (step_emit.mask != '0) || step_emit.none;
+
+    // A node whose match bytes find its slot's queue full is not stepped.
+    // Its walk goes back to wait on the same node, which is read again once
+    // the queue has room, so a slot whose match writes wait for their
+    // responses never stops the node pipeline.
+    park = need_byte && !i_byte_room[dec_tag_r.slot[SLOT_IDX_W-1:0]];
+    if (park) begin
+      step_emit.mask = '0;
+      step_emit.none = 1'b0;
+      step_continue  = 1'b1;
+      step_matched   = dec_matched_r;
+      need_emit      = 1'b0;
+      need_byte      = 1'b0;
+    end
   end
 
   assign dec_ready = !dec_bits_wait_r && (!need_emit || i_emit_ready) &&
-      (!need_bits || i_bits_ready) && (!need_byte || i_byte_ready);
+      (!need_bits || i_bits_ready);
   assign dec_fire = dec_valid_r && dec_ready;
   assign dec_free = !dec_valid_r || dec_fire;
   assign dec_ctx = i_slot_job[dec_tag_r.slot[SLOT_IDX_W-1:0]].ctx;
@@ -455,8 +471,9 @@ module mhj_ht_chain_node
   assign o_upd_valid = dec_fire;
   assign o_upd_entry = dec_entry_r;
   assign o_upd_continue = step_continue;
-  assign o_upd_ptr = dec_next_r.ptr;
+  assign o_upd_ptr = park ? i_entry_ptr[dec_entry_r] : dec_next_r.ptr;
   assign o_upd_matched = step_matched;
+  assign o_upd_park = park;
   assign o_scan_node_done = dec_fire && dec_scan_r;
   assign o_scan_node_tag = dec_tag_r;
 
@@ -492,6 +509,11 @@ module mhj_ht_chain_node
 
   a_one_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_bits_valid && o_byte_valid));
+
+  a_park_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid && o_upd_park |-> o_upd_continue && !o_emit_valid && !o_bits_valid &&
+      !o_byte_valid && !o_scan_node_done);
   // verilog_format: on
 `endif
 

@@ -30,6 +30,7 @@ module mhj_ht_log
     output mhj_pkg::node_ptr_t                         o_spill_node    [BANKS],
     output logic                 [          SLOTS-1:0] o_spill_ok,
     output logic                 [          SLOTS-1:0] o_spill_ok_new,
+    output logic                 [          SLOTS-1:0] o_log_open,
     // page draws, once the slot holds its reservation
     input  logic                 [          SLOTS-1:0] i_resv_held,
     output logic                                       o_draw_valid,
@@ -62,22 +63,34 @@ module mhj_ht_log
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int BUF_ROWS = LOG_BUF_ROWS;
-  localparam int BUF_DEPTH = BUF_ROWS * LANES;
-  localparam int SEQ_W = $clog2(BUF_DEPTH) + 1;
   localparam int ROW_IDX_W = $clog2(BUF_ROWS);
-  localparam int RUN_MAX = mhj_pkg::MAX_WR_BYTES / mhj_pkg::NODE_BYTES;
+  localparam int SLOT_ROWS = BUF_ROWS / SLOTS;
+  localparam int SLOT_ROW_W = $clog2(SLOT_ROWS);
+  localparam int SLOT_DEPTH = SLOT_ROWS * LANES;
+  localparam int PLACE_W = $clog2(SLOT_DEPTH) + 1;
   localparam int NODE_LOW_W = $clog2(mhj_pkg::NODES_PER_PAGE);
-  localparam int SEG_LOW_W = $clog2(RUN_MAX);
   localparam int NODE_COUNT_W = $bits(node_count_t);
   localparam int COUNT_W = $clog2(BANKS + 1);
 
   // Spills that can reach the decision stage before a closed gate stops them:
   // the lag of the registered gate, the window block and three pipeline stages.
-  localparam int MARGIN = 6 * LANES;
+  // A slot's region in one bank takes at most one of them a cycle.
+  localparam int GATE_CYCLES = 6;
+  localparam int MARGIN = GATE_CYCLES * LANES;
+
+  // Inserts of one slot that can still spill once the slot closes to its
+  // upstream: a full window, two beats chosen before the close, and the lag
+  // of the registered flag and three pipeline stages.
+  localparam int OPEN_MARGIN = WINDOW_ENTRIES + 6 * LANES;
+
+  if (SLOT_ROWS * SLOTS != BUF_ROWS || SLOT_ROWS <= GATE_CYCLES + OPEN_MARGIN) begin : g_bad_rows
+    $error("mhj_ht_log: log buffer rows do not split among the slots");
+  end
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [LANE_W-1:0] lane_idx_t;
-  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [PLACE_W-1:0] place_t;
+  typedef logic [SLOT_ROW_W:0] region_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NODE_COUNT_W-NODE_LOW_W-1:0] node_high_t;
 
@@ -138,27 +151,31 @@ module mhj_ht_log
   // Node pointers of this cycle's spills
   // ===========================================================================
 
-  // Nodes of one slot are numbered in bank order within a cycle, and buffer
-  // places in bank order over every slot, so the k-th spill of a cycle lands
-  // in buffer bank (claim + k) mod LANES and no two share a bank. Every count
-  // is a masked population count, not a running sum over the banks, because
-  // the pointer goes back to the bank's slot write in the same cycle.
+  // Nodes of one slot are numbered in bank order within a cycle. The k-th
+  // spill of a cycle over every slot lands in buffer bank (claim + k) mod
+  // LANES, so no two share a bank, at the next row of its slot's region there.
+  // Every count is a masked population count, not a running sum over the
+  // banks, because the pointer goes back to the bank's slot write in the same
+  // cycle.
   typedef logic [NODE_LOW_W:0] low_sum_t;
 
-  logic      [BANKS-1:0] same_slot    [BANKS];
-  logic      [BANKS-1:0] lower_banks  [BANKS];
-  logic      [BANKS-1:0] slot_banks   [SLOTS];
-  count_t                spill_ahead  [BANKS];
-  count_t                spill_before [BANKS];
-  low_sum_t              spill_low    [BANKS];
-  seq_t                  spill_seq    [BANKS];
-  count_t                slot_spills  [SLOTS];
-  count_t                all_spills;
-  seq_t                  claim_r;
-  seq_t                  tail_r;
-  seq_t                  head_r;
-  slot_idx_t             last_slot_r;
-  logic                  last_valid_r;
+  logic      [    BANKS-1:0] same_slot    [BANKS];
+  logic      [    BANKS-1:0] lower_banks  [BANKS];
+  logic      [    BANKS-1:0] slot_banks   [SLOTS];
+  count_t                    spill_ahead  [BANKS];
+  count_t                    spill_before [BANKS];
+  low_sum_t                  spill_low    [BANKS];
+  lane_idx_t                 spill_lane   [BANKS];
+  logic      [ROW_IDX_W-1:0] spill_row    [BANKS];
+  place_t                    spill_place  [BANKS];
+  count_t                    slot_spills  [SLOTS];
+  count_t                    all_spills;
+  lane_idx_t                 lane_claim_r;
+  place_t                    claim_r      [SLOTS];
+  place_t                    tail_r       [SLOTS];
+  place_t                    head_r       [SLOTS];
+  region_t                   write_row_r  [SLOTS] [LANES];
+  region_t                   read_row_r   [SLOTS] [LANES];
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -181,7 +198,9 @@ module mhj_ht_log
       spill_ahead[bank] = count_t'($countones(i_spill_valid & lower_banks[bank] & same_slot[bank]));
       spill_before[bank] = count_t'($countones(i_spill_valid & lower_banks[bank]));
       spill_low[bank] = low_sum_t'(nodes_r[slot][NODE_LOW_W-1:0]) + low_sum_t'(spill_ahead[bank]);
-      spill_seq[bank] = claim_r + seq_t'(spill_before[bank]);
+      spill_lane[bank] = (LANES > 1) ? lane_claim_r + lane_idx_t'(spill_before[bank]) : '0;
+      spill_row[bank] = {slot, write_row_r[slot][spill_lane[bank]][SLOT_ROW_W-1:0]};
+      spill_place[bank] = claim_r[slot] + place_t'(spill_ahead[bank]);
       o_spill_node[bank] = {
         page_r[slot][spill_low[bank][NODE_LOW_W]], spill_low[bank][NODE_LOW_W-1:0]
       };
@@ -200,35 +219,36 @@ module mhj_ht_log
   // The node index is added here, a cycle after the pointer, from the slot's
   // count as it stood at the spill.
   logic        [    LANES-1:0] stage_valid_r;
-  logic        [ROW_IDX_W-1:0] stage_row_r        [LANES];
-  slot_idx_t                   stage_slot_r       [LANES];
-  log_entry_t                  stage_entry_r      [LANES];
-  node_count_t                 stage_base_r       [LANES];
-  count_t                      stage_ahead_r      [LANES];
-  lane_idx_t                   stage_first_r;
-  slot_idx_t                   stage_prev_slot_r;
-  logic                        stage_prev_valid_r;
+  logic        [ROW_IDX_W-1:0] stage_row_r     [LANES];
+  slot_idx_t                   stage_slot_r    [LANES];
+  place_t                      stage_place_r   [LANES];
+  log_entry_t                  stage_entry_r   [LANES];
+  node_count_t                 stage_base_r    [LANES];
+  count_t                      stage_ahead_r   [LANES];
 
   logic        [    LANES-1:0] stage_valid_nxt;
-  logic        [ROW_IDX_W-1:0] stage_row_nxt      [LANES];
-  slot_idx_t                   stage_slot_nxt     [LANES];
-  log_entry_t                  stage_entry_nxt    [LANES];
-  node_count_t                 stage_base_nxt     [LANES];
-  count_t                      stage_ahead_nxt    [LANES];
+  logic        [ROW_IDX_W-1:0] stage_row_nxt   [LANES];
+  slot_idx_t                   stage_slot_nxt  [LANES];
+  place_t                      stage_place_nxt [LANES];
+  log_entry_t                  stage_entry_nxt [LANES];
+  node_count_t                 stage_base_nxt  [LANES];
+  count_t                      stage_ahead_nxt [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       stage_valid_nxt[lane] = 1'b0;
       stage_row_nxt[lane]   = '0;
       stage_slot_nxt[lane]  = '0;
+      stage_place_nxt[lane] = '0;
       stage_entry_nxt[lane] = '0;
       stage_base_nxt[lane]  = '0;
       stage_ahead_nxt[lane] = '0;
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (i_spill_valid[bank] && (LANES == 1 || lane_idx_t'(spill_seq[bank]) == lane_idx_t'(lane))) begin
+        if (i_spill_valid[bank] && spill_lane[bank] == lane_idx_t'(lane)) begin
           stage_valid_nxt[lane] = 1'b1;
-          stage_row_nxt[lane] = ROW_IDX_W'(spill_seq[bank] >> $clog2(LANES));
+          stage_row_nxt[lane] = spill_row[bank];
           stage_slot_nxt[lane] = slot_idx_t'(i_spill[bank].tag.slot);
+          stage_place_nxt[lane] = spill_place[bank];
           stage_entry_nxt[lane] = '{
               ptr: o_spill_node[bank],
               index: '0,
@@ -250,37 +270,21 @@ module mhj_ht_log
   end
 
   always_ff @(posedge i_clk) begin
-    stage_first_r      <= lane_idx_t'(claim_r);
-    stage_prev_slot_r  <= last_slot_r;
-    stage_prev_valid_r <= last_valid_r;
     for (int lane = 0; lane < LANES; lane++) begin
       stage_row_r[lane]   <= stage_row_nxt[lane];
       stage_slot_r[lane]  <= stage_slot_nxt[lane];
+      stage_place_r[lane] <= stage_place_nxt[lane];
       stage_entry_r[lane] <= stage_entry_nxt[lane];
       stage_base_r[lane]  <= stage_base_nxt[lane];
       stage_ahead_r[lane] <= stage_ahead_nxt[lane];
     end
   end
 
-  // A node continues the run of the node before it in buffer order when both
-  // are of one slot and it does not start a new eight-node segment.
-  node_count_t             stage_index[LANES];
-  logic        [LANES-1:0] stage_cont;
+  node_count_t stage_index[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      slot_idx_t prev_slot;
-      logic      prev_valid;
       stage_index[lane] = stage_base_r[lane] + node_count_t'(stage_ahead_r[lane]);
-      if (LANES == 1 || stage_first_r == lane_idx_t'(lane)) begin
-        prev_slot  = stage_prev_slot_r;
-        prev_valid = stage_prev_valid_r;
-      end else begin
-        prev_slot  = stage_slot_r[(lane+LANES-1)%LANES];
-        prev_valid = 1'b1;
-      end
-      stage_cont[lane] = prev_valid && prev_slot == stage_slot_r[lane] &&
-          stage_index[lane][SEG_LOW_W-1:0] != '0;
     end
   end
 
@@ -288,11 +292,13 @@ module mhj_ht_log
   // Node buffer and bursts
   // ===========================================================================
 
-  log_entry_t             stage_node  [LANES];
-  logic                   step;
-  slot_idx_t              step_slot;
-  logic       [SLOTS-1:0] drain_holds;
-  logic       [SLOTS-1:0] writes_out;
+  log_entry_t                  stage_node  [LANES];
+  logic                        step;
+  slot_idx_t                   step_slot;
+  lane_idx_t                   step_lane;
+  logic       [SLOT_ROW_W-1:0] read_row    [SLOTS] [LANES];
+  logic       [     SLOTS-1:0] drain_holds;
+  logic       [     SLOTS-1:0] writes_out;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -316,12 +322,14 @@ module mhj_ht_log
       .i_node_valid   (stage_valid_r),
       .i_node_row     (stage_row_r),
       .i_node_slot    (stage_slot_r),
+      .i_node_place   (stage_place_r),
       .i_node         (stage_node),
-      .i_node_cont    (stage_cont),
       .i_head         (head_r),
       .i_tail         (tail_r),
+      .i_read_row     (read_row),
       .o_step         (step),
       .o_step_slot    (step_slot),
+      .o_step_lane    (step_lane),
       .o_wr_req_valid (o_wr_req_valid),
       .i_wr_req_ready (i_wr_req_ready),
       .o_wr_req       (o_wr_req),
@@ -340,27 +348,48 @@ module mhj_ht_log
   // Buffer pointers and per-slot counts
   // ===========================================================================
 
-  seq_t head_nxt;
-  seq_t claim_nxt;
+  region_t write_row_nxt[SLOTS][LANES];
+  region_t read_row_nxt [SLOTS][LANES];
 
-  assign head_nxt  = head_r + seq_t'(step);
-  assign claim_nxt = claim_r + seq_t'(all_spills);
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic written;
+        written = 1'b0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (i_spill_valid[bank] && slot_banks[slot][bank] && spill_lane[bank] == lane_idx_t'(lane)) begin
+            written = 1'b1;
+          end
+        end
+        write_row_nxt[slot][lane] = write_row_r[slot][lane] + region_t'(written);
+        read_row_nxt[slot][lane] = read_row_r[slot][lane] +
+            region_t'(step && step_slot == slot_idx_t'(slot) && step_lane == lane_idx_t'(lane));
+        read_row[slot][lane] = read_row_r[slot][lane][SLOT_ROW_W-1:0];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r       <= '0;
-      claim_r      <= '0;
-      tail_r       <= '0;
-      last_valid_r <= 1'b0;
-      last_slot_r  <= '0;
+      lane_claim_r <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_r[slot]  <= '0;
+        claim_r[slot] <= '0;
+        tail_r[slot]  <= '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          write_row_r[slot][lane] <= '0;
+          read_row_r[slot][lane]  <= '0;
+        end
+      end
     end else begin
-      head_r  <= head_nxt;
-      claim_r <= claim_nxt;
-      tail_r  <= claim_r;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (i_spill_valid[bank]) begin
-          last_valid_r <= 1'b1;
-          last_slot_r  <= slot_idx_t'(i_spill[bank].tag.slot);
+      lane_claim_r <= lane_claim_r + lane_idx_t'(all_spills);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_r[slot]  <= head_r[slot] + place_t'(step && step_slot == slot_idx_t'(slot));
+        claim_r[slot] <= claim_r[slot] + place_t'(slot_spills[slot]);
+        tail_r[slot]  <= claim_r[slot];
+        for (int lane = 0; lane < LANES; lane++) begin
+          write_row_r[slot][lane] <= write_row_nxt[slot][lane];
+          read_row_r[slot][lane]  <= read_row_nxt[slot][lane];
         end
       end
     end
@@ -451,10 +480,24 @@ module mhj_ht_log
   logic        [SLOTS-1:0] slot_beat;
   logic        [SLOTS-1:0] page_shift;
   logic        [SLOTS-1:0] page_fill;
-  seq_t                    free_nxt;
+  logic        [SLOTS-1:0] rows_ok;
+  logic        [SLOTS-1:0] rows_open;
+
+  // room in every bank of the slot's region
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      rows_ok[slot]   = 1'b1;
+      rows_open[slot] = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        region_t used;
+        used = write_row_nxt[slot][lane] - read_row_nxt[slot][lane];
+        if (used > region_t'(SLOT_ROWS - GATE_CYCLES)) rows_ok[slot] = 1'b0;
+        if (used > region_t'(SLOT_ROWS - GATE_CYCLES - OPEN_MARGIN)) rows_open[slot] = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
-    free_nxt = seq_t'(BUF_DEPTH) - (claim_nxt - head_nxt);
     for (int slot = 0; slot < SLOTS; slot++) begin
       node_count_t in_hand;
       low_sum_t    low_nxt;
@@ -481,10 +524,10 @@ module mhj_ht_log
 
       // An insert is granted only while every spill in flight has a node
       // place, either in pages at hand or because no page will be needed.
-      spill_ok_nxt[slot] = free_nxt >= seq_t'(MARGIN) &&
+      spill_ok_nxt[slot] = rows_ok[slot] &&
           (in_hand >= node_count_t'(MARGIN) ||
            (pages_nxt[slot] << NODE_LOW_W) >= spills_possible(rows_nxt[slot]));
-      spill_ok_new_nxt[slot] = free_nxt >= seq_t'(MARGIN) &&
+      spill_ok_new_nxt[slot] = rows_ok[slot] &&
           (in_hand >= node_count_t'(MARGIN) ||
            (pages_nxt[slot] << NODE_LOW_W) >= spills_possible(rows_nxt[slot] + node_count_t'(LANES))
           );
@@ -493,6 +536,7 @@ module mhj_ht_log
 
   logic [SLOTS-1:0] spill_ok_r;
   logic [SLOTS-1:0] spill_ok_new_r;
+  logic [SLOTS-1:0] log_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,6 +545,7 @@ module mhj_ht_log
       build_last_r   <= '0;
       spill_ok_r     <= '0;
       spill_ok_new_r <= '0;
+      log_open_r     <= '1;
       for (int slot = 0; slot < SLOTS; slot++) begin
         rows_r[slot]       <= '0;
         done_r[slot]       <= '0;
@@ -548,6 +593,7 @@ module mhj_ht_log
       end
       spill_ok_r     <= spill_ok_nxt;
       spill_ok_new_r <= spill_ok_new_nxt;
+      log_open_r     <= rows_open;
     end
   end
 
@@ -570,6 +616,7 @@ module mhj_ht_log
 
   assign o_spill_ok     = spill_ok_r;
   assign o_spill_ok_new = spill_ok_new_r;
+  assign o_log_open     = log_open_r;
 
   // ===========================================================================
   // Log state outputs
@@ -594,16 +641,8 @@ module mhj_ht_log
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  seq_t stage_count;
-
-  assign stage_count = seq_t'($countones(stage_valid_r));
-
-  a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r - head_r) <= seq_t'(BUF_DEPTH));
-
-  a_tail_behind_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (claim_r - tail_r) == stage_count && (tail_r - head_r) <= seq_t'(BUF_DEPTH));
+  a_stage_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(all_spills) <= LANES);
 
   a_draw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -620,6 +659,31 @@ module mhj_ht_log
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    place_t stage_count;
+
+    always_comb begin
+      stage_count = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        stage_count += place_t'(stage_valid_r[lane] && stage_slot_r[lane] == slot_idx_t'(slot));
+      end
+    end
+
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        claim_r[slot] - head_r[slot] <= place_t'(SLOT_DEPTH));
+
+    a_tail_behind_claim :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        claim_r[slot] - tail_r[slot] == stage_count && tail_r[slot] - head_r[slot] <= place_t'(
+        SLOT_DEPTH
+    ));
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_region
+      a_region_room :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          write_row_r[slot][lane] - read_row_r[slot][lane] <= region_t'(SLOT_ROWS));
+    end
+
     a_restart_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_restart[slot] |-> o_quiet[slot] && i_hold[slot]);

@@ -10,8 +10,10 @@ module mhj_ht_log_burst
     localparam int              SLOTS      = mhj_pkg::num_slots(BUILD),
     localparam int              AXI_DW     = mhj_pkg::axi_data_w(BUILD),
     localparam int              SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int              LANE_W     = (LANES > 1) ? $clog2(LANES) : 1,
     localparam int              ROW_IDX_W  = $clog2(LOG_BUF_ROWS),
-    localparam int              SEQ_W      = $clog2(LOG_BUF_ROWS * LANES) + 1
+    localparam int              SLOT_ROW_W = $clog2(LOG_BUF_ROWS / SLOTS),
+    localparam int              PLACE_W    = SLOT_ROW_W + $clog2(LANES) + 1
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -27,13 +29,15 @@ module mhj_ht_log_burst
     input  logic               [     LANES-1:0] i_node_valid,
     input  logic               [ ROW_IDX_W-1:0] i_node_row     [LANES],
     input  logic               [SLOT_IDX_W-1:0] i_node_slot    [LANES],
+    input  logic               [   PLACE_W-1:0] i_node_place   [LANES],
     input  log_entry_t                          i_node         [LANES],
-    input  logic               [     LANES-1:0] i_node_cont,
-    // buffer pointers
-    input  logic               [     SEQ_W-1:0] i_head,
-    input  logic               [     SEQ_W-1:0] i_tail,
+    // queue pointers and region read rows of each slot
+    input  logic               [   PLACE_W-1:0] i_head         [SLOTS],
+    input  logic               [   PLACE_W-1:0] i_tail         [SLOTS],
+    input  logic               [SLOT_ROW_W-1:0] i_read_row     [SLOTS][LANES],
     output logic                                o_step,
     output logic               [SLOT_IDX_W-1:0] o_step_slot,
+    output logic               [    LANE_W-1:0] o_step_lane,
     // write client
     output logic                                o_wr_req_valid,
     input  logic                                i_wr_req_ready,
@@ -50,25 +54,38 @@ module mhj_ht_log_burst
     output logic               [     SLOTS-1:0] o_writes_out
 );
 
-  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int BUF_ROWS = LOG_BUF_ROWS;
-  localparam int BUF_DEPTH = BUF_ROWS * LANES;
+  localparam int SLOT_DEPTH = (BUF_ROWS / SLOTS) * LANES;
   localparam int NODE_BEATS = mhj_pkg::NODE_W / AXI_DW;
   localparam int BEAT_W = $clog2(NODE_BEATS);
   localparam int RUN_MAX = mhj_pkg::MAX_WR_BYTES / mhj_pkg::NODE_BYTES;
   localparam int RUN_W = $clog2(RUN_MAX + 1);
+  localparam int SEG_LOW_W = $clog2(RUN_MAX);
   localparam int OUT_W = 6;
+
+  // Write IDs of the client, shared among the slots as the port shares its
+  // IDs among the clients
+  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_CHAIN);
+  localparam int SLOT_FLOOR = 1;
+  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
+  localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
+
+  if (SHARED < 0 || SLOT_CAP >= (1 << OUT_W) || SLOT_DEPTH * SLOTS != BUF_ROWS * LANES)
+  begin : g_bad_share
+    $error("mhj_ht_log_burst: write share or queue size out of range");
+  end
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [LANE_W-1:0] lane_idx_t;
   typedef logic [RUN_W-1:0] run_t;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [mhj_pkg::MEM_LEN_W-1:0] len_t;
-  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [PLACE_W-1:0] place_t;
+  typedef logic [SEG_LOW_W-1:0] seg_low_t;
   typedef logic [OUT_W-1:0] out_count_t;
 
   logic       [    SLOTS-1:0] restart_r;
-  out_count_t                 outstanding_r[    SLOTS];
+  out_count_t                 outstanding_r[SLOTS];
 
   // ===========================================================================
   // Node buffer, LANES banks by buffer place
@@ -76,17 +93,12 @@ module mhj_ht_log_burst
 
   logic       [    LANES-1:0] buf_we;
   logic       [    LANES-1:0] buf_re;
-  log_entry_t                 buf_wdata    [    LANES];
-  log_entry_t                 buf_rdata    [    LANES];
+  log_entry_t                 buf_wdata    [LANES];
+  log_entry_t                 buf_rdata    [LANES];
   logic       [ROW_IDX_W-1:0] read_row;
-  logic       [   LANE_W-1:0] read_bank;
+  lane_idx_t                  read_bank;
+  slot_idx_t                  read_slot;
   logic                       read_en;
-
-  slot_idx_t                  meta_slot_r  [BUF_DEPTH];
-  logic       [BUF_DEPTH-1:0] meta_cont_r;
-
-  assign read_bank = (LANES > 1) ? lane_idx_t'(i_head) : '0;
-  assign read_row  = ROW_IDX_W'(i_head >> $clog2(LANES));
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -110,20 +122,84 @@ module mhj_ht_log_burst
     );
   end
 
-  logic [SEQ_W-2:0] node_place[LANES];
+  // ===========================================================================
+  // Bank of each queued node, in log order a slot
+  // ===========================================================================
+
+  lane_idx_t head_lane[SLOTS];
+
+  if (LANES > 1) begin : g_order
+    lane_idx_t order_r[SLOTS][SLOT_DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_node_valid[lane]) begin
+          order_r[i_node_slot[lane]][i_node_place[lane][PLACE_W-2:0]] <= lane_idx_t'(lane);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_lane[slot] = order_r[slot][i_head[slot][PLACE_W-2:0]];
+      end
+    end
+  end else begin : g_one_bank
+    always_comb begin
+      for (int slot = 0; slot < SLOTS; slot++) head_lane[slot] = '0;
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */  // one bank keeps no order
+    logic unused_order;
+    assign unused_order = (^i_node_place[0]) ^ (^i_node_slot[0]);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ===========================================================================
+  // Write share of each slot
+  // ===========================================================================
+
+  logic       [SLOTS-1:0] id_ok;
+  out_count_t             above_sum;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      node_place[lane] = (SEQ_W - 1)'(unsigned'(int'(i_node_row[lane]) * LANES + lane));
+    above_sum = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (outstanding_r[slot] > out_count_t'(SLOT_FLOOR)) begin
+        above_sum = above_sum + outstanding_r[slot] - out_count_t'(SLOT_FLOOR);
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      id_ok[slot] = outstanding_r[slot] < out_count_t'(SLOT_FLOOR) ||
+          (outstanding_r[slot] < out_count_t'(SLOT_CAP) && above_sum < out_count_t'(SHARED));
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_node_valid[lane]) begin
-        meta_slot_r[node_place[lane]] <= i_node_slot[lane];
-        meta_cont_r[node_place[lane]] <= i_node_cont[lane];
-      end
+  // ===========================================================================
+  // Runs at the head of each slot's queue
+  // ===========================================================================
+
+  // A run from a slot's head ends at its eight-node segment of the log. It
+  // is closed when it reaches the segment end, when the slot's build has
+  // ended, or when the slot's queue is half full.
+  place_t               used       [SLOTS];
+  run_t                 run_avail  [SLOTS];
+  seg_low_t             head_low_r [SLOTS];
+  logic     [SLOTS-1:0] run_closed;
+  logic     [SLOTS-1:0] ready_live;
+  logic     [SLOTS-1:0] ready_dead;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      run_t seg_left;
+      used[slot] = i_tail[slot] - i_head[slot];
+      seg_left = run_t'(RUN_MAX) - run_t'(head_low_r[slot]);
+      run_avail[slot] = (used[slot] < place_t'(seg_left)) ? run_t'(used[slot]) : seg_left;
+      run_closed[slot] = used[slot] != '0 && (run_avail[slot] == seg_left || i_flush[slot] ||
+                                              used[slot] >= place_t'(SLOT_DEPTH / 2));
+      ready_live[slot] = i_live[slot] && run_closed[slot] && id_ok[slot] &&
+          (!restart_r[slot] || outstanding_r[slot] == '0);
+      ready_dead[slot] = !i_live[slot] && used[slot] != '0;
     end
   end
 
@@ -142,55 +218,48 @@ module mhj_ht_log_burst
 
   drain_e                      drain_r;
   slot_idx_t                   drain_slot_r;
-  logic           [LANE_W-1:0] drain_bank_r;
+  lane_idx_t                   drain_bank_r;
   logic                        in_burst_r;
   log_entry_t                  node_r;
   mhj_pkg::addr_t              req_addr_r;
   logic           [ RUN_W-1:0] run_left_r;
   logic           [ RUN_W-1:0] run_len_r;
   logic           [BEAT_W-1:0] beat_r;
-  seq_t                        used;
-  slot_idx_t                   head_slot;
-  logic           [ RUN_W-1:0] run_len;
-  logic                        run_closed;
-  logic                        issue_ok;
   logic                        node_done;
+  logic           [ SLOTS-1:0] pick_req;
+  logic           [ SLOTS-1:0] pick_grant;
+  slot_idx_t                   pick_idx;
+  logic                        pick_any;
+  logic                        pick_done;
+  logic                        discard;
+  logic                        read_taken;
 
-  assign used      = i_tail - i_head;
-  assign head_slot = meta_slot_r[i_head[SEQ_W-2:0]];
+  // One slot is picked while the drain is idle, round robin over the slots
+  // whose head run may leave now, and over ended slots, whose nodes are
+  // dropped.
+  assign pick_req = (drain_r == DRAIN_IDLE) ? (ready_live | ready_dead) : '0;
 
-  // The run from the head grows while later entries continue it. It closes
-  // at eight nodes, at an entry that does not continue it, when its slot's
-  // build has ended, or when the buffer is half full.
-  always_comb begin
-    logic open;
-    run_len    = run_t'(1);
-    open       = 1'b1;
-    run_closed = 1'b0;
-    for (int step = 1; step < RUN_MAX; step++) begin
-      seq_t place;
-      place = i_head + seq_t'(step);
-      if (open && place != i_tail && meta_cont_r[place[SEQ_W-2:0]]) run_len = run_len + 1'b1;
-      else if (open && place != i_tail) begin
-        open       = 1'b0;
-        run_closed = 1'b1;
-      end else open = 1'b0;
-    end
-    if (run_len == run_t'(RUN_MAX)) run_closed = 1'b1;
-    if (i_flush[drain_slot_r] || used >= seq_t'(BUF_DEPTH / 2)) run_closed = 1'b1;
-    issue_ok = run_closed && (!restart_r[drain_slot_r] || outstanding_r[drain_slot_r] == '0);
-  end
+  mhj_rr_arb #(
+      .N(SLOTS)
+  ) u_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pick_req),
+      .i_advance  (pick_done),
+      .o_grant    (pick_grant),
+      .o_grant_idx(pick_idx),
+      .o_valid    (pick_any)
+  );
 
-  assign read_en = (drain_r == DRAIN_IDLE && used != '0 && i_live[head_slot]) ||
-      drain_r == DRAIN_NEXT;
-  assign node_done = drain_r == DRAIN_DATA && i_wr_data_ready &&
-      (NODE_BEATS == 1 || beat_r == beat_t'(NODE_BEATS - 1));
-
-  logic discard;
-  logic read_taken;
-
-  assign discard    = drain_r == DRAIN_IDLE && used != '0 && !i_live[head_slot];
+  assign discard = pick_any && !i_live[pick_idx];
+  assign read_slot = (drain_r == DRAIN_IDLE) ? pick_idx : drain_slot_r;
+  assign read_bank = head_lane[read_slot];
+  assign read_row = {read_slot, i_read_row[read_slot][read_bank]};
+  assign read_en = (pick_any && i_live[pick_idx]) || drain_r == DRAIN_NEXT;
   assign read_taken = read_en && buf_re[read_bank];
+  assign pick_done = discard || (drain_r == DRAIN_IDLE && read_taken);
+  assign node_done  = drain_r == DRAIN_DATA && i_wr_data_ready &&
+      (NODE_BEATS == 1 || beat_r == beat_t'(NODE_BEATS - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,10 +276,7 @@ module mhj_ht_log_burst
           end
         end
         DRAIN_READ: drain_r <= in_burst_r ? DRAIN_DATA : DRAIN_HOLD;
-        DRAIN_HOLD: begin
-          if (!i_live[drain_slot_r]) drain_r <= DRAIN_IDLE;
-          else if (issue_ok) drain_r <= DRAIN_REQ;
-        end
+        DRAIN_HOLD: drain_r <= i_live[drain_slot_r] ? DRAIN_REQ : DRAIN_IDLE;
         DRAIN_REQ: begin
           if (i_wr_req_ready) begin
             drain_r    <= DRAIN_DATA;
@@ -233,21 +299,12 @@ module mhj_ht_log_burst
   end
 
   always_ff @(posedge i_clk) begin
-    if (drain_r == DRAIN_IDLE && read_taken) begin
-      drain_slot_r <= head_slot;
-      drain_bank_r <= read_bank;
-    end
-    if (drain_r == DRAIN_NEXT && read_taken) drain_bank_r <= read_bank;
+    if (drain_r == DRAIN_IDLE && read_taken) drain_slot_r <= pick_idx;
+    if (read_taken) drain_bank_r <= read_bank;
     if (drain_r == DRAIN_READ) node_r <= buf_rdata[drain_bank_r];
-    if (drain_r == DRAIN_HOLD) run_len_r <= run_len;
+    if (drain_r == DRAIN_HOLD) run_len_r <= run_avail[drain_slot_r];
     if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
   end
-
-  // A run is fixed at the request, so its length is taken from the cycle the
-  // request goes out and held until then.
-  logic [RUN_W-1:0] req_len;
-
-  assign req_len = (drain_r == DRAIN_REQ) ? run_len_r : run_len;
 
   always_comb begin
     mhj_pkg::node_t packed_node;
@@ -264,7 +321,7 @@ module mhj_ht_log_burst
     o_wr_req_valid = drain_r == DRAIN_REQ;
     o_wr_req = '0;
     o_wr_req.addr = req_addr_r;
-    o_wr_req.len = len_t'(int'(req_len) * NODE_BEATS - 1);
+    o_wr_req.len = len_t'(int'(run_len_r) * NODE_BEATS - 1);
     o_wr_req.tag = '{slot: mhj_pkg::slot_t'(drain_slot_r), epoch: i_epoch[drain_slot_r]};
     o_wr_req.ctx = i_slot_job[drain_slot_r].ctx;
     o_wr_req.host = 1'b0;
@@ -277,11 +334,22 @@ module mhj_ht_log_burst
   end
 
   // ===========================================================================
-  // Buffer steps
+  // Queue steps
   // ===========================================================================
 
   assign o_step      = discard || node_done;
-  assign o_step_slot = discard ? head_slot : drain_slot_r;
+  assign o_step_slot = discard ? pick_idx : drain_slot_r;
+  assign o_step_lane = discard ? head_lane[pick_idx] : drain_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n || i_slot_clear[slot] || i_restart[slot]) begin
+        head_low_r[slot] <= '0;
+      end else if (o_step && o_step_slot == slot_idx_t'(slot)) begin
+        head_low_r[slot] <= head_low_r[slot] + 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Writes in flight and restarts
@@ -327,9 +395,9 @@ module mhj_ht_log_burst
 
   // The memory port ends the job on an error response, so only the count
   // matters here.
-  /* verilator lint_off UNUSEDSIGNAL */  // error flag and spare user bits
+  /* verilator lint_off UNUSEDSIGNAL */  // error flag, spare user bits, grant vector
   logic unused_resp;
-  assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[15:SLOT_IDX_W]);
+  assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[15:SLOT_IDX_W]) ^ (|pick_grant);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -337,6 +405,13 @@ module mhj_ht_log_burst
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  int out_sum;
+
+  always_comb begin
+    out_sum = 0;
+    for (int slot = 0; slot < SLOTS; slot++) out_sum += int'(outstanding_r[slot]);
+  end
+
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
@@ -347,12 +422,48 @@ module mhj_ht_log_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_resp_valid |-> outstanding_r[resp_slot] != '0 || i_slot_clear[resp_slot]);
 
-  // a new job's first log write follows every write of the previous one
+  a_client_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_sum <= CLIENT_CAP);
+
+  a_pick_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_any |-> drain_r == DRAIN_IDLE && (ready_live[pick_idx] || ready_dead[pick_idx]));
+
+  a_req_in_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req_valid |-> id_ok[drain_slot_r]);
+
+  a_run_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid |-> run_len_r != '0 && int'(run_len_r) <= RUN_MAX);
+
+  // Picks of other slots while a slot's run may leave. Round robin passes it
+  // over at most SLOTS - 1 times.
+  int passed_over_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n || !(ready_live[slot] || ready_dead[slot]) ||
+          (pick_done && pick_idx == slot_idx_t'(slot))) begin
+        passed_over_r[slot] <= 0;
+      end else if (pick_done) begin
+        passed_over_r[slot] <= passed_over_r[slot] + 1;
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    // a new job's first log write follows every write of the previous one
     a_restart_after_writes :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_take && drain_slot_r == slot_idx_t'(slot) && restart_r[slot] |->
         outstanding_r[slot] == '0);
+
+    a_slot_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        outstanding_r[slot] <= out_count_t'(SLOT_CAP));
+
+    a_pick_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);
   end
 `endif
 

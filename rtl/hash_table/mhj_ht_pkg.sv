@@ -185,8 +185,8 @@ package mhj_ht_pkg;
   // node counts and log indexes of a slot's chain log
   typedef logic [31:0] node_count_t;
 
-  // chain log buffer rows a lane, and a buffered node
-  localparam int LOG_BUF_ROWS = 64;
+  // chain log buffer rows a lane, split among the slots, and a buffered node
+  localparam int LOG_BUF_ROWS = 512;
 
   typedef struct packed {
     mhj_pkg::node_ptr_t                        ptr;

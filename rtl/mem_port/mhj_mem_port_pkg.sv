@@ -33,13 +33,17 @@ package mhj_mem_port_pkg;
   localparam int RD_CREDIT_MERGE_SMALL = 24;
 
   // The chain log leaves as 1 KiB bursts, about one per 30 cycles at four
-  // inserts a cycle, so eight cover 200 cycles with margin.
-  localparam int WR_CREDIT_CHAIN_LARGE = 8;
-  localparam int WR_CREDIT_CHAIN_SMALL = 4;
+  // inserts a cycle, so eight cover 200 cycles with margin. The log keeps one
+  // of its writes for each other slot, so the cap is eight (four) plus those.
+  localparam int WR_CREDIT_CHAIN_LARGE = 11;
+  localparam int WR_CREDIT_CHAIN_SMALL = 5;
 
   // Match bytes are written only for nodes past the on-chip match bits, a
   // rare case, so they get a small share to leave the IDs to output writes.
-  localparam int WR_CREDIT_MATCH = 4;
+  // The client keeps one of its writes for each other slot, so the cap is
+  // four plus those.
+  localparam int WR_CREDIT_MATCH_LARGE = 7;
+  localparam int WR_CREDIT_MATCH_SMALL = 5;
 
   // Run writes match the merge output rate, about 12 bursts of 1 KiB in
   // flight at 56 B a cycle, with margin for shorter run-list writes.
@@ -76,7 +80,7 @@ package mhj_mem_port_pkg;
       mhj_pkg::WR_HOST:   return WR_CREDIT_HOST;
       mhj_pkg::WR_RESULT: return small_build ? WR_CREDIT_RES_SMALL : WR_CREDIT_RES_LARGE;
       mhj_pkg::WR_CHAIN:  return small_build ? WR_CREDIT_CHAIN_SMALL : WR_CREDIT_CHAIN_LARGE;
-      mhj_pkg::WR_MATCH:  return WR_CREDIT_MATCH;
+      mhj_pkg::WR_MATCH:  return small_build ? WR_CREDIT_MATCH_SMALL : WR_CREDIT_MATCH_LARGE;
       mhj_pkg::WR_RUN:    return small_build ? WR_CREDIT_RUN_SMALL : WR_CREDIT_RUN_LARGE;
       mhj_pkg::WR_PART:   return small_build ? WR_CREDIT_PART_SMALL : WR_CREDIT_PART_LARGE;
       default:            return CREDIT_OTHER;

@@ -1252,9 +1252,11 @@ module mhj_top
       engine_idle |-> u_part_reader.buf_used_r == '0 && u_part_reader.u_out.avail_r == '0);
 
   // chain log buffer places
-  a_idle_log_places :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      engine_idle |-> u_hash_table.u_log.claim_r == u_hash_table.u_log.head_r);
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_idle_log_places
+    a_idle_log_places :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        engine_idle |-> u_hash_table.u_log.claim_r[slot] == u_hash_table.u_log.head_r[slot]);
+  end
 
   // result queue credits
   for (genvar lane = 0; lane < LANES; lane++) begin : g_idle_lane_credit

@@ -273,8 +273,10 @@ following table.
      - The sharing by rows at the result multiplexer and the hash table's
        output, the registered boundaries of the result multiplexer, run
        writer, run generator and partitioner, the column reader's dead group at
-       the issue stage and the completion writer's stale writes across a
-       ring rewrite have had no design review. The run generator's and
+       the issue stage, the completion writer's stale writes across a
+       ring rewrite, and the slot regions and write shares of the chain log
+       and the match bytes with the parking of walks on a full match byte
+       queue have had no design review. The run generator's and
        partitioner's unit testbenches now open a job a cycle before its
        first beat, as the engine does, and the partitioner now drops a
        beat of a slot cleared a cycle before that it used to stall
@@ -377,6 +379,14 @@ The weaknesses of isolation and progress are listed in the following table.
 
    * - Weakness
      - Effect and state
+   * - Write shares after a kill
+     - The chain log and the match bytes count a slot's writes from request
+       to response and drop the count when the slot's job ends, but the
+       memory port holds a killed job's writes until their responses are
+       discarded. While a killed join's writes get no response, the client
+       can offer a write of another slot that the port does not take until
+       those responses return, and the client's other slots wait behind it.
+       No test covers this case
    * - Kill hold at the column reader's issue stage
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column
@@ -505,9 +515,11 @@ revision.
      - Processes one node every two cycles (three on the small build) and
        runs one log scan at a time over all slots
    * - Hash table build
-     - A 12,288-row build takes 4,017 cycles in the hash table alone on
-       this revision (unit test ``build_rate``),
-       against the architecture's estimate of about 3,100
+     - A 12,288-row build takes 3,530 cycles in the hash table alone on
+       this revision (unit test ``build_rate``), against the architecture's
+       estimate of about 3,100. The chain log leaves at one node every four
+       cycles, two beats and a buffer read, so the probes of the same test
+       start with the log still draining and reach 2.72 a cycle
    * - Page allocator
      - One list operation at a time, a draw every three cycles. Owner
        entries are not cleared at release, and a stale entry is taken for

@@ -1458,11 +1458,13 @@ cap of the client's cap less the floors of the other slots, which is 8 for
 the chain log and 4 for the match bytes on the large build, and 4 for both
 on the small build. A write of a slot is offered to the port only while the
 slot holds fewer writes than its floor, or fewer than its slot cap while the
-client's writes above the floors leave room. The writes of different slots
-are offered in no fixed order, and none waits behind a write of another
-slot. A join whose chain log or match byte writes wait for their responses
-therefore holds back only its own writes of that client, and the other
-slots keep their floors of the client's writes.
+client's writes above the floors leave room. A slot holds a write from its
+acceptance by the port until its response returns or its job ends. The
+writes of different slots are offered in no fixed order, and a write of a
+slot that holds its share is not offered, so it holds back no write of
+another slot. A join whose chain log or match byte writes wait for their
+responses therefore holds back only its own writes of that client, and the
+other slots keep their floors of the client's writes.
 
 The partitioner and the run writer each serve one job at a time. A job takes
 either unit when it starts the phase that needs it and keeps it until the job

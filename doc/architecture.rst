@@ -930,7 +930,8 @@ The burst stage (``mhj_ht_log_burst``) drains each slot's queue in runs of
 up to eight nodes of one aligned segment of the log, so a run is one write
 that never crosses a page. A run is closed when it reaches the end of its
 segment, when its slot's build has ended, or when its slot's queue is half
-full. Each time the stage is free it picks, round robin, a slot whose head
+full. While a node of a run is sent, the run's next node is read from the
+buffer, so a run leaves at one beat a cycle. Each time the stage is free it picks, round robin, a slot whose head
 run is closed and which may take another write, or a slot whose job has
 ended, whose nodes it drops at one a cycle. It counts each slot's writes in
 flight and gives each slot a floor of one write and a cap of the client's

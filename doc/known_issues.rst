@@ -517,9 +517,7 @@ revision.
    * - Hash table build
      - A 12,288-row build takes 3,530 cycles in the hash table alone on
        this revision (unit test ``build_rate``), against the architecture's
-       estimate of about 3,100. The chain log leaves at one node every four
-       cycles, two beats and a buffer read, so the probes of the same test
-       start with the log still draining and reach 2.72 a cycle
+       estimate of about 3,100
    * - Page allocator
      - One list operation at a time, a draw every three cycles. Owner
        entries are not cleared at release, and a stale entry is taken for

@@ -99,12 +99,17 @@ module mhj_ht_log_burst
   lane_idx_t                  read_bank;
   slot_idx_t                  read_slot;
   logic                       read_en;
+  logic                       fetch_req;
+  lane_idx_t                  fetch_bank;
+  logic       [ROW_IDX_W-1:0] fetch_row;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       buf_we[lane] = i_node_valid[lane];
       buf_wdata[lane] = i_node[lane];
-      buf_re[lane] = read_en && (LANES == 1 || read_bank == lane_idx_t'(lane)) && !buf_we[lane];
+      buf_re[lane] = ((read_en && (LANES == 1 || read_bank == lane_idx_t'(lane))) ||
+                      (fetch_req && (LANES == 1 || fetch_bank == lane_idx_t'(lane)))) &&
+          !buf_we[lane];
     end
   end
 
@@ -116,7 +121,7 @@ module mhj_ht_log_burst
         .i_clk  (i_clk),
         .i_en   (buf_we[lane] || buf_re[lane]),
         .i_we   (buf_we[lane]),
-        .i_addr (buf_we[lane] ? i_node_row[lane] : read_row),
+        .i_addr (buf_we[lane] ? i_node_row[lane] : (fetch_req ? fetch_row : read_row)),
         .i_wdata(buf_wdata[lane]),
         .o_rdata(buf_rdata[lane])
     );
@@ -127,6 +132,7 @@ module mhj_ht_log_burst
   // ===========================================================================
 
   lane_idx_t head_lane[SLOTS];
+  lane_idx_t next_lane[SLOTS];
 
   if (LANES > 1) begin : g_order
     lane_idx_t order_r[SLOTS][SLOT_DEPTH];
@@ -141,12 +147,18 @@ module mhj_ht_log_burst
 
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [PLACE_W-2:0] next_place;
+        next_place = i_head[slot][PLACE_W-2:0] + 1'b1;
         head_lane[slot] = order_r[slot][i_head[slot][PLACE_W-2:0]];
+        next_lane[slot] = order_r[slot][next_place];
       end
     end
   end else begin : g_one_bank
     always_comb begin
-      for (int slot = 0; slot < SLOTS; slot++) head_lane[slot] = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        head_lane[slot] = '0;
+        next_lane[slot] = '0;
+      end
     end
 
     /* verilator lint_off UNUSEDSIGNAL */  // one bank keeps no order
@@ -233,6 +245,13 @@ module mhj_ht_log_burst
   logic                        pick_done;
   logic                        discard;
   logic                        read_taken;
+  logic                        fetch_taken;
+  logic                        fetch_read_r;
+  logic                        fetch_valid_r;
+  lane_idx_t                   fetch_bank_r;
+  log_entry_t                  fetch_r;
+  logic                        fetch_use;
+  log_entry_t                  fetch_node;
 
   // One slot is picked while the drain is idle, round robin over the slots
   // whose head run may leave now, and over ended slots, whose nodes are
@@ -260,6 +279,38 @@ module mhj_ht_log_burst
   assign pick_done = discard || (drain_r == DRAIN_IDLE && read_taken);
   assign node_done  = drain_r == DRAIN_DATA && i_wr_data_ready &&
       (NODE_BEATS == 1 || beat_r == beat_t'(NODE_BEATS - 1));
+
+  // While a node of a run is sent, the run's next node is read ahead, so the
+  // run streams a beat a cycle. Until the head steps, the node being sent
+  // still holds its row, so a next node in the same bank is one row further.
+  // The read is not made on a node's last beat, so it is always in hand when
+  // that beat leaves, and a node whose read met buffer writes until then is
+  // read in DRAIN_NEXT instead.
+  assign fetch_req = drain_r == DRAIN_DATA && run_left_r > run_t'(1) && !fetch_read_r &&
+      !fetch_valid_r && (NODE_BEATS > 1 && beat_r != beat_t'(NODE_BEATS - 1));
+  assign fetch_bank = next_lane[drain_slot_r];
+  assign fetch_row = {
+    drain_slot_r, i_read_row[drain_slot_r][fetch_bank] + SLOT_ROW_W'(fetch_bank == drain_bank_r)
+  };
+  assign fetch_taken = fetch_req && buf_re[fetch_bank];
+  assign fetch_use = node_done && run_left_r > run_t'(1) && (fetch_valid_r || fetch_read_r);
+  assign fetch_node = fetch_valid_r ? fetch_r : buf_rdata[fetch_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_read_r  <= 1'b0;
+      fetch_valid_r <= 1'b0;
+    end else begin
+      fetch_read_r <= fetch_taken;
+      if (fetch_use) fetch_valid_r <= 1'b0;
+      else if (fetch_read_r) fetch_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_taken) fetch_bank_r <= fetch_bank;
+    if (fetch_read_r && !fetch_use) fetch_r <= buf_rdata[fetch_bank_r];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,7 +341,8 @@ module mhj_ht_log_burst
           if (i_wr_data_ready) beat_r <= beat_r + 1'b1;
           if (node_done) begin
             run_left_r <= run_left_r - 1'b1;
-            drain_r    <= (run_left_r == run_t'(1)) ? DRAIN_IDLE : DRAIN_NEXT;
+            if (run_left_r == run_t'(1)) drain_r <= DRAIN_IDLE;
+            else if (!fetch_use) drain_r <= DRAIN_NEXT;
           end
         end
         default:    drain_r <= DRAIN_IDLE;
@@ -301,7 +353,9 @@ module mhj_ht_log_burst
   always_ff @(posedge i_clk) begin
     if (drain_r == DRAIN_IDLE && read_taken) drain_slot_r <= pick_idx;
     if (read_taken) drain_bank_r <= read_bank;
+    if (fetch_use) drain_bank_r <= fetch_bank_r;
     if (drain_r == DRAIN_READ) node_r <= buf_rdata[drain_bank_r];
+    if (fetch_use) node_r <= fetch_node;
     if (drain_r == DRAIN_HOLD) run_len_r <= run_avail[drain_slot_r];
     if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
   end
@@ -431,6 +485,15 @@ module mhj_ht_log_burst
 
   a_req_in_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req_valid |-> id_ok[drain_slot_r]);
+
+  a_fetch_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_read_r || fetch_valid_r |-> drain_r == DRAIN_DATA && run_left_r > run_t'(1));
+
+  a_fetch_next_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_use |=> node_r.index == $past(
+      node_r.index
+  ) + 1'b1);
 
   a_run_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1749,7 +1749,7 @@ module tb_mhj_hash_table #(
     submit(cfg);
     wait_workers();
     rate = real'(cfg.probe_rows) / real'(probe_last_cycle[0] - probe_first_cycle[0] + 1);
-    $display("build rate: %0d rows in %0d cycles, %0d log bursts; %0.2f probes per cycle",
+    $display("build rate: %0d rows in %0d cycles, %0d log bursts; %0.3f probes per cycle",
              cfg.build_rows, build_last_cycle[0] - build_first_cycle[0] + 1, u_mem.log_writes,
              rate);
   endtask

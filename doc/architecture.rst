@@ -908,8 +908,8 @@ spills, and the node enters the log buffer one register stage later, where
 its log index is added. The log's last partial burst is flushed when the
 build ends, and the log starts again for each partition.
 
-The log buffer has LANES banks of 512 nodes, and each slot owns a region of
-512 / SLOTS rows in every bank (128 on the large build, 256 on the small
+The log buffer has LANES banks of 256 nodes, and each slot owns a region of
+256 / SLOTS rows in every bank (64 on the large build, 128 on the small
 build). The spills of one cycle take consecutive banks from a rotating bank
 pointer, so no two share a bank, and each takes the next row of its slot's
 region in its bank. A queue for each slot, in flops, records the bank of
@@ -923,7 +923,7 @@ whose log writes wait therefore keeps its beats upstream, and its inserts
 never fill the window while they wait for log room. Because the spills of
 other slots can place every spill of one slot in the same bank, the room is
 counted for each bank and not for the region as a whole. A slot building
-alone fills its banks evenly and holds up to 344 nodes on the large build
+alone fills its banks evenly and holds up to 88 nodes on the large build
 before it closes.
 
 The burst stage (``mhj_ht_log_burst``) drains each slot's queue in runs of
@@ -1931,8 +1931,8 @@ The large build's RAMs are listed below.
      - 16 × fakeram7_256x256 used at half depth, and 4 × fakeram7_64x256
        for validity bitmaps
    * - Chain log buffer
-     - 2,048 nodes of 715 bits
-     - 24 × fakeram7_256x256, six a bank
+     - 1,024 nodes of 715 bits
+     - 12 × fakeram7_256x256, three a bank
    * - Run writer burst buffer
      - 8 KiB
      - 4 × fakeram7_64x256 in two banks

@@ -515,7 +515,7 @@ revision.
      - Processes one node every two cycles (three on the small build) and
        runs one log scan at a time over all slots
    * - Hash table build
-     - A 12,288-row build takes 3,530 cycles in the hash table alone on
+     - A 12,288-row build takes 3,917 cycles in the hash table alone on
        this revision (unit test ``build_rate``), against the architecture's
        estimate of about 3,100
    * - Page allocator

@@ -186,7 +186,7 @@ package mhj_ht_pkg;
   typedef logic [31:0] node_count_t;
 
   // chain log buffer rows a lane, split among the slots, and a buffered node
-  localparam int LOG_BUF_ROWS = 512;
+  localparam int LOG_BUF_ROWS = 256;
 
   typedef struct packed {
     mhj_pkg::node_ptr_t                        ptr;

@@ -776,7 +776,14 @@ this gives is in the interface specification, section 14.2.
 The window check runs before issue against the window copy of the request's
 tag. A host address must lie inside the host window and outside the scratch
 region. A scratch address must lie in a page whose owner entry names the
-issuing tag. A request that fails is not issued, and its job ends.
+issuing tag. A request that fails is not issued, and its job ends. The
+outcome of every write check is reported to the write client, registered,
+with the request's user field (``o_wr_check_valid``, ``o_wr_check_pass``,
+``o_wr_check_user``), in the order the client's requests were taken. A
+refused write is still drained from its client and answered with an error
+response, but that response is discarded once the kill has reached the slot,
+so only the check report tells the client reliably which bursts were
+written.
 
 A response to a job that has ended is discarded, and its ID is freed only
 then, so an ID is never reused while a response to it can still arrive. An
@@ -1313,7 +1320,14 @@ boundary. Consecutive runs are contiguous and share bursts. Every write is
 checked against the output buffer size, and a write past it ends the job
 with an output overflow and the rows that fit.
 
-A closed burst is queued for sending while fewer than two queued bursts wait
+Closed bursts wait in one list a slot, kept as a queue of segment numbers,
+and the descriptor of each burst is held by its segment. Each cycle a round
+robin over the slots picks the burst to queue for sending among the list
+heads whose slot is below its cap, and the heads of dead jobs are dropped at
+once. A slot counts its requests from the pick until their write responses
+return, so a slot whose responses are held stops at its cap (interface
+specification, section 14.2) while the other slots keep their turns. A
+closed burst is queued for sending while fewer than two queued bursts wait
 to be read out of the buffer. Its request is offered to the memory port once
 its first beat has been read, or earlier while at least two beats of older
 bursts wait in the four-beat W queue and its read stage. From then on the
@@ -1322,6 +1336,16 @@ waits on the buffer once a request is taken. The next request therefore
 reaches the port while the burst before it streams, which hides the port's
 request path (about seven cycles from request to the first data pull), and W
 carries a beat every cycle from one burst to the next.
+
+A request's records are added to its slot's rows when the memory port
+reports the window check's result for it (``i_wr_check_valid``), not when the
+port takes the request, because a refused burst is taken and drained like
+any other. The port reports the checks of one client in its request order,
+so the writer keeps the slot and record count of each request taken in a
+four-entry queue and offers no request while the queue is full. A refusal
+stops the slot's count until the slot clear, and a slot stays busy while one
+of its requests waits for its check, so the rows are final when the slot is
+quiet.
 
 12 Job end and abort
 ====================

@@ -1446,6 +1446,16 @@ holds 24 write IDs on the large build and 10 on the small build.
      - 6
      -
 
+The result writer serves every slot, and it keeps a cap of its own on the
+requests of each slot: 22 on the large build and 9 on the small build, two
+below its client cap. A request counts against its slot from the cycle the
+writer queues it for the port until its write response reaches the writer,
+and the count of a slot restarts at the slot clear. A slot at its cap queues
+no further burst. The writer queues the bursts of the slots below their caps
+in round-robin order of the slots, and those of one slot in address order, so
+a job whose output writes wait for their responses holds back only its own
+bursts.
+
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine
 and column reader together can hold 60, the probe target's 47 node reads and
@@ -1571,13 +1581,17 @@ outcome, with rows and output consistent with the status written.
 An abort, an error or a failed commit check kills the job. The result writer
 closes the bursts of a job in address order and sends them in that order. A
 closed burst whose request has been queued when the kill reaches the writer
-is written whole, and its rows count. The writer queues a request only while
-fewer than two queued bursts wait to be read from its burst buffer. Every
-later burst of the job and the burst still open are dropped, and their rows
-do not count. The rows of a killed job are therefore exactly the records of
-the bursts the memory port accepted, and they form a prefix of the job's
-output. With ST_MEM_ERROR on an output write the bytes of that write are not
-defined.
+is still sent whole. The writer queues a request only while fewer than two
+queued bursts wait to be read from its burst buffer. Every later burst of the
+job and the burst still open are dropped.
+
+The records of a burst count in rows when the window check passes its
+request (section 14.3). A burst that the window check refuses is not
+written, and neither its records nor those of any later burst of the job
+count, even where a later burst passes. The rows of a killed job are
+therefore exactly the records of the bursts the memory port accepted before
+its first refused burst, and they form a prefix of the job's output. With
+ST_MEM_ERROR on an output write the bytes of that write are not defined.
 
 15.5 Resource return
 --------------------
@@ -1691,7 +1705,8 @@ listed below.
      - Ends at commit, rows 0
    * - Address outside the window
      - ST_WINDOW
-     - Request not issued, job ends
+     - Request not issued, job ends. Rows count the output bursts accepted
+       before the first refused one (section 15.4)
    * - SLVERR or DECERR on job traffic
      - ST_MEM_ERROR
      - Job ends after its outstanding responses return

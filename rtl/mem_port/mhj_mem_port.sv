@@ -71,6 +71,9 @@ module mhj_mem_port #(
     output logic                 [               NWR-1:0] o_wr_resp_valid,
     output logic                                          o_wr_resp_err,
     output logic                 [                  15:0] o_wr_resp_user,
+    output logic                 [               NWR-1:0] o_wr_check_valid,
+    output logic                                          o_wr_check_pass,
+    output logic                 [                  15:0] o_wr_check_user,
     // windows
     input  logic                                          i_win_wr_valid,
     input  mhj_pkg::slot_t                                i_win_wr_slot,
@@ -485,6 +488,22 @@ module mhj_mem_port #(
       .o_err_valid    (wr_err_valid),
       .o_err_tag      (wr_err_tag)
   );
+
+  // ===========================================================================
+  // Window check outcome to the write clients
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_check_valid <= '0;
+    end else begin
+      for (int client = 0; client < NWR; client++) begin
+        o_wr_check_valid[client] <= wr_alloc_valid && int'(wr_fw_client) == client;
+      end
+    end
+    o_wr_check_pass <= !wr_alloc_refused;
+    o_wr_check_user <= wr_fw_req.user;
+  end
 
   // ===========================================================================
   // Job tracking and error events

@@ -15,14 +15,14 @@ module mhj_result_writer
     input  logic                       i_res_valid,
     output logic                       o_res_ready,
     input  beat_hdr_t                  i_res_hdr,
-    input  res_lane_t                  i_res_lane     [LANES],
-    input  slot_job_t                  i_slot_job     [SLOTS],
-    input  slot_state_t                i_slot_state   [SLOTS],
+    input  res_lane_t                  i_res_lane      [LANES],
+    input  slot_job_t                  i_slot_job      [SLOTS],
+    input  slot_state_t                i_slot_state    [SLOTS],
     input  logic        [   SLOTS-1:0] i_slot_clear,
     output logic        [   SLOTS-1:0] o_slot_idle,
     input  logic        [   SLOTS-1:0] i_flush,
     output logic        [   SLOTS-1:0] o_flush_done,
-    output logic        [        63:0] o_rows_written [SLOTS],
+    output logic        [        63:0] o_rows_written  [SLOTS],
     output logic                       o_wr_req_valid,
     input  logic                       i_wr_req_ready,
     output mem_req_t                   o_wr_req,
@@ -33,17 +33,19 @@ module mhj_result_writer
     input  logic                       i_wr_resp_valid,
     input  logic                       i_wr_resp_err,
     input  logic        [        15:0] i_wr_resp_user,
+    input  logic                       i_wr_check_valid,
+    input  logic                       i_wr_check_pass,
+    input  logic        [        15:0] i_wr_check_user,
     output err_evt_t                   o_err,
-    output hold_t                      o_hold         [SLOTS]
+    output hold_t                      o_hold          [SLOTS]
 );
 
   localparam int BEAT_UNITS = AXI_DW / OUT_UNIT_W;
   localparam int SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
-  // Write responses need no action here. The memory port reports their errors
-  // and tracks outstanding writes per job.
-  logic unused_resp;
-  assign unused_resp = ^{i_wr_resp_valid, i_wr_resp_err, i_wr_resp_user};
+  // Response errors are reported and counted per job by the memory port.
+  logic unused_resp_err;
+  assign unused_resp_err = i_wr_resp_err;
 
   // ===========================================================================
   // Packer
@@ -124,6 +126,11 @@ module mhj_result_writer
       .i_wr_data_ready(i_wr_data_ready),
       .o_wr_data      (o_wr_data),
       .o_wr_strb      (o_wr_strb),
+      .i_wr_resp_valid(i_wr_resp_valid),
+      .i_wr_resp_user (i_wr_resp_user),
+      .i_check_valid  (i_wr_check_valid),
+      .i_check_pass   (i_wr_check_pass),
+      .i_check_user   (i_wr_check_user),
       .o_units_written(units_written),
       .o_slot_busy    (burst_busy)
   );

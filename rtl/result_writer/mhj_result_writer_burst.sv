@@ -31,6 +31,15 @@ module mhj_result_writer_burst
     input  logic                               i_wr_data_ready,
     output logic        [    AXI_DW-1:0]       o_wr_data,
     output logic        [  AXI_DW/8-1:0]       o_wr_strb,
+    input  logic                               i_wr_resp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the slot of the user field is needed
+    input  logic        [          15:0]       i_wr_resp_user,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               i_check_valid,
+    input  logic                               i_check_pass,
+    /* verilator lint_off UNUSEDSIGNAL */  // read by an assertion only
+    input  logic        [          15:0]       i_check_user,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [     SLOTS-1:0][63:0] o_units_written,
     output logic        [     SLOTS-1:0]       o_slot_busy
 );
@@ -58,6 +67,16 @@ module mhj_result_writer_burst
   localparam int SENT_DEPTH = 2;
   localparam int COUNT_W = $clog2(W_DEPTH + 1);
   localparam int CREDIT_W = $clog2(W_DEPTH + SENT_DEPTH + 2);
+  localparam int CHECK_DEPTH = 4;
+  localparam int CHECK_W = $clog2(CHECK_DEPTH + 1);
+
+  // Requests a slot may hold, two below the writer's cap at the memory port
+  localparam int SLOT_CAP = (BUILD == BUILD_SMALL) ? 9 : 22;
+  localparam int HELD_W = $clog2(SLOT_CAP + 1);
+  localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(SLOT_CAP);
+
+  // The request's user field is {slot, epoch}.
+  localparam int USER_SLOT_LSB = EPOCH_W;
 
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -87,6 +106,11 @@ module mhj_result_writer_burst
     logic [UNITS_W-1:0] unit_count;
     slot_t              slot;
   } req_entry_t;
+
+  typedef struct packed {
+    slot_t              slot;
+    logic [UNITS_W-1:0] unit_count;
+  } check_entry_t;
 
   // ===========================================================================
   // Open segment per slot
@@ -195,31 +219,77 @@ module mhj_result_writer_burst
   );
 
   // ===========================================================================
-  // Closed bursts, in request order
+  // Closed bursts, one list a slot
   // ===========================================================================
 
-  burst_t                            closed_head;
-  logic                              closed_valid;
-  logic                              closed_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // never full, one segment per entry
-  logic   [$clog2(SEGMENTS + 1)-1:0] closed_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              closed_ready;
+  // Each closed burst holds one segment, so its descriptor is kept by segment
+  // and the lists carry segment numbers only.
+  burst_t                                desc_r        [SEGMENTS];
+  burst_t                                list_head     [   SLOTS];
+  seg_t                                  list_seg      [   SLOTS];
+  logic   [       SLOTS-1:0]             list_valid;
+  logic   [       SLOTS-1:0]             list_ready;
+  logic   [       SLOTS-1:0]             list_pop;
+  logic   [       SLOTS-1:0]             list_dead;
+  logic   [       SLOTS-1:0]             list_eligible;
+  logic   [       SLOTS-1:0]             close_slot;
+  logic   [       SLOTS-1:0]             pick_grant;
+  logic   [SLOT_INDEX_W-1:0]             pick_index;
+  logic                                  pick_valid;
+  logic   [       SLOTS-1:0][HELD_W-1:0] held_r;
+  logic                                  raise;
+  logic                                  req_ready;
+  logic                                  sent_ready;
+  logic                                  check_ready;
 
-  mhj_fifo #(
-      .WIDTH($bits(burst_t)),
-      .DEPTH(SEGMENTS)
-  ) u_closed (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(close_push),
-      .o_ready(closed_ready),
-      .i_data (close_burst),
-      .o_valid(closed_valid),
-      .i_ready(closed_pop),
-      .o_data (closed_head),
-      .o_count(closed_count)
+  always_ff @(posedge i_clk) begin
+    if (close_push) desc_r[close_burst.seg] <= close_burst;
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_list
+    /* verilator lint_off UNUSEDSIGNAL */  // never full, one segment per entry
+    logic [$clog2(SEGMENTS + 1)-1:0] list_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign close_slot[slot] = close_push && close_burst.slot == slot_t'(slot);
+
+    mhj_fifo #(
+        .WIDTH(SEG_W),
+        .DEPTH(SEGMENTS)
+    ) u_closed (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .i_valid(close_slot[slot]),
+        .o_ready(list_ready[slot]),
+        .i_data (close_burst.seg),
+        .o_valid(list_valid[slot]),
+        .i_ready(list_pop[slot]),
+        .o_data (list_seg[slot]),
+        .o_count(list_count)
+    );
+  end
+
+  // Dead heads leave at once. A live head takes part in the pick only while
+  // its slot is below its cap.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      list_head[slot] = desc_r[list_seg[slot]];
+      list_dead[slot] = list_valid[slot] && !beat_live(i_slot_state[slot], list_head[slot].epoch);
+      list_eligible[slot] = list_valid[slot] && !list_dead[slot] && (held_r[slot] < HELD_CAP);
+    end
+  end
+
+  mhj_rr_arb #(
+      .N(SLOTS)
+  ) u_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (list_eligible),
+      .i_advance  (raise),
+      .o_grant    (pick_grant),
+      .o_grant_idx(pick_index),
+      .o_valid    (pick_valid)
   );
 
   // ===========================================================================
@@ -230,25 +300,14 @@ module mhj_result_writer_burst
   // it always goes out whole, because the port may already have seen the
   // request. Raising the next request while the burst before it streams hides
   // the port's request path, so W carries a beat every cycle across bursts.
+  burst_t     closed_head;
   req_entry_t raise_req;
-  logic       raise_drop;
-  logic       raise;
-  logic       req_ready;
-  logic       sent_ready;
   ctx_t       raise_ctx;
 
-  always_comb begin
-    raise_ctx = i_slot_job[0].ctx;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (closed_head.slot == slot_t'(slot)) raise_ctx = i_slot_job[slot].ctx;
-    end
-  end
-
-  assign raise_drop = closed_valid && !slot_set#(SLOTS)::tag_live(
-      i_slot_state, '0, {closed_head.slot, closed_head.epoch}
-  );
-  assign raise = closed_valid && !raise_drop && req_ready && sent_ready;
-  assign closed_pop = raise_drop || raise;
+  assign closed_head = list_head[pick_index];
+  assign raise_ctx   = i_slot_job[pick_index].ctx;
+  assign raise       = pick_valid && req_ready && sent_ready;
+  assign list_pop    = list_dead | (pick_grant & {SLOTS{raise}});
 
   always_comb begin
     raise_req.req.addr    = closed_head.addr;
@@ -410,12 +469,13 @@ module mhj_result_writer_burst
     end
   end
 
-  assign o_wr_req_valid  = req_valid && (req_started || beats_ahead || req_offered_r) && i_rst_n;
-  assign o_wr_req        = req_head.req;
-  assign req_fire        = o_wr_req_valid && i_wr_req_ready;
+  assign o_wr_req_valid  = req_valid && check_ready && (req_started || beats_ahead || req_offered_r) &&
+      i_rst_n;
+  assign o_wr_req = req_head.req;
+  assign req_fire = o_wr_req_valid && i_wr_req_ready;
   assign o_wr_data_valid = w_valid && (credit_r != '0) && i_rst_n;
-  assign o_wr_data       = w_head.data;
-  assign w_pop           = o_wr_data_valid && i_wr_data_ready;
+  assign o_wr_data = w_head.data;
+  assign w_pop = o_wr_data_valid && i_wr_data_ready;
 
   always_comb begin
     for (int place = 0; place < BEAT_UNITS; place++) begin
@@ -429,13 +489,47 @@ module mhj_result_writer_burst
   end
 
   // ===========================================================================
+  // Window check results, in request order
+  // ===========================================================================
+
+  check_entry_t               check_in;
+  check_entry_t               check_head;
+  logic                       check_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // readiness is enough
+  logic         [CHECK_W-1:0] check_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign check_in = '{slot: req_head.slot, unit_count: req_head.unit_count};
+
+  mhj_fifo #(
+      .WIDTH($bits(check_entry_t)),
+      .DEPTH(CHECK_DEPTH)
+  ) u_check_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(req_fire),
+      .o_ready(check_ready),
+      .i_data (check_in),
+      .o_valid(check_valid),
+      .i_ready(i_check_valid),
+      .o_data (check_head),
+      .o_count(check_count)
+  );
+
+  // ===========================================================================
   // Segment, burst and unit bookkeeping
   // ===========================================================================
 
-  logic [   SLOTS-1:0][BURSTS_W-1:0] bursts_r;
-  logic [   SLOTS-1:0][        63:0] units_written_r;
-  logic [SEGMENTS-1:0]               free_nxt;
-  logic [   SLOTS-1:0]               open_release;
+  logic  [   SLOTS-1:0][BURSTS_W-1:0] bursts_r;
+  logic  [   SLOTS-1:0][        63:0] units_written_r;
+  logic  [   SLOTS-1:0][ CHECK_W-1:0] checks_r;
+  logic  [   SLOTS-1:0]               refused_r;
+  logic  [SEGMENTS-1:0]               free_nxt;
+  logic  [   SLOTS-1:0]               open_release;
+  slot_t                              resp_slot;
+
+  assign resp_slot = i_wr_resp_user[USER_SLOT_LSB+:SLOT_W];
 
   // An open segment of a dead job or a cleared slot goes back to the pool.
   always_comb begin
@@ -447,8 +541,8 @@ module mhj_result_writer_burst
     free_nxt = free_r;
     if (beat_write && !beat_open) free_nxt[free_seg] = 1'b0;
     if (head_pop) free_nxt[head.seg] = 1'b1;
-    if (raise_drop) free_nxt[closed_head.seg] = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
+      if (list_dead[slot]) free_nxt[list_seg[slot]] = 1'b1;
       if (open_release[slot]) free_nxt[open_seg_r[slot]] = 1'b1;
     end
   end
@@ -464,16 +558,38 @@ module mhj_result_writer_burst
         open_valid_r[slot]    <= 1'b0;
         bursts_r[slot]        <= '0;
         units_written_r[slot] <= '0;
+        checks_r[slot]        <= '0;
+        refused_r[slot]       <= 1'b0;
+        held_r[slot]          <= '0;
       end else begin
         bursts_r[slot] <= bursts_r[slot]
             + BURSTS_W'(close_push && close_burst.slot == slot_t'(slot))
-            - BURSTS_W'(raise_drop && closed_head.slot == slot_t'(slot))
+            - BURSTS_W'(list_dead[slot])
             - BURSTS_W'(w_pop && w_head.last && w_head.slot == slot_t'(slot));
 
-        if (req_fire && req_head.slot == slot_t'(slot)) begin
-          units_written_r[slot] <= units_written_r[slot] + 64'(req_head.unit_count);
+        // A response is passed on only while its job is live, and the slot
+        // clear restarts the count of a job that ended with writes discarded.
+        held_r[slot] <= held_r[slot]
+            + HELD_W'(raise && pick_grant[slot])
+            - HELD_W'(i_wr_resp_valid && resp_slot == slot_t'(slot));
+
+        checks_r[slot] <= checks_r[slot]
+            + CHECK_W'(req_fire && req_head.slot == slot_t'(slot))
+            - CHECK_W'(i_check_valid && check_head.slot == slot_t'(slot));
+
+        // rows stop at the first refusal
+        if (i_check_valid && check_head.slot == slot_t'(slot)) begin
+          if (!i_check_pass) refused_r[slot] <= 1'b1;
+          else if (!refused_r[slot]) begin
+            units_written_r[slot] <= units_written_r[slot] + 64'(check_head.unit_count);
+          end
         end
-        if (i_slot_clear[slot]) units_written_r[slot] <= '0;
+
+        if (i_slot_clear[slot]) begin
+          units_written_r[slot] <= '0;
+          refused_r[slot]       <= 1'b0;
+          held_r[slot]          <= '0;
+        end
 
         if (open_release[slot]) open_valid_r[slot] <= 1'b0;
 
@@ -505,7 +621,7 @@ module mhj_result_writer_burst
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_units_written[slot] = units_written_r[slot];
-      o_slot_busy[slot]     = open_valid_r[slot] || (bursts_r[slot] != '0);
+      o_slot_busy[slot] = open_valid_r[slot] || (bursts_r[slot] != '0) || (checks_r[slot] != '0);
     end
   end
 
@@ -516,7 +632,32 @@ module mhj_result_writer_burst
 `ifndef SYNTHESIS
   // verilog_format: off
   a_closed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_push |-> closed_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (close_slot & ~list_ready) == '0);
+
+  a_raise_below_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      raise |-> held_r[pick_index] < HELD_CAP && !list_dead[pick_index]);
+
+  a_check_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
+
+  a_req_check_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> check_ready);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
+    a_held_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r[slot]) <= SLOT_CAP);
+
+    a_resp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_resp_valid && resp_slot == slot_t'(slot) && !i_slot_clear[slot] |->
+        held_r[slot] != '0);
+
+    a_clear_checked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_slot_clear[slot] |-> checks_r[slot] == '0 && !list_valid[slot]);
+  end
 
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> w_ready);

@@ -217,6 +217,11 @@ module mhj_top
   logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
   logic                      wr_resp_err;
   logic [MEM_USER_W-1:0]     wr_resp_user;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the result writer counts its checks
+  logic [NUM_WR_CLIENTS-1:0] wr_check_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      wr_check_pass;
+  logic [MEM_USER_W-1:0]     wr_check_user;
 
   logic [1:0]                mem_busy     [SLOTS];
   logic [1:0]                mem_req_busy [SLOTS];
@@ -576,6 +581,9 @@ module mhj_top
       .o_wr_resp_valid (wr_resp_valid),
       .o_wr_resp_err   (wr_resp_err),
       .o_wr_resp_user  (wr_resp_user),
+      .o_wr_check_valid(wr_check_valid),
+      .o_wr_check_pass (wr_check_pass),
+      .o_wr_check_user (wr_check_user),
       .i_win_wr_valid  (win_wr_valid),
       .i_win_wr_slot   (win_wr_slot),
       .i_win_wr_parity (win_wr_parity),
@@ -1126,6 +1134,9 @@ module mhj_top
       .i_wr_resp_valid (wr_resp_valid[WR_RESULT]),
       .i_wr_resp_err   (wr_resp_err),
       .i_wr_resp_user  (wr_resp_user),
+      .i_wr_check_valid(wr_check_valid[WR_RESULT]),
+      .i_wr_check_pass (wr_check_pass),
+      .i_wr_check_user (wr_check_user),
       .o_err           (errors[3]),
       .o_hold          (hold_result)
   );

@@ -23,7 +23,8 @@ module tb_mhj_result_writer_env
   typedef enum int {
     MODE_NORMAL,
     MODE_OVERFLOW,
-    MODE_KILL
+    MODE_KILL,
+    MODE_WINDOW
   } mode_e;
 
   typedef struct packed {
@@ -39,6 +40,7 @@ module tb_mhj_result_writer_env
     addr_t out_size;
     bit    sort;
     mode_e mode;
+    addr_t window_end;
   } job_t;
 
   // ===========================================================================
@@ -54,6 +56,8 @@ module tb_mhj_result_writer_env
   int                         unit_pct = 60;
   int                         overflow_pct = 20;
   int                         kill_pct = 20;
+  int                         window_pct = 10;
+  bit                         held_test = 1'b0;
   bit                         sort_jobs = 1'b0;
   bit                         resets = 1'b0;
   bit                         throughput = 1'b0;
@@ -86,6 +90,9 @@ module tb_mhj_result_writer_env
   logic                       wr_resp_valid = 1'b0;
   logic                       wr_resp_err = 1'b0;
   logic        [        15:0] wr_resp_user = '0;
+  logic                       wr_check_valid = 1'b0;
+  logic                       wr_check_pass = 1'b0;
+  logic        [        15:0] wr_check_user = '0;
   err_evt_t                   err;
 
   always_comb begin
@@ -118,6 +125,9 @@ module tb_mhj_result_writer_env
       .i_wr_resp_valid(wr_resp_valid),
       .i_wr_resp_err  (wr_resp_err),
       .i_wr_resp_user (wr_resp_user),
+      .i_wr_check_valid(wr_check_valid),
+      .i_wr_check_pass(wr_check_pass),
+      .i_wr_check_user(wr_check_user),
       .o_err          (err)
   );
 
@@ -149,16 +159,42 @@ module tb_mhj_result_writer_env
   bit           req_taken = 1'b0;
   int           flush_done_seen                       [ SLOTS];
 
+  // The port model holds at most the writer's cap of requests (interface
+  // specification, section 14.2), from the take until the response is passed
+  // on or discarded. A refused burst is drained and answered with an error.
+  localparam int CLIENT_CAP = (BUILD == BUILD_SMALL) ? 11 : 24;
+
   // write bursts taken by the port model, waiting for their W beats
   typedef struct {
-    addr_t addr;
-    int    beats_left;
-    int    job;
-    int    data_at;
+    addr_t       addr;
+    int          beats_left;
+    int          job;
+    int          data_at;
+    bit          write;
+    logic [15:0] user;
   } burst_t;
-  burst_t        bursts       [$];
-  int            b_due        [$];
-  logic   [15:0] b_user       [$];
+
+  typedef struct {
+    int          due;
+    bit          pass;
+    logic [15:0] user;
+    int          job;
+  } check_t;
+
+  typedef struct {
+    int          due;
+    logic [15:0] user;
+    int          job;
+    bit          err;
+  } resp_t;
+
+  burst_t bursts         [$];
+  check_t checks         [$];
+  resp_t  resps          [$];
+  int     client_held = 0;
+  int     responses_owed [int];
+  int     refusals       [int];
+  bit     hold_resp      [SLOTS];
 
   // throughput measurement
   int            w_beats = 0;
@@ -186,7 +222,7 @@ module tb_mhj_result_writer_env
         if (flush_done[slot]) flush_done_seen[slot]++;
 
         // a slot holding data that has not reached memory is never idle
-        if (job_live[slot] && jobs[current_job[slot]].mode != MODE_KILL) begin
+        if (job_live[slot] && jobs[current_job[slot]].mode inside {MODE_NORMAL, MODE_OVERFLOW}) begin
           int job;
           int owed;
           job  = current_job[slot];
@@ -214,7 +250,7 @@ module tb_mhj_result_writer_env
           strobe    = wr_strb[place*8+:8];
           unit_addr = bursts[0].addr + addr_t'(8 * place);
           if (strobe != 8'h00 && strobe != 8'hFF) $fatal(1, "strobe splits a unit: %h", strobe);
-          if (strobe == 8'hFF) begin
+          if (strobe == 8'hFF && bursts[0].write) begin
             if (unit_addr < jobs[job].out_addr ||
                 unit_addr + 8 > jobs[job].out_addr + jobs[job].out_size) begin
               $fatal(1, "job %0d: write at %h outside [%h, +%0d)", job, unit_addr,
@@ -229,8 +265,8 @@ module tb_mhj_result_writer_env
         bursts[0].addr = bursts[0].addr + addr_t'(BEAT_BYTES);
         bursts[0].beats_left--;
         if (bursts[0].beats_left == 0) begin
-          b_due.push_back(cycle + $urandom_range(2, 60));
-          b_user.push_back(wr_req.user);
+          resps.push_back('{due: cycle + $urandom_range(2, 60), user: bursts[0].user, job: job,
+                            err: !bursts[0].write || random_pct(5) != 0});
           void'(bursts.pop_front());
         end
         w_beats++;
@@ -256,8 +292,20 @@ module tb_mhj_result_writer_env
         if (wr_req.ctx != jobs[job].ctx || wr_req.host || wr_req.scratch) begin
           $fatal(1, "request context or flags wrong");
         end
-        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job,
-                           data_at: cycle + req_to_data});
+        begin
+          bit pass;
+          int due;
+          pass = !(jobs[job].mode == MODE_WINDOW &&
+                   wr_req.addr + addr_t'((int'(wr_req.len) + 1) * BEAT_BYTES) > jobs[job].window_end);
+          due = cycle + $urandom_range(1, 3);
+          if (checks.size() != 0 && checks[$].due > due) due = checks[$].due;
+          checks.push_back('{due: due, pass: pass, user: wr_req.user, job: job});
+          bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job,
+                             data_at: cycle + req_to_data, write: pass, user: wr_req.user});
+          client_held++;
+          responses_owed[job]++;
+          if (client_held > CLIENT_CAP) $fatal(1, "port model above the client cap");
+        end
       end
 
       // After a kill, requests already queued may still follow one another,
@@ -321,20 +369,51 @@ module tb_mhj_result_writer_env
   // Drivers, on the falling edge
   // ===========================================================================
 
+  function automatic bit tag_live(logic [15:0] user);
+    int     slot;
+    epoch_t epoch;
+    slot  = int'(user[EPOCH_W+:SLOT_W]);
+    epoch = user[EPOCH_W-1:0];
+    return slot < SLOTS && beat_live(slot_state[slot], epoch);
+  endfunction
+
   always @(negedge i_clk) begin
-    wr_req_ready  = rst_n && (throughput || random_pct(aw_ready_pct) != 0);
+    wr_req_ready  = rst_n && client_held < CLIENT_CAP &&
+        (throughput || random_pct(aw_ready_pct) != 0);
     // A burst's data is pulled req_to_data cycles after its request at the
     // earliest, as the memory port's firewall and ID stages delay it.
     wr_data_ready = rst_n && bursts.size() != 0 && cycle >= bursts[0].data_at &&
         (throughput || random_pct(w_ready_pct) != 0);
 
+    // window check results, in request order
+    wr_check_valid = 1'b0;
+    if (rst_n && checks.size() != 0 && checks[0].due <= cycle) begin
+      wr_check_valid = 1'b1;
+      wr_check_pass  = checks[0].pass;
+      wr_check_user  = checks[0].user;
+      if (!checks[0].pass) refusals[checks[0].job]++;
+      void'(checks.pop_front());
+    end
+
+    // A response of a live job is passed on unless its slot's responses are
+    // held, and one of a dead job is discarded.
     wr_resp_valid = 1'b0;
-    if (b_due.size() != 0 && b_due[0] <= cycle) begin
-      wr_resp_valid = 1'b1;
-      wr_resp_err   = random_pct(5) != 0;
-      wr_resp_user  = b_user[0];
-      void'(b_due.pop_front());
-      void'(b_user.pop_front());
+    if (rst_n) begin
+      for (int index = 0; index < resps.size(); index++) begin
+        int slot;
+        bit live;
+        slot = int'(resps[index].user[EPOCH_W+:SLOT_W]);
+        live = tag_live(resps[index].user);
+        if (resps[index].due <= cycle && !(live && hold_resp[slot])) begin
+          wr_resp_valid = live;
+          wr_resp_err   = resps[index].err;
+          wr_resp_user  = resps[index].user;
+          responses_owed[resps[index].job]--;
+          client_held--;
+          resps.delete(index);
+          break;
+        end
+      end
     end
   end
 
@@ -489,6 +568,7 @@ module tb_mhj_result_writer_env
       if (!throughput) begin
         if (random_pct(overflow_pct) != 0) job.mode = MODE_OVERFLOW;
         else if (random_pct(kill_pct) != 0) job.mode = MODE_KILL;
+        else if (random_pct(window_pct) != 0) job.mode = MODE_WINDOW;
       end
       unit_total = throughput ? max_units : $urandom_range(max_units);
       if (job.sort) unit_total = unit_total & ~1;
@@ -499,6 +579,18 @@ module tb_mhj_result_writer_env
         job.out_size = addr_t'(unit_total * 8 + int'($urandom_range(200)));
       end
       job.out_addr                      = next_region + addr_t'(BEAT_BYTES * $urandom_range(127));
+      job.window_end                    = '1;
+      if (job.mode == MODE_WINDOW) begin
+        // the window ends at a 4 KiB boundary inside the job's output
+        int beats_before;
+        if (unit_total < 4 * BEAT_UNITS) unit_total = 4 * BEAT_UNITS;
+        job.out_size   = addr_t'(unit_total * 8 + int'($urandom_range(200)));
+        beats_before   = $urandom_range(1, (unit_total * 8 / BEAT_BYTES - 1) < 127 ?
+                                        (unit_total * 8 / BEAT_BYTES - 1) : 127);
+        job.window_end = next_region + 64'h2000;
+        job.out_addr   = job.window_end - addr_t'(BEAT_BYTES * beats_before);
+        next_region    = next_region + 64'h2000;
+      end
       next_region                       = next_region + ((job.out_size + 64'h3FFF) & ~64'hFFF);
 
       jobs[job.id]                      = job;
@@ -507,6 +599,8 @@ module tb_mhj_result_writer_env
       accepted_units[job.id]            = 0;
       written_units[job.id]             = 0;
       errors_seen[job.id]               = 0;
+      responses_owed[job.id]            = 0;
+      refusals[job.id]                  = 0;
       flush_done_seen[slot]             = 0;
       cap_units                         = int'(job.out_size >> 3);
 
@@ -545,12 +639,13 @@ module tb_mhj_result_writer_env
       end else begin
         // stream, then flush, or stop at the overflow error
         waited = 0;
-        while ((beat_queue[slot].size() != 0 || beat_held) && errors_seen[job.id] == 0) begin
+        while ((beat_queue[slot].size() != 0 || beat_held) && errors_seen[job.id] == 0 &&
+               refusals[job.id] == 0) begin
           wait_cycle(gen, aborted);
           if (aborted) return;
           if (++waited > STALL_LIMIT) $fatal(1, "slot %0d stream stalled", slot);
         end
-        if (errors_seen[job.id] == 0) begin
+        if (errors_seen[job.id] == 0 && refusals[job.id] == 0) begin
           repeat ($urandom_range(
               20
           )) begin
@@ -562,14 +657,46 @@ module tb_mhj_result_writer_env
           if (aborted) return;
           flush[slot] = 1'b0;
           waited = 0;
-          while (flush_done_seen[slot] == 0 && errors_seen[job.id] == 0) begin
+          while (flush_done_seen[slot] == 0 && errors_seen[job.id] == 0 &&
+                 refusals[job.id] == 0) begin
             wait_cycle(gen, aborted);
             if (aborted) return;
             if (++waited > STALL_LIMIT) $fatal(1, "slot %0d flush not done", slot);
           end
         end
 
-        if (accepted_units[job.id] > cap_units) begin
+        if (job.mode == MODE_WINDOW) begin
+          // the scheduler kills the job on the window error
+          waited = 0;
+          while (refusals[job.id] == 0) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+            if (++waited > STALL_LIMIT) $fatal(1, "job %0d: no request refused", job.id);
+          end
+          repeat ($urandom_range(1, 6)) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+          end
+          slot_state[slot].kill       = 1'b1;
+          slot_state[slot].kill_epoch = job.epoch;
+          kill_cycle[job.id]          = cycle;
+          beat_queue[slot].delete();
+          waited = 0;
+          while (!slot_idle[slot] || bursts.size() != 0 || beat_held ||
+                 responses_owed[job.id] != 0) begin
+            wait_cycle(gen, aborted);
+            if (aborted) return;
+            if (++waited > STALL_LIMIT) $fatal(1, "slot %0d not idle after refusal", slot);
+          end
+
+          // rows hold exactly the units written, all before the window end
+          expect_rows = int'(rows_written[slot]);
+          check_job(job.id, job.sort ? 2 * expect_rows : expect_rows);
+          if (jobs[job.id].out_addr + addr_t'(8 * written_units[job.id]) > job.window_end) begin
+            $fatal(1, "job %0d: %0d units written past the window end", job.id,
+                   written_units[job.id]);
+          end
+        end else if (accepted_units[job.id] > cap_units) begin
           waited = 0;
           while (errors_seen[job.id] == 0) begin
             wait_cycle(gen, aborted);
@@ -621,6 +748,16 @@ module tb_mhj_result_writer_env
         end
       end
 
+      // The slot is quiet once every response of the job is back. The
+      // throughput tests end their jobs without waiting, so the W rate spans
+      // no response latency, and the responses that come later are discarded.
+      waited = 0;
+      while (responses_owed[job.id] != 0 && !throughput) begin
+        wait_cycle(gen, aborted);
+        if (aborted) return;
+        if (++waited > STALL_LIMIT) $fatal(1, "job %0d: write responses not back", job.id);
+      end
+
       // job end and slot clear
       job_live[slot]          = 1'b0;
       slot_state[slot].active = 1'b0;
@@ -643,6 +780,119 @@ module tb_mhj_result_writer_env
   endtask
 
   // ===========================================================================
+  // Held responses of one slot
+  // ===========================================================================
+
+  function automatic job_t start_job(int slot, int unit_total, addr_t out_addr);
+    job_t job;
+    job.id                            = next_job_id++;
+    job.epoch                         = slot_state[slot].epoch + 1'b1;
+    job.ctx                           = ctx_t'($urandom);
+    job.sort                          = 1'b0;
+    job.mode                          = MODE_NORMAL;
+    job.window_end                    = '1;
+    job.out_addr                      = out_addr;
+    job.out_size                      = addr_t'(unit_total * 8 + 64);
+    next_region                       = next_region + ((job.out_size + 64'h3FFF) & ~64'hFFF);
+
+    jobs[job.id]                      = job;
+    job_of_tag[slot][int'(job.epoch)] = job.id;
+    expected[job.id]                  = '{default: 0};
+    accepted_units[job.id]            = 0;
+    written_units[job.id]             = 0;
+    errors_seen[job.id]               = 0;
+    responses_owed[job.id]            = 0;
+    refusals[job.id]                  = 0;
+    flush_done_seen[slot]             = 0;
+
+    slot_job[slot].ctx                = job.ctx;
+    slot_job[slot].plan               = '0;
+    slot_job[slot].plan.op            = OP_JOIN;
+    slot_job[slot].out_addr           = job.out_addr;
+    slot_job[slot].out_size           = job.out_size;
+    slot_state[slot]                  = '0;
+    slot_state[slot].active           = 1'b1;
+    slot_state[slot].epoch            = job.epoch;
+    current_job[slot]                 = job.id;
+    job_live[slot]                    = 1'b1;
+    make_beats(slot, job, unit_total);
+    return job;
+  endfunction
+
+  task automatic finish_job(int slot, job_t job, int gen, output bit aborted);
+    int waited;
+    aborted = 1'b0;
+    waited  = 0;
+    while (beat_queue[slot].size() != 0 || beat_held) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) $fatal(1, "slot %0d stream stalled", slot);
+    end
+    flush[slot] = 1'b1;
+    wait_cycle(gen, aborted);
+    if (aborted) return;
+    flush[slot] = 1'b0;
+    waited = 0;
+    while (flush_done_seen[slot] == 0 || responses_owed[job.id] != 0) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) begin
+        $fatal(1, "slot %0d: job %0d not done, %0d of %0d units written, %0d responses owed",
+               slot, job.id, written_units[job.id], accepted_units[job.id],
+               responses_owed[job.id]);
+      end
+    end
+    if (rows_written[slot] != 64'(accepted_units[job.id])) begin
+      $fatal(1, "job %0d: rows written %0d expected %0d", job.id, rows_written[slot],
+             accepted_units[job.id]);
+    end
+    check_job(job.id, accepted_units[job.id]);
+
+    job_live[slot]          = 1'b0;
+    slot_state[slot].active = 1'b0;
+    wait_cycle(gen, aborted);
+    if (aborted) return;
+    if (!slot_idle[slot]) $fatal(1, "slot %0d not idle before clear", slot);
+    slot_clear[slot] = 1'b1;
+    wait_cycle(gen, aborted);
+    if (aborted) return;
+    slot_clear[slot] = 1'b0;
+    jobs_done++;
+  endtask
+
+  // Slot 0 sends one 1 KiB burst more than the writer's cap at the port and
+  // its responses are held. Slot 1's job must still be written in full.
+  task automatic run_held(int gen);
+    localparam int BURST_UNITS = MAX_WR_BYTES / 8;
+    bit   aborted;
+    int   waited;
+    job_t held_job;
+    job_t other_job;
+
+    hold_resp[0] = 1'b1;
+    held_job = start_job(0, (CLIENT_CAP + 1) * BURST_UNITS, next_region);
+    waited = 0;
+    while (beat_queue[0].size() != 0 || beat_held) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) $fatal(1, "slot 0 stream stalled");
+    end
+    repeat (1000) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+    end
+
+    other_job = start_job(1, 1500, next_region + addr_t'(BEAT_BYTES * $urandom_range(127)));
+    finish_job(1, other_job, gen, aborted);
+    if (aborted) return;
+    $display("held: slot 1 done at cycle %0d with %0d of slot 0's %0d units written", cycle,
+             written_units[held_job.id], accepted_units[held_job.id]);
+
+    hold_resp[0] = 1'b0;
+    finish_job(0, held_job, gen, aborted);
+  endtask
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -662,8 +912,10 @@ module tb_mhj_result_writer_env
       slot_state[slot].kill = 1'b0;
     end
     bursts.delete();
-    b_due.delete();
-    b_user.delete();
+    checks.delete();
+    resps.delete();
+    client_held = 0;
+    foreach (hold_resp[slot]) hold_resp[slot] = 1'b0;
     repeat (cycles) @(negedge i_clk);
     rst_n = 1'b1;
   endtask
@@ -710,6 +962,12 @@ module tb_mhj_result_writer_env
         max_units     = 4000;
         active_slots  = 1;
       end
+      "window", "small_window": begin
+        overflow_pct = 10;
+        kill_pct     = 10;
+        window_pct   = 60;
+      end
+      "held", "small_held":     held_test = 1'b1;
       "backpressure": begin
         aw_ready_pct = 15;
         w_ready_pct  = 20;
@@ -737,7 +995,14 @@ module tb_mhj_result_writer_env
       jobs_done = 0;
     end
 
-    begin
+    if (held_test) begin
+      int gen;
+      gen = reset_gen;
+      fork
+        run_held(gen);
+      join_none
+      while (jobs_done < 2) @(negedge i_clk);
+    end else begin
       int gen;
       gen = reset_gen;
       for (int slot = 0; slot < active_slots; slot++) begin
@@ -757,10 +1022,10 @@ module tb_mhj_result_writer_env
       if (rate < 0.9) $fatal(1, "W rate %0.3f below 0.9 beats a cycle", rate);
     end
     begin
-      int modes[3];
+      int modes[4];
       int units_total;
       int error_total;
-      modes       = '{0, 0, 0};
+      modes       = '{0, 0, 0, 0};
       units_total = 0;
       error_total = 0;
       foreach (jobs[job]) begin
@@ -769,8 +1034,9 @@ module tb_mhj_result_writer_env
         error_total += errors_seen[job];
       end
       $display(
-          "%s: %0d jobs checked (%0d normal, %0d overflow, %0d kill), %0d units written, %0d overflow errors, %0d cycles",
-          test_name, jobs_done, modes[0], modes[1], modes[2], units_total, error_total, cycle);
+          "%s: %0d jobs checked (%0d normal, %0d overflow, %0d kill, %0d window), %0d units written, %0d overflow errors, %0d cycles",
+          test_name, jobs_done, modes[0], modes[1], modes[2], modes[3], units_total, error_total,
+          cycle);
       if (units_total == 0) $fatal(1, "nothing was written");
     end
     o_done = 1'b1;

@@ -1029,6 +1029,18 @@ credit, and it must reach the rate of ``rate_held``, which the column pools
 bound. The unit test of the hash table's input queue checks one beat a cycle
 through the 14-cycle loop, alone and beside a closed slot.
 
+The result writer's unit tests ``held`` and ``small_held`` hold every write
+response of slot 0 once it has sent one 1 KiB burst more than the writer's
+cap at the memory port (24 bursts and 11 on the small build), and then run a
+job of 1,500 pairs on slot 1. The testbench's port holds that cap. Slot 1's
+job must be written, flushed and answered within the testbench's stall limit
+of 20,000 cycles while slot 0's responses stay held, and slot 0's job must
+then complete in full. The tests ``window`` and ``small_window`` end most jobs
+with a window that stops at a 4 KiB boundary inside their output. The
+testbench's port refuses every burst that passes the boundary and kills the
+job, and the job's rows must equal the units written, all at the start of
+its buffer.
+
 The floor check of ``id_floors`` follows the interface specification,
 section 14.2. A cycle in which the read arbiter holds a read back because
 its reorder blocks are not free or another read holds or asks for the block

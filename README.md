@@ -137,7 +137,7 @@ unless the figure says otherwise.
 | Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) |
 | Memory port read beats a cycle at 200-cycle latency | none | 1.000 with 256-byte, 1 KiB and arrival-order reads (small build 0.982 with 256-byte reads, 1.000 with the others) | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) |
-| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.954 and 0.951 (small build 0.962 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
+| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.956 and 0.951 (small build 0.963 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
 | Result path shared by rows: join and sort rows a cycle through the result multiplexer, and table and chain pairs a cycle at the hash table's output | none | 0.944 and 0.941 with full join beats against one-record sort beats; 0.748 and 0.748 with four-pair results and the writer ready a quarter of the cycles | `make test` (result writer `mux_share`, hash table `out_share`) |
 | Partition spill records a cycle, and read-back rows a cycle | none | spill 0.90, read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
 

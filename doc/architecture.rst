@@ -1326,9 +1326,11 @@ robin over the slots picks the burst to queue for sending among the list
 heads whose slot is below its cap, and the heads of dead jobs are dropped at
 once. A slot counts its requests from the pick until their write responses
 return, so a slot whose responses are held stops at its cap (interface
-specification, section 14.2) while the other slots keep their turns. A
-closed burst is queued for sending while fewer than two queued bursts wait
-to be read out of the buffer. Its request is offered to the memory port once
+specification, section 14.2) while the other slots keep their turns. The
+writer's input is not held by slot, so a held slot whose closed bursts fill
+the burst buffer stops the input for every slot. A closed burst is queued
+for sending while fewer than two queued bursts wait to be read out of the
+buffer. Its request is offered to the memory port once
 its first beat has been read, or earlier while at least two beats of older
 bursts wait in the four-beat W queue and its read stage. From then on the
 buffer reads stay ahead of the W pulls up to the burst's last beat, so W never

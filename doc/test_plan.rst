@@ -307,8 +307,8 @@ named in each unit's ``tests.txt``.
      - The differential measure of ``iso_diff`` on two more workloads, in
        which context 1 raises the events and context 0 streams an on-chip
        join and then a partitioned join of fan-out 8. In
-       ``iso_diff_abort`` context 1 runs six sorts of 500 records one after
-       the other and each is aborted. In ``iso_diff_commit`` context 1
+       ``iso_diff_abort`` context 1 runs eight sorts of 500 records one
+       after the other and each is aborted. In ``iso_diff_commit`` context 1
        rings a sort of zero records and then a full outer join of 10 by 20
        rows while an on-chip join of its own runs, so that both commit
        behind it. The largest charge must not exceed 32 cycles, judged
@@ -535,13 +535,15 @@ windows and charges to events of context 1, while context 0 streams an
 on-chip join and then a partitioned join of fan-out 8 from cycle 1,500 of
 each run. Context 1's jobs and events are listed below.
 
-* ``iso_diff_abort``: six sorts of 500 records, the first rung at cycle
-  3,000. Sort k is aborted at (k + 1)/7 of its time from doorbell to
-  completion write in the run without that abort, and that run sets the
-  next doorbell 500 cycles after the completion write, rounded up to a
-  multiple of 100. The runs without each abort come first, in order, and
-  each stops 1,000 cycles after its sort's completion write. Run A comes
-  last and runs every job to its end.
+* ``iso_diff_abort``: eight sorts of 500 records, the first rung at cycle
+  3,000. Sort k (from 0) is aborted at (k + 1)/9 of its time from doorbell
+  to completion write in the run without that abort. That run sets the
+  next doorbell 9,000 cycles after this one on the small build and 4,000
+  on the large, or 500 cycles after the completion write if that is
+  later, rounded up to a multiple of 100, so that the aborts fall in every
+  phase of context 0's streams. The runs without each abort come first, in
+  order, and each stops 1,000 cycles after its sort's completion write.
+  Run A comes last and runs every job to its end.
 * ``iso_diff_commit``: an on-chip join rung at cycle 3,000, then a sort of
   zero records at cycle 4,500 and a full outer join of 10 by 20 rows at
   4,800. Both doorbells must fall before the running join completes. Run

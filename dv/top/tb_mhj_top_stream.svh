@@ -242,9 +242,10 @@
 
     // release context 0
     u_mem.release_holds();
+    rung = cycle;
     wait_all_done();
-    $display("[%0d] %s: ctx %0d join completed %0d cycles after the release", cycle, test_name,
-             H, cycle - hold_at);
+    $display("[%0d] %s: every job completed %0d cycles after the release", cycle, test_name,
+             cycle - rung);
     job_meter_on = 1'b0;
     stream_finish(failures);
   endtask
@@ -352,7 +353,7 @@
   localparam int ISOMODE_COMMIT = 1;
   localparam int ISOMODE_STREAM_CTX = 0;
   localparam int ISOMODE_EVENT_CTX = 1;
-  localparam int ISOMODE_ABORTS = 6;
+  localparam int ISOMODE_ABORTS = 8;
   localparam int ISOMODE_COMMITS = 2;
   localparam int ISOMODE_SORT_ROWS = 500;
   localparam int ISOMODE_FANOUT = 8;
@@ -361,8 +362,10 @@
   localparam int ISOMODE_COMMIT_GAP = 300;
 `ifdef MHJ_SMALL
   localparam int ISOMODE_SCALE = 1;
+  localparam int ISOMODE_SORT_SPACING = 9000;
 `else
   localparam int ISOMODE_SCALE = 3;
+  localparam int ISOMODE_SORT_SPACING = 4000;
 `endif
   localparam int ISOMODE_JOIN_BUILD = 1000 * ISOMODE_SCALE;
   localparam int ISOMODE_JOIN_PROBE = 15000 * ISOMODE_SCALE;
@@ -429,8 +432,10 @@
 
   // Sort k of context 1 and its abort. The run without the abort sets its
   // cycle at (k + 1) / (ISOMODE_ABORTS + 1) of the span from the doorbell to
-  // the completion write, and the next doorbell 500 cycles after that write,
-  // rounded up to a multiple of 100. It then runs to the end of the window.
+  // the completion write, and the next doorbell ISOMODE_SORT_SPACING cycles
+  // after this one, or 500 cycles after that write if later, rounded up to a
+  // multiple of 100. It then runs to the end of the window. The spacing
+  // spreads the aborts over every phase of context 0's streams.
   task automatic isomode_aborts(int run, int skip, output bit go);
     go = 1'b1;
     for (int k = 0; k < ISOMODE_ABORTS; k++) begin
@@ -445,7 +450,11 @@
         done = isodiff_cpl_at[run][k];
         isomode_after[k] = (done - isomode_doorbell[k]) * (k + 1) / (ISOMODE_ABORTS + 1);
         if (k + 1 < ISOMODE_ABORTS) begin
-          isomode_doorbell[k+1] = (done + ISODIFF_ABORT_GAP + 99) / 100 * 100;
+          longint next;
+          next = done + ISODIFF_ABORT_GAP;
+          if (next < isomode_doorbell[k] + ISOMODE_SORT_SPACING)
+            next = isomode_doorbell[k] + ISOMODE_SORT_SPACING;
+          isomode_doorbell[k+1] = (next + 99) / 100 * 100;
           isomode_ready[k+1] = 1'b1;
         end
         isodiff_stop_cycle = done + ISODIFF_TAIL + ISODIFF_MARGIN;

@@ -172,18 +172,15 @@ of ``make regress`` on both builds was run on this revision.
        The join of context 1 then wrote 6 output bursts on the large build
        and none on the small, and had not completed after 10,758 and 10,898
        cycles, against 5,379 and 5,449 alone. It completed only after the
-       release. The result writer sends the bursts of every slot in one
-       order, so they wait behind the held slot's bursts for an ID
+       release
    * - ``top/walk_beat_rate``, ``top_small/walk_beat_rate``
      - Beside a walk of 100 probes down one chain of context 0, the beats
        of context 1 entered the hash table at 0.192 a cycle against 0.355
        alone on the large build (54%), and at 0.527 against 0.931 on the
        small build (57%), where the test asks for 90%. The join took 6,367
        cycles from fetch to completion against 3,942 alone on the large
-       build and 8,729 against 5,425 on the small, where 125% is allowed.
-       A probe holds a walk place whether it walks or not, so the places
-       the walk leaves bound the lookups of context 1 in flight (section
-       6.2, walk places beside a long walk)
+       build and 8,729 against 5,425 on the small, where 125% is allowed
+       (section 6.2, walk places beside a long walk)
    * - ``top/chaos_s2``
      - A hang, brought in by this revision's RTL: the revision before it,
        with the same testbench, passes the seed (cycle 453,179). At about

@@ -538,7 +538,7 @@ each run. Context 1's jobs and events are listed below.
 * ``iso_diff_abort``: eight sorts of 500 records, the first rung at cycle
   3,000. Sort k (from 0) is aborted at (k + 1)/9 of its time from doorbell
   to completion write in the run without that abort. That run sets the
-  next doorbell 9,000 cycles after this one on the small build and 4,000
+  next doorbell 9,000 cycles after this one on the small build and 10,000
   on the large, or 500 cycles after the completion write if that is
   later, rounded up to a multiple of 100, so that the aborts fall in every
   phase of context 0's streams. The runs without each abort come first, in

@@ -365,7 +365,7 @@
   localparam int ISOMODE_SORT_SPACING = 9000;
 `else
   localparam int ISOMODE_SCALE = 3;
-  localparam int ISOMODE_SORT_SPACING = 4000;
+  localparam int ISOMODE_SORT_SPACING = 10000;
 `endif
   localparam int ISOMODE_JOIN_BUILD = 1000 * ISOMODE_SCALE;
   localparam int ISOMODE_JOIN_PROBE = 15000 * ISOMODE_SCALE;

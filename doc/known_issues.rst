@@ -78,13 +78,24 @@ following table.
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
-   * - Stall of at most 32 cycles, differential measure
-     - ``top/iso_diff``
-     - 46 cycles (commit 3) on this revision. Commit 4 is charged 37,
-       commit 0 26, commit 2 16, commits 1 and 5 2, both aborts 0
+   * - Stall of at most 32 cycles, differential measure, both builds
+     - ``top/iso_diff``, ``top/iso_diff_commit``,
+       ``top_small/iso_diff_commit``
+     - Missed on both builds. 155 cycles on the large build and 293 on the
+       small build, each for the commit of a full outer join of 10 by 20
+       rows behind a running join (``iso_diff_commit``). In ``iso_diff``
+       on the large build, 46 cycles (commit 3), commit 4 37, commit 0 26,
+       commit 2 16, commits 1 and 5 2, both aborts 0
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
-       section 3.3). The hold checker counted at most one cycle in run A.
+       section 3.3). In ``iso_diff_commit`` the large build's charge fell
+       on beat 2,240 of context 0's probe column (cycle 20,988 against
+       20,833 without the commit) and the small build's on beat 1,316 of
+       its join output (cycle 24,163 against 23,870), both near the end of
+       the window, where the full outer join runs beside context 0's join.
+       The commit of a sort of zero records was charged 0 on both builds,
+       and every abort of ``iso_diff_abort`` 0. The rest of this entry is
+       of ``iso_diff``. The hold checker counted at most one cycle in run A.
        In the trace of commit 3, the partitioned join of context 3 asked for
        its probe column block at 0x40_0310_CE00 46 cycles later than in the
        run without the commit (cycle 11,507 against 11,461), and the memory
@@ -155,6 +166,10 @@ of ``make regress`` on both builds was run on this revision.
      - The differential measure charged commit 3 with 46 cycles against the
        run without it, and commit 4 with 37, while the hold checker counted
        at most 1 in run A (section 2)
+   * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
+     - The differential measure charged the commit of a full outer join of
+       10 by 20 rows behind a running join of context 1 with 155 cycles on
+       the large build and 293 on the small, over 32 (section 2)
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
      - Gaps of 525 and 516 cycles against the test bound of 500 (test plan,
        section 6), the same on this revision as before it. No client issues

@@ -1844,6 +1844,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_chaos.svh"
 `include "tb_mhj_top_hang.svh"
 `include "tb_mhj_top_stream.svh"
+`include "tb_mhj_top_order.svh"
 
   // ===========================================================================
   // Test selection
@@ -1945,6 +1946,9 @@ module tb_mhj_top;
   `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
   `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
   `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)
+  `MHJ_TEST("sort_last_beat", test_sort_last_beat)
+  `MHJ_TEST("sq_head_reuse", test_sq_head_reuse)
+  `MHJ_TEST("window_rows", test_window_rows)
 
   initial begin
     wait (tests_go);

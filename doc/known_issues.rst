@@ -187,7 +187,10 @@ of ``make regress`` on both builds was run on this revision.
        The join of context 1 then wrote 6 output bursts on the large build
        and none on the small, and had not completed after 10,758 and 10,898
        cycles, against 5,379 and 5,449 alone. It completed only after the
-       release
+       release. These figures come from the RTL before the result writer's
+       cap for each slot, and the test has not been run since. Context 0's
+       output of 3,000 pairs is larger than a held slot may fill on the
+       small build (section 6.2, result writer beside held output writes)
    * - ``top/walk_beat_rate``, ``top_small/walk_beat_rate``
      - Beside a walk of 100 probes down one chain of context 0, the beats
        of context 1 entered the hash table at 0.192 a cycle against 0.355

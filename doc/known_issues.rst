@@ -97,13 +97,24 @@ following table.
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
-   * - Stall of at most 32 cycles, differential measure
-     - ``top/iso_diff``
-     - 46 cycles (commit 3) on this revision. Commit 4 is charged 37,
-       commit 0 26, commit 2 16, commits 1 and 5 2, both aborts 0
+   * - Stall of at most 32 cycles, differential measure, both builds
+     - ``top/iso_diff``, ``top/iso_diff_commit``,
+       ``top_small/iso_diff_commit``
+     - Missed on both builds. 155 cycles on the large build and 293 on the
+       small build, each for the commit of a full outer join of 10 by 20
+       rows behind a running join (``iso_diff_commit``). In ``iso_diff``
+       on the large build, 46 cycles (commit 3), commit 4 37, commit 0 26,
+       commit 2 16, commits 1 and 5 2, both aborts 0
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
-       section 3.3). The hold checker counted at most one cycle in run A.
+       section 3.3). In ``iso_diff_commit`` the large build's charge fell
+       on beat 2,240 of context 0's probe column (cycle 20,988 against
+       20,833 without the commit) and the small build's on beat 1,316 of
+       its join output (cycle 24,163 against 23,870), both near the end of
+       the window, where the full outer join runs beside context 0's join.
+       The commit of a sort of zero records was charged 0 on both builds,
+       and every abort of ``iso_diff_abort`` 0. The rest of this entry is
+       of ``iso_diff``. The hold checker counted at most one cycle in run A.
        In the trace of commit 3, the partitioned join of context 3 asked for
        its probe column block at 0x40_0310_CE00 46 cycles later than in the
        run without the commit (cycle 11,507 against 11,461), and the memory
@@ -194,6 +205,22 @@ nothing in a test that meets its target.
        kill and 2.982 alone, against 3.0 (section 2). Every job after the
        kill ran within 5% of its rate alone, the sort on the killed context
        being the furthest at 95.3%
+   * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
+     - The differential measure charged the commit of a full outer join of
+       10 by 20 rows behind a running join of context 1 with 155 cycles on
+       the large build and 293 on the small, over 32 (section 2)
+   * - ``top/held_out_writes``, ``top_small/held_out_writes``
+     - The output write responses of context 0 are held, and the inner join
+       of context 1 must complete within twice its time alone (interface
+       specification, section 19.1). Context 0 held 24 writes on the large
+       build and 11 on the small, the result writer's cap (section 14.2).
+       The join of context 1 then wrote 6 output bursts on the large build
+       and none on the small, and had not completed after 10,758 and 10,898
+       cycles, against 5,379 and 5,449 alone. It completed only after the
+       release. These figures come from the RTL before the result writer's
+       cap for each slot, and the test has not been run since. Context 0's
+       output of 3,000 pairs is larger than a held slot may fill on the
+       small build (section 6.2, result writer beside held output writes)
 
 4 Waived and incomplete checks
 ==============================
@@ -502,6 +529,17 @@ The weaknesses of isolation and progress are listed in the following table.
        below its floor with its blocks free, and the column reader spent
        53,882 cycles short of blocks or behind the block turn (``make
        regress``)
+   * - Result writer beside held output writes
+     - A slot whose write responses are held keeps at most 22 of the
+       result writer's requests at the memory port (9 on the small build),
+       and the other slots' bursts pass it (unit tests ``held`` and
+       ``small_held``). Its further closed bursts wait in the writer's burst
+       buffer of 8 segments (4 on the small build), and once they fill it
+       the writer takes no result beat of any slot, because the hash table
+       and the merge tree feed every slot's results through one input
+       without flow control by slot. A held job therefore stops the output
+       of the other contexts after about 30 KiB of its own output (13 KiB on
+       the small build), against the interface specification, section 19.1
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -130,14 +130,14 @@ unless the figure says otherwise.
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.72 (met), with 0.91 read and 0.93 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.88 and 3.88 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 2 small in `iso_commit`, 2 and 0 in `abort_reclaim`, 2 and 1 in run A of `iso_diff`; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
-| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 46 large (commit 3, missed, with the hold checker at 1 in the same run), 2 small (met) | `make test` (top `iso_diff`) |
+| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 155 large and 293 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 46 large and 2 small in `iso_diff`, 0 on both in `iso_diff_abort` | `make test` (top and top_small `iso_diff`, `iso_diff_commit`, `iso_diff_abort`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 192 large (abort in probe) and 62 small (abort in build) in `abort_reclaim`; `make regress`: 138 and 117 in `iso_abort`, 102 and 88 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
 | Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |
 | Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) |
 | Memory port read beats a cycle at 200-cycle latency | none | 1.000 with 256-byte, 1 KiB and arrival-order reads (small build 0.982 with 256-byte reads, 1.000 with the others) | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
 | Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) |
-| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.954 and 0.951 (small build 0.962 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
+| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.956 and 0.951 (small build 0.963 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
 | Result path shared by rows: join and sort rows a cycle through the result multiplexer, and table and chain pairs a cycle at the hash table's output | none | 0.944 and 0.941 with full join beats against one-record sort beats; 0.748 and 0.748 with four-pair results and the writer ready a quarter of the cycles | `make test` (result writer `mux_share`, hash table `out_share`) |
 | Partition spill records a cycle, and read-back rows a cycle | none | spill 0.90, read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
 

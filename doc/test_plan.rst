@@ -537,7 +537,11 @@ each run. Context 1's jobs and events are listed below.
 
 * ``iso_diff_abort``: eight sorts of 500 records, the first rung at cycle
   3,000. Sort k (from 0) is aborted at (k + 1)/9 of its time from doorbell
-  to completion write in the run without that abort. That run sets the
+  to completion write in the run without that abort. Where the next beat
+  of context 0 comes more than 100 cycles after that point and before the
+  completion write, the abort moves to 100 cycles before that beat, so
+  that the window holds a beat while the partitioned join writes its
+  output in sparse bursts. That run sets the
   next doorbell 9,000 cycles after this one on the small build and 10,000
   on the large, or 500 cycles after the completion write if that is
   later, rounded up to a multiple of 100, so that the aborts fall in every

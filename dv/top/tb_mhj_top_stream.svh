@@ -360,6 +360,7 @@
   localparam int ISOMODE_EVENT_AT = 3000;
   localparam int ISOMODE_COMMIT_LEAD = 1500;
   localparam int ISOMODE_COMMIT_GAP = 300;
+  localparam int ISOMODE_ABORT_LEAD = 100;
 `ifdef MHJ_SMALL
   localparam int ISOMODE_SCALE = 1;
   localparam int ISOMODE_SORT_SPACING = 9000;
@@ -430,9 +431,28 @@
                    desc.out_addr + desc.out_size - 1, 1'b1);
   endfunction
 
+  // The point at (k + 1) / (ISOMODE_ABORTS + 1) of the sort's span, moved
+  // to ISOMODE_ABORT_LEAD cycles before the next beat of context 0 where
+  // that beat falls later and before the sort's completion, so that the
+  // window holds a beat while the partitioned join writes sparse output
+  function automatic longint isomode_abort_point(longint doorbell, longint done, int k);
+    longint target;
+    longint next = -1;
+    target = doorbell + (done - doorbell) * (k + 1) / (ISOMODE_ABORTS + 1);
+    foreach (isodiff_handles[j]) begin
+      foreach (iso_beats[isodiff_handles[j]][i]) begin
+        longint at;
+        at = iso_beats[isodiff_handles[j]][i] - isodiff_start;
+        if (at >= target + ISOMODE_ABORT_LEAD && at < done && (next < 0 || at < next)) next = at;
+      end
+    end
+    if (next >= 0) target = next - ISOMODE_ABORT_LEAD;
+    return target - doorbell;
+  endfunction
+
   // Sort k of context 1 and its abort. The run without the abort sets its
-  // cycle at (k + 1) / (ISOMODE_ABORTS + 1) of the span from the doorbell to
-  // the completion write, and the next doorbell ISOMODE_SORT_SPACING cycles
+  // cycle from the span from the doorbell to the completion write, and the
+  // next doorbell ISOMODE_SORT_SPACING cycles
   // after this one, or 500 cycles after that write if later, rounded up to a
   // multiple of 100. It then runs to the end of the window. The spacing
   // spreads the aborts over every phase of context 0's streams.
@@ -448,7 +468,7 @@
         longint done;
         while (isodiff_cpl_at[run].size() <= k) @(posedge clk);
         done = isodiff_cpl_at[run][k];
-        isomode_after[k] = (done - isomode_doorbell[k]) * (k + 1) / (ISOMODE_ABORTS + 1);
+        isomode_after[k] = isomode_abort_point(isomode_doorbell[k], done, k);
         if (k + 1 < ISOMODE_ABORTS) begin
           longint next;
           next = done + ISODIFF_ABORT_GAP;

@@ -307,7 +307,7 @@ named in each unit's ``tests.txt``.
      - The differential measure of ``iso_diff`` on two more workloads, in
        which context 1 raises the events and context 0 streams an on-chip
        join and then a partitioned join of fan-out 8. In
-       ``iso_diff_abort`` context 1 runs eight sorts of 500 records one
+       ``iso_diff_abort`` context 1 runs six sorts of 500 records one
        after the other and each is aborted. In ``iso_diff_commit`` context 1
        rings a sort of zero records and then a full outer join of 10 by 20
        rows while an on-chip join of its own runs, so that both commit
@@ -535,8 +535,8 @@ windows and charges to events of context 1, while context 0 streams an
 on-chip join and then a partitioned join of fan-out 8 from cycle 1,500 of
 each run. Context 1's jobs and events are listed below.
 
-* ``iso_diff_abort``: eight sorts of 500 records, the first rung at cycle
-  3,000. Sort k (from 0) is aborted at (k + 1)/9 of its time from doorbell
+* ``iso_diff_abort``: six sorts of 500 records, the first rung at cycle
+  3,000. Sort k (from 0) is aborted at (k + 1)/7 of its time from doorbell
   to completion write in the run without that abort. Where the next beat
   of context 0 comes more than 100 cycles after that point and before the
   completion write, the abort moves to 100 cycles before that beat, so

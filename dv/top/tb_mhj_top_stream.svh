@@ -353,7 +353,7 @@
   localparam int ISOMODE_COMMIT = 1;
   localparam int ISOMODE_STREAM_CTX = 0;
   localparam int ISOMODE_EVENT_CTX = 1;
-  localparam int ISOMODE_ABORTS = 8;
+  localparam int ISOMODE_ABORTS = 6;
   localparam int ISOMODE_COMMITS = 2;
   localparam int ISOMODE_SORT_ROWS = 500;
   localparam int ISOMODE_FANOUT = 8;

@@ -94,9 +94,10 @@ following table.
        its join output (cycle 24,163 against 23,870), both near the end of
        the window, where the full outer join runs beside context 0's join.
        The commit of a sort of zero records was charged 0 on both builds.
-       Every abort of context 1's sorts was charged 0 in the runs of
-       ``iso_diff_abort`` made while its abort points were being set,
-       eight aborts on each build. ``iso_diff_abort`` with its present six
+       Every abort of context 1's sorts whose window held a beat of
+       context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
+       its abort points were being set (six and eight aborts on the small
+       build, eight on the large). ``iso_diff_abort`` with its present six
        aborts has not finished a run on either build. The rest of this
        entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
        In the trace of commit 3, the partitioned join of context 3 asked for

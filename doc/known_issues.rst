@@ -179,18 +179,15 @@ of ``make regress`` on both builds was run on this revision.
      - The on-chip join of context 1 reached 2.982 probes a cycle after the
        kill and 2.981 alone, against 3.0 (section 2). Every job after the
        kill ran within 0.7% of its rate alone
-   * - ``top/held_out_writes``, ``top_small/held_out_writes``
+   * - ``top_small/held_out_writes``
      - The output write responses of context 0 are held, and the inner join
        of context 1 must complete within twice its time alone (interface
-       specification, section 19.1). Context 0 held 24 writes on the large
-       build and 11 on the small, the result writer's cap (section 14.2).
-       The join of context 1 then wrote 6 output bursts on the large build
-       and none on the small, and had not completed after 10,758 and 10,898
-       cycles, against 5,379 and 5,449 alone. It completed only after the
-       release. These figures come from the RTL before the result writer's
-       cap for each slot, and the test has not been run since. Context 0's
-       output of 3,000 pairs is larger than a held slot may fill on the
-       small build (section 6.2, result writer beside held output writes)
+       specification, section 19.1). On this revision context 0 held 9
+       writes, its slot's cap in the result writer (section 14.2), and the
+       join of context 1 wrote no output and had not completed after 10,898
+       cycles, against 5,449 alone. Context 0's output of 3,000 pairs is
+       larger than a held slot may fill on the small build (section 6.2,
+       result writer beside held output writes). The large build passes
    * - ``top/walk_beat_rate``, ``top_small/walk_beat_rate``
      - Beside a walk of 100 probes down one chain of context 0, the beats
        of context 1 entered the hash table at 0.192 a cycle against 0.355

@@ -97,8 +97,8 @@ following table.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
-       build, eight on the large). ``iso_diff_abort`` with its present six
-       aborts has not finished a run on either build. The rest of this
+       build, eight on the large). With its present six aborts it ran on
+       the large build only, and charged five aborts 0 (section 3). The rest of this
        entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
        In the trace of commit 3, the partitioned join of context 3 asked for
        its probe column block at 0x40_0310_CE00 46 cycles later than in the
@@ -174,6 +174,12 @@ of ``make regress`` on both builds was run on this revision.
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 155 cycles on
        the large build and 293 on the small, over 32 (section 2)
+   * - ``top/iso_diff_abort``
+     - The sixth abort (cycle 54,813) fell where context 0 moves from its
+       partitioned join's probe spill to its read-back, and its window held
+       no beat of context 0, which fails the test. The other five were
+       charged 0. The abort points of the test are at fault, not the
+       design. The small build's run of this form has not been made
    * - ``top_small/hold_spill``, ``top_small/hold_sort``
      - Gaps of 525 and 516 cycles against the test bound of 500 (test plan,
        section 6), the same on this revision as before it. No client issues

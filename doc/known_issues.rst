@@ -213,12 +213,12 @@ nothing in a test that meets its target.
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 155 cycles on
        the large build and 293 on the small, over 32 (section 2)
-   * - ``top/iso_diff_abort``
-     - The sixth abort (cycle 54,813) fell where context 0 moves from its
-       partitioned join's probe spill to its read-back, and its window held
-       no beat of context 0, which fails the test. The other five were
-       charged 0. The abort points of the test are at fault, not the
-       design. The small build's run of this form has not been made
+   * - ``top/iso_diff_abort``, ``top_small/iso_diff_abort``
+     - The sixth abort (cycle 54,813 on the large build, 52,519 on the
+       small) fell where context 0 had no beat, and its window held no beat
+       of context 0 to judge, which fails the test. The other five were
+       charged 0 on both builds. The abort points of the test are at fault,
+       not the design
    * - ``top_small/held_out_writes``
      - The output write responses of context 0 are held, and the inner join
        of context 1 must complete within twice its time alone (interface

@@ -1,5 +1,6 @@
 rtl/common/mhj_pkg.sv
 rtl/common/mhj_fifo.sv
+rtl/common/mhj_rr_arb.sv
 rtl/common/mhj_spram.sv
 rtl/common/mhj_banked_ram.sv
 rtl/common/models/fakeram7_128x64.sv

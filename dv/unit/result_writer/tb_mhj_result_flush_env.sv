@@ -83,6 +83,10 @@ module tb_mhj_result_flush_env
   logic        [  AXI_DW-1:0] wr_data;
   logic        [AXI_DW/8-1:0] wr_strb;
   logic                       wr_resp_valid = 1'b0;
+  logic        [        15:0] wr_resp_user = '0;
+  logic                       wr_check_valid = 1'b0;
+  logic        [        15:0] wr_check_user = '0;
+  logic        [        15:0] check_users           [$];
   err_evt_t                   err;
   hold_t                      hold                  [SLOTS];
 
@@ -130,9 +134,12 @@ module tb_mhj_result_flush_env
       .i_wr_data_ready(wr_data_ready),
       .o_wr_data      (wr_data),
       .o_wr_strb      (wr_strb),
+      .i_wr_check_valid(wr_check_valid),
+      .i_wr_check_pass(1'b1),
+      .i_wr_check_user(wr_check_user),
       .i_wr_resp_valid(wr_resp_valid),
       .i_wr_resp_err  (1'b0),
-      .i_wr_resp_user ('0),
+      .i_wr_resp_user (wr_resp_user),
       .o_err          (err),
       .o_hold         (hold)
   );
@@ -159,9 +166,11 @@ module tb_mhj_result_flush_env
   typedef struct {
     addr_t addr;
     int    beats_left;
+    logic  [15:0] user;
   } burst_t;
   burst_t bursts[$];
   int     b_due [$];
+  logic   [15:0] b_user[$];
 
   // ===========================================================================
   // Port model and per-cycle checks, sampled at the rising edge
@@ -188,7 +197,8 @@ module tb_mhj_result_flush_env
         if (wr_req.addr % addr_t'(BEAT_BYTES) != 0) begin
           $fatal(1, "request address %h not aligned", wr_req.addr);
         end
-        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1});
+        bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, user: wr_req.user});
+        check_users.push_back(wr_req.user);
       end
 
       if (wr_data_valid && wr_data_ready) begin
@@ -207,6 +217,7 @@ module tb_mhj_result_flush_env
         bursts[0].beats_left--;
         if (bursts[0].beats_left == 0) begin
           b_due.push_back(cycle + $urandom_range(2, 30));
+          b_user.push_back(bursts[0].user);
           void'(bursts.pop_front());
         end
       end
@@ -229,9 +240,18 @@ module tb_mhj_result_flush_env
     wr_req_ready  = rst_n && $urandom_range(99) < 80;
     wr_data_ready = rst_n && bursts.size() != 0 && $urandom_range(99) < 90;
     wr_resp_valid = 1'b0;
+
+    // every window check passes, one a cycle in request order
+    wr_check_valid = 1'b0;
+    if (rst_n && check_users.size() != 0) begin
+      wr_check_valid = 1'b1;
+      wr_check_user  = check_users.pop_front();
+    end
+
     if (b_due.size() != 0 && b_due[0] <= cycle) begin
       wr_resp_valid = 1'b1;
       void'(b_due.pop_front());
+      wr_resp_user = b_user.pop_front();
     end
 
     // A beat stays offered until taken, and each source sends its slot's
@@ -402,9 +422,18 @@ module tb_mhj_result_flush_env
     units_checked += unit_total;
   endtask
 
+  // A write of the slot still waiting for its response, as the engine's job
+  // end waits for every response before the clear
+  function automatic bit writes_open(int slot);
+    foreach (bursts[index]) if (int'(bursts[index].user[EPOCH_W+:SLOT_W]) == slot) return 1'b1;
+    foreach (b_user[index]) if (int'(b_user[index][EPOCH_W+:SLOT_W]) == slot) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic close_job(int slot);
     slot_state[slot].active = 1'b0;
     @(negedge i_clk);
+    while (writes_open(slot)) @(negedge i_clk);
     if (!slot_idle[slot]) $fatal(1, "slot %0d not idle before clear", slot);
     slot_clear[slot] = 1'b1;
     @(negedge i_clk);

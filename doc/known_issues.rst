@@ -168,12 +168,15 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. Every listed test was
-run on this revision and failed with its expected message, after passing its
-end-of-test checks where it reaches them. The other top-level tests of
-``make regress`` were run on the same RTL before the rate and isolation
-tests were made to judge their targets after those checks, which changes
-nothing in a test that meets its target.
+a row an entry or a group of entries with one reason. On this revision's RTL
+the listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
+``iso_diff_commit``, ``walk_beat_rate``, ``held_out_writes`` and the small
+build's ``probe_rate_k8``) were run and failed with their expected messages
+after passing their end-of-test checks. The listed tests that only ``make
+regress`` runs (the other probe rate lines and ``kill_full_rate``) were run
+on the RTL before this revision's changes to the result writer, the host
+interface and the hash table, and the other top-level tests of ``make
+regress`` have not been run on this revision's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +293,10 @@ following table.
      - Not complete. Nine of the 47 rows of the run table have a finished
        run with the present constraints, all passing, and are given in the
        document *Sign-off*, section 7. The other rows have no finished run
-       on this revision. The hold repair of every run pads each output to
+       on this revision. The result multiplexer changed after those runs,
+       and its run on this revision's RTL fails hold at the fast corner by
+       2.6 ps on one endpoint (*Sign-off*, section 7). The hold repair of
+       every run pads each output to
        the 100 ps of the output hold check and the flip-flop to flip-flop
        paths that the 50 ps clock uncertainty leaves short. Six modules are past 40,000 cells at the small
        build's sizes and need an RTL split before they can be laid out: the

@@ -22,7 +22,8 @@ none failed, besides the two listed failures ``top/iso_diff`` and
 regress`` runs was run on both builds outside the continuous-integration
 run: the isolation, held-writer and ``chaos`` tests from the binaries of
 revision 7d069c4, whose RTL is the same, and the others from those of
-c13d75c.
+c13d75c. The RTL has changed since c13d75c, and sections 2 to 5 have not
+been measured again on it.
 
 2 Continuous integration
 ========================
@@ -608,7 +609,12 @@ The finished runs are given in the following table. Cells exclude fill and
 tap cells, and run time is the sum of the flow's stage times. Every run
 listed passed ``pnr/check_pnr.sh``, and every one was made with the present
 constraints on revision f7f4b5d, whose RTL of these units is that of this
-revision unless the unit is named below. A row of the run table that is not
+revision except for the result multiplexer. The multiplexer's count of each
+slot's beats came after that run. Its run on this revision's RTL (6,398
+cells) routed with no DRC violation and met setup at both corners and hold
+at the slow corner (+41.8 ps), but failed ``pnr/check_pnr.sh`` with one
+endpoint at -2.6 ps of hold at the fast corner, after the hold repair to a
+10 ps margin. A row of the run table that is not
 listed here has no finished run on this revision. The runs of
 ``mhj_sched_part_0``, ``mhj_sched_seq_0`` and ``mhj_sched_seq_1`` were
 stopped on an earlier revision when the free memory of the shared machine

@@ -35,43 +35,19 @@ following table.
      - Last figure
      - Make target
      - Reason
-   * - 3.0 probes a cycle with 8-byte keys over key sets, large build
-     - ``top/probe_rate_k8``, ``top/probe_rate_k8_s1`` to
-       ``top/probe_rate_k8_s4``
-     - 2.880 to 3.084 over five key sets on this revision, missed on two
-       (2.950 and 2.880)
-     - ``make test`` (``probe_rate_k8``), ``make regress``
-     - Each key set holds 12,288 uniform build rows and 64K probes with 25%
-       matches. The default key set gives 3.079 and those of ``+key_seed=1``
-       to ``4`` give 3.084, 2.950, 3.011 and 2.880. The rate falls as more
-       probes read a chain node: 6.51% of the probes at 3.084, 6.92% at
-       2.950 and 7.17% at 2.880, with the read channel carrying 0.77 to 0.79
-       beats a cycle over the probe phase
-   * - 3.0 probes a cycle with 8-byte keys on another key set, large build
-     - ``top/kill_full_rate``
-     - 2.977 after the kill on this revision, and 2.982 for the same job
-       alone before it
-     - ``make regress``
-     - The test lays out its own 12,288 uniform build rows and 64K probes
-       with 25% matches for each context. The job of context 1 misses 3.0
-       alone and after the kill, and the job of context 0 reaches 3.061.
-       Over the probe phase the column reader's streams waited for pool
-       blocks on 88% of the cycles and the table's input queue was empty on
-       25%, the chain engine's read requests waited at the memory port on
-       72%, and chain and column reads held 45.5 and 10.4 read IDs on
-       average (``+probe_stats``)
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.64 on this revision
+     - 2.75 on this revision
      - ``make regress``
      - Chain node reads hold their read ID 220 to 230 cycles and column
        reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
        because the other clients' floors stay reserved, and about 64 are
        needed at 3.0 probes a cycle. The chain engine fills, and the column
-       reader has no destination credit on 31% of the cycles
+       reader waits for destination credit. The read ID figures were
+       measured before this revision
    * - 3.0 probes a cycle with 16-byte keys, large build
      - ``top/probe_rate_k16``
-     - 2.34 on this revision
+     - 2.40 on this revision
      - ``make regress``
      - The read channel carries 0.87 beats a cycle. Sixteen bytes of key
        and about 8.3 bytes of node reads a probe allow about 2.6 probes a
@@ -79,15 +55,16 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.348 to 2.504 over five key sets on this revision (2.488 on the
+     - 2.436 to 2.600 over five key sets on this revision (2.594 on the
        default key set)
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
        cycles. Reading the log takes at least 1,526 cycles of the read
        channel, so a faster scan alone would give about 2.8 on the default
-       key set. The key sets are those of the 8-byte rows above, and the
-       lowest figure is again on the key set with the most chain node reads
+       key set. The key sets are those of ``probe_rate_k8_s1`` to
+       ``probe_rate_k8_s4``, and the lowest figure is on the key set with
+       the most chain node reads
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
@@ -172,11 +149,14 @@ a row an entry or a group of entries with one reason. On this revision's RTL
 the listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
 ``iso_diff_commit``, ``walk_beat_rate``, ``held_out_writes`` and the small
 build's ``probe_rate_k8``) were run and failed with their expected messages
-after passing their end-of-test checks. The listed tests that only ``make
-regress`` runs (the other probe rate lines and ``kill_full_rate``) were run
-on the RTL before this revision's changes to the result writer, the host
-interface and the hash table, and the other top-level tests of ``make
-regress`` have not been run on this revision's RTL.
+after passing their end-of-test checks. So were the listed probe rate lines
+that only ``make regress`` runs. Of the other top-level tests of ``make
+regress``, those run on this revision's RTL are ``probe_rate_k8_s1`` to
+``probe_rate_k8_s4``, ``kill_full_rate``, ``chaos_s2`` to ``chaos_s4``,
+``iso_sweep``, ``walk_isolation``, ``hold_spill`` and ``hold_sort``, all
+passing (``chaos_s2`` to ``chaos_s4``, ``iso_sweep``, ``walk_isolation``,
+``hold_spill`` and ``hold_sort`` on both builds). The others have not been
+run on it.
 
 .. list-table::
    :header-rows: 1
@@ -186,13 +166,11 @@ regress`` have not been run on this revision's RTL.
      - Reason
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
-     - Probe target missed with 12-byte keys (2.64 a cycle), 16-byte keys
-       (2.34) and as a full outer join (2.49), on this revision (section 2)
-   * - ``top/probe_rate_k8_s2``, ``top/probe_rate_k8_s4``,
-       ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
-     - Probe target missed with 8-byte keys on two of the four added key
-       sets (2.950 and 2.880 a cycle) and as a full outer join on all four
-       (2.348 to 2.504), on this revision (section 2)
+     - Probe target missed with 12-byte keys (2.75 a cycle), 16-byte keys
+       (2.40) and as a full outer join (2.59), on this revision (section 2)
+   * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
+     - Probe target missed as a full outer join on the four added key sets
+       (2.436 to 2.600), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
@@ -207,11 +185,6 @@ regress`` have not been run on this revision's RTL.
        cycles against 3,942 alone (130%, at most 125%), on this revision.
        Walk places no longer limit it (section 6.2, window room beside a
        long chain build)
-   * - ``top/kill_full_rate``
-     - The on-chip join of context 1 reached 2.977 probes a cycle after the
-       kill and 2.982 alone, against 3.0 (section 2). Every job after the
-       kill ran within 5% of its rate alone, the sort on the killed context
-       being the furthest at 95.3%
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 155 cycles on

@@ -115,7 +115,9 @@ submodules.
 ## 4 Measured results
 
 The targets of the requirements and the other rates the testbenches print
-are given in the following table. The figures come from one run of
+are given in the following table. The probe rates of the large build,
+the result writer's rates and the differential isolation row were measured
+on the RTL of this revision. The other figures come from one run of
 `.ci/run` on revision c13d75c, whose test phase is `make test`, and from
 the top-level tests that only `make regress` runs, which were run on the
 same binaries. Each figure
@@ -124,8 +126,8 @@ unless the figure says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.880 to 3.084 (missed on two key sets), 3.079 on the default key set with 0.79 read beats a cycle over the probe phase | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
-| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.64, 2.34 and 2.348 to 2.504 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
+| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 3.003 to 3.228 (met), 3.221 on the default key set | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
+| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.75, 2.40 and 2.436 to 2.600 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
 | Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.93 (missed) | `make test` (top_small `probe_rate_k8`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.72 (met), with 0.91 read and 0.93 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.88 and 3.88 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |

@@ -71,7 +71,7 @@ module mhj_result_writer_burst
   localparam int CHECK_W = $clog2(CHECK_DEPTH + 1);
 
   // Requests a slot may hold, two below the writer's cap at the memory port
-  localparam int SLOT_CAP = (BUILD == BUILD_SMALL) ? 9 : 22;
+  localparam int SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT) - 2;
   localparam int HELD_W = $clog2(SLOT_CAP + 1);
   localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(SLOT_CAP);
 

@@ -40,12 +40,13 @@ folder.
 ``dv/run_tests.sh`` builds and runs from one pool of ``JOBS`` jobs. Every
 build starts before any test, the top-level ones first, and the tests of a
 build start as soon as it ends. Among the tests that are ready, the one with
-the longest wall-clock limit goes next. The top-level builds split their C++
-into four groups, because more would need over 20 GB with both compiling at
-once. Unit testbenches are built with less C++ optimization
-(``FAST_BUILD=units``), and those whose tests take less than about 10 CPU
-seconds in all are built with none, because their builds take longer than
-their tests. Every build and test writes its CPU seconds beside its log.
+the longest wall-clock limit goes next. The top-level builds compile their C++
+a file at a time on every job, and the unit builds run at a lower priority
+beside them. Every testbench is built with less C++ optimization
+(``FAST_BUILD=1``), and the unit testbenches whose tests take less than
+about 10 CPU seconds in all are built with none, because their builds take
+longer than their tests. Every build and test writes its CPU seconds beside
+its log.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
 (design review, R4-5). With 8 jobs the run took 24 min 11 s, over that aim

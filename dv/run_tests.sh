@@ -10,12 +10,10 @@
 # message.
 # A test line that ends in the word "regress" runs only with REGRESS=1 (make
 # regress) or when TESTS names it. SUITES, VARIANTS and TESTS (space-separated
-# names) narrow the run; FAST_BUILD=1 builds with less C++ optimization for
-# quicker local turnaround, and FAST_BUILD=units does so for the unit suites
-# only, whose tests are short next to their builds, and builds those with the
-# shortest tests without any. COVERAGE=1 builds with line, branch and
-# cover-point coverage and writes each test's <test>.dat beside its log, for
-# make coverage.
+# names) narrow the run; FAST_BUILD=1 builds with less C++ optimization, and
+# the unit suites with the shortest tests without any. COVERAGE=1 builds with
+# line, branch and cover-point coverage and writes each test's <test>.dat
+# beside its log, for make coverage.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -30,9 +28,9 @@ build=${BUILD_DIR:-build/test}
 mkdir -p "$build"
 
 # Unit variants whose tests take more than about 10 s of CPU in all, or 3 s in
-# one, keep some C++ optimization with FAST_BUILD=units. The others are
-# compiled without any, which roughly halves their builds and costs less than
-# that in their tests.
+# one, keep some C++ optimization with FAST_BUILD=1. The others are compiled
+# without any, which roughly halves their builds and costs less than that in
+# their tests.
 long_units="unit-hash_table unit-hash_table_small unit-merge_tree unit-mem_port
   unit-result_writer unit-part_reader unit-part_reader_small unit-col_reader_small"
 
@@ -96,24 +94,31 @@ build_one() {
   case "$extra" in *--top-module*) ;; *) extra="--top-module $top $extra" ;; esac
   local opt=(-O2) start=$SECONDS
   case "$fast:$variant" in
-    1:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
-    units:unit-*)
+    1:unit-*)
       if grep -qw -- "$variant" <<<"$long_units"; then
         opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
       else
         opt=(-O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
       fi ;;
+    1:*) opt=(-O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0") ;;
   esac
   [ "$coverage" = 1 ] && opt+=(--coverage-line --coverage-user)
-  # The top-level builds take longest, so they start first and split their
-  # C++ into four groups. More groups would run over 20 GB with both top
-  # builds compiling at once.
-  local threads=2
-  [ "$(basename "$suite_dir")" = top ] && threads=4
+
+  # top-level build priority
+  # The top-level builds start first and hold the longest pole of a run, so
+  # they compile their C++ file by file on every job and the unit builds run
+  # at a lower priority on the cores they leave idle. Verilator's grouping of
+  # the files into one a job is turned off because a group is too large to
+  # compile in parallel or in a few GB.
+  local threads=2 groups=() priority=(nice -n 10)
+  if [ "$(basename "$suite_dir")" = top ]; then
+    threads=$jobs groups=(--output-groups 0) priority=()
+  fi
+
   # Lint warnings are left to make lint, which checks the RTL alone, because
   # the testbench code is not held to -Wall.
   local TIMEFORMAT='%U %S'
-  if { time verilator --binary --timing --assert -j "$threads" "${opt[@]}" \
+  if { time "${priority[@]}" verilator --binary --timing --assert -j "$threads" "${groups[@]}" "${opt[@]}" \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -f "$files" $extra \
       -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; } 2>"$dir/build.cpu"; then

@@ -132,14 +132,24 @@ following table.
    * - Continuous integration in half an hour, and in the design review's
        20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
      - None
-     - 24 min 11 s with 8 jobs, mutants 1 min 47 s, on this revision. Not
-       measured with 2 jobs
+     - Not timed with the present build settings, with 8 jobs or with 2
      - ``.ci/run``
-     - The half hour is kept with 8 jobs and the 20 minutes is not. The test
-       phase took 20 min 53 s, of which the large build's top-level
-       testbench took 1,039 s to build before its first test could start.
-       Other simulations ran beside the run at the lowest priority. The run
-       with 2 jobs has not been timed
+     - The large build's top-level testbench with coverage is the longest
+       build of the test phase. Its initial block holds every inlined call
+       of the host model's tasks, about 143,500 lines of C++ in one function
+       that Verilator cannot split. Built with 2 jobs on a shared machine,
+       a compiler of one of the two default file groups at full optimization
+       reached 3.8 GB and was stopped for lack of memory after 889 s. File
+       by file at ``FAST_BUILD=1`` optimization, 98 of its 198 optimized files
+       (102 MB of 184) took 894 CPU s, the initial block's file 287 CPU s and
+       1.4 GB, and the build was stopped before the rest and the
+       unoptimized files were compiled. One mid-sized file took 61 CPU s at
+       full optimization and 35 at ``FAST_BUILD=1``, compiled alone without
+       the precompiled header. At full optimization, on the coverage build
+       of the previous CI run, ``top/probe_rate_k8``,
+       ``top/sort_rate_random`` and ``top/equal_keys`` (``make test``) took
+       11.3, 44.3 and 253.4 CPU s and passed. Their times at
+       ``FAST_BUILD=1`` have not been measured
 
 3 Failing tests
 ===============

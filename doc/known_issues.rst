@@ -150,13 +150,9 @@ the listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
 ``iso_diff_commit``, ``walk_beat_rate``, ``held_out_writes`` and the small
 build's ``probe_rate_k8``) were run and failed with their expected messages
 after passing their end-of-test checks. So were the listed probe rate lines
-that only ``make regress`` runs. Of the other top-level tests of ``make
-regress``, those run on this revision's RTL are ``probe_rate_k8_s1`` to
-``probe_rate_k8_s4``, ``kill_full_rate``, ``chaos_s2`` to ``chaos_s4``,
-``iso_sweep``, ``walk_isolation``, ``hold_spill`` and ``hold_sort``, all
-passing (``chaos_s2`` to ``chaos_s4``, ``iso_sweep``, ``walk_isolation``,
-``hold_spill`` and ``hold_sort`` on both builds). The others have not been
-run on it.
+that only ``make regress`` runs. Every other line marked ``regress`` in the
+tests lists, top-level and unit, was run on this revision's RTL on each
+build whose list holds it, and passed.
 
 .. list-table::
    :header-rows: 1

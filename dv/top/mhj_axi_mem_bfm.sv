@@ -112,6 +112,8 @@ module mhj_axi_mem_bfm #(
   watch_t      watches[$];
   delay_rule_t wr_delays[$];
   hold_rule_t  wr_holds[$];
+  bit          wr_pinned[IDS];
+  bit          plant_no_release = 1'b0;
 
   // first write to each start address in a range, held longer
   u64_t        first_lo = 0;
@@ -165,6 +167,7 @@ module mhj_axi_mem_bfm #(
   initial begin
     store = new();
     trace = $test$plusargs("mem_trace");
+    plant_no_release = $test$plusargs("plant_no_release");
     o_awready = 1'b0;
     o_arready = 1'b0;
     o_bvalid  = 1'b0;
@@ -251,8 +254,36 @@ module mhj_axi_mem_bfm #(
     wr_holds.push_back(rule);
   endfunction
 
+  // A planted fault for the tests of held writes: no hold is ever released
   function automatic void release_holds();
+    if (plant_no_release) return;
     wr_holds.delete();
+  endfunction
+
+  // Keep holding the writes outstanding now that meet [lo, hi], until
+  // unpin_writes, while later writes to the range are answered as usual. A
+  // response already on the bus is not held.
+  function automatic int pin_writes(u64_t lo, u64_t hi);
+    int count = 0;
+    for (int id = 0; id < IDS; id++) begin
+      if (wr_busy[id] && !(o_bvalid && b_current == id) &&
+          lo <= burst_end(wr_addr[id], wr_len[id]) && hi >= wr_addr[id]) begin
+        wr_pinned[id] = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void unpin_writes();
+    if (plant_no_release) return;
+    foreach (wr_pinned[id]) wr_pinned[id] = 1'b0;
+  endfunction
+
+  function automatic int pinned_writes();
+    int count = 0;
+    foreach (wr_pinned[id]) if (wr_pinned[id] && wr_busy[id]) count++;
+    return count;
   endfunction
 
   // The due ID that fell due first, lowest ID on a tie
@@ -263,6 +294,7 @@ module mhj_axi_mem_bfm #(
   endfunction
 
   function automatic bit write_held(int id);
+    if (wr_pinned[id]) return 1'b1;
     foreach (wr_holds[i]) begin
       if (cycle < wr_holds[i].release_at && wr_holds[i].lo <= burst_end(wr_addr[id], wr_len[id]) &&
           wr_holds[i].hi >= wr_addr[id])
@@ -486,6 +518,7 @@ module mhj_axi_mem_bfm #(
       for (int id = 0; id < IDS; id++) begin
         rd_busy[id] = 1'b0;
         wr_busy[id] = 1'b0;
+        wr_pinned[id] = 1'b0;
         wr_data[id].delete();
         wr_strb[id].delete();
       end
@@ -598,6 +631,7 @@ module mhj_axi_mem_bfm #(
           err_count++;
         end
         wr_busy[id] = 1'b0;
+        wr_pinned[id] = 1'b0;
         wr_data[id].delete();
         wr_strb[id].delete();
         wr_outstanding--;

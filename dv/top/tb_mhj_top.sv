@@ -1855,6 +1855,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_hang.svh"
 `include "tb_mhj_top_order.svh"
 `include "tb_mhj_top_stream.svh"
+`include "tb_mhj_top_held.svh"
 
   // ===========================================================================
   // Test selection
@@ -1956,6 +1957,8 @@ module tb_mhj_top;
   `MHJ_TEST("sq_head_reuse", test_sq_head_reuse)
   `MHJ_TEST("window_rows", test_window_rows)
   `MHJ_TEST("held_out_writes", test_held_out_writes)
+  `MHJ_TEST("held_cq_writes", test_held_cq_writes)
+  `MHJ_TEST("kill_held_writes", test_kill_held_writes)
   `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
   `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
   `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)

@@ -295,6 +295,38 @@ named in each unit's ``tests.txt``.
        hash table and memory port that context 0 shares until its output
        stops. Context 0 must complete once the responses are released, and
        both outputs are checked against the models
+   * - ``held_cq_writes``
+     - Context 1 runs three on-chip joins of 200 by 600 rows and three
+       sorts of 300 records in turn, first alone and then while the memory
+       model holds every completion write response of context 0, from the
+       write after its first completion until the test releases them.
+       Context 0 has four more joins queued. Beside the held completion the
+       stream of context 1 must complete within twice its time alone plus
+       2,000 cycles, while CQ_TAIL of context 0 stays at 1, none of its
+       later jobs is counted and no more than one of its completion writes
+       is outstanding (interface specification, section 5.2). Once released,
+       the four completions of context 0 must arrive within 100,000 cycles.
+       Every completion and output is checked against the models, at a
+       fixed 200-cycle latency with every ready high
+   * - ``kill_held_writes``
+     - A full outer join on context 0 whose build rows hold one 8-byte key
+       (3,000 rows, 1,024 on the small build), so that its build writes a
+       long chain log, while the memory model holds every scratch write
+       response. The job is aborted with its log writes held, and 3,000
+       cycles later the writes it has outstanding stay held while later
+       scratch writes are answered. Context 1 then runs a right outer join
+       of 256 equal build keys, which writes a chain log of its own, and it
+       must complete within twice its time alone plus 2,000 cycles while
+       the writes of context 0 are still held and its aborted job has
+       written no completion (interface specification, sections 14.2, 15.1
+       and 15.2). Context 0 must then end ST_ABORTED once they are
+       released, and every scratch page must be back in the pool. The job
+       of context 0 writes no match bytes, because a chain log past the
+       8,192 nodes whose match bits stay on chip needs more than 32,768
+       build rows and so every bank, which would leave context 1 waiting
+       for banks by rule (interface specification, section 13.3). The
+       memory model's ``+plant_no_release`` keeps every hold for good, and
+       with it both this test and ``held_cq_writes`` fail
    * - ``walk_beat_rate``
      - An inner on-chip join on context 0 whose 1,500 build rows hold one
        8-byte key, with 100 probes of that key (1,024 build rows on the

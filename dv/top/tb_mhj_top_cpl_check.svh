@@ -296,6 +296,10 @@
     localparam int F = 0;
     gen_t      g;
     job_expect e;
+    int        seed = 0;
+    // Runs of other seeds share the build folder, so sort files are numbered apart
+    void'($value$plusargs("seed=%d", seed));
+    sort_file_seq = seed * 100_000;
     sort_scratch(SORT_MAX_PAGES);
     ctx_open(F, 3, 1, 1'b0);
     reg_write(creg(F, CTX_IRQ_ENABLE), IRQ_FAULT);

@@ -1032,6 +1032,12 @@ same feature. A test is on both builds unless the table says otherwise.
    * - ``chaos_s2``, ``chaos_s3``, ``chaos_s4``
      - Extra seeds
      - ``chaos``
+   * - ``ring_fault_s11`` to ``ring_fault_s16``, ``ring_fault_cq_s11`` to
+       ``ring_fault_cq_s16``, ``ring_rewrite_s11`` to ``ring_rewrite_s16``
+       and ``chaos_s11`` to ``chaos_s16``
+     - Extra seeds, each run held to the completion write check of section
+       1 so that a completion that answers no submitted job fails it
+     - ``ring_fault``, ``ring_fault_cq``, ``ring_rewrite``, ``chaos``
    * - Result writer ``random_long`` (large build)
      - A longer seed
      - ``random``

@@ -88,9 +88,10 @@ expand() {
 files=$(expand <"$root/rtl/mhj.f" | tr '\n' ' ')
 
 # One layout, synthesis to final report, then the corner report and its check.
-# Hold is repaired to 10 ps, because routing moves the clock tree's wires and
-# left a flip-flop to flip-flop path of the page allocator 0.8 ps short at the
-# fast corner after a repair to 0 ps.
+# Hold is repaired to a 25 ps margin, because the repair times wires from
+# placement and global routing estimates. In the routed result multiplexer the
+# extracted wires took up to 12.6 ps of fast-corner hold slack from an output
+# path, so a 10 ps margin left it 2.6 ps short.
 layout() {
   local name=$1 module=$2 instance=$3 utilization=$4 work=${PNR_WORK:-$root/build/pnr}/$1
   mkdir -p "$work"
@@ -100,7 +101,7 @@ layout() {
     DESIGN_NAME="$module" DESIGN_NICKNAME="$name"
     MHJ_VERILOG_FILES="$files" MHJ_SYN_DIR="$root/syn"
     SYNTH_SLANG_ARGS="-f $work/params.f"
-    PRE_CTS_TCL="$root/pnr/cts_repair.tcl" HOLD_SLACK_MARGIN=10 NUM_CORES="${NUM_CORES:-2}")
+    PRE_CTS_TCL="$root/pnr/cts_repair.tcl" HOLD_SLACK_MARGIN=25 NUM_CORES="${NUM_CORES:-2}")
   echo "layout of $name ($module, mhj_top.$instance) in $work"
 
   # A unit with more pins than its die edge holds is floorplanned again, at

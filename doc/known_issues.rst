@@ -263,23 +263,21 @@ following table.
      - The outer log scan's reads of the chain log in 1 KiB bursts, at most
        five outstanding (two on the small build), have had no design review
    * - Layout (``make pnr``)
-     - Not complete. Nine of the 47 rows of the run table have a finished
-       run with the present constraints, all passing, and are given in the
-       document *Sign-off*, section 7. The other rows have no finished run
-       on this revision. The result multiplexer changed after those runs,
-       and its run on this revision's RTL fails hold at the fast corner by
-       2.6 ps on one endpoint (*Sign-off*, section 7). The hold repair of
-       every run pads each output to
-       the 100 ps of the output hold check and the flip-flop to flip-flop
-       paths that the 50 ps clock uncertainty leaves short. Six modules are past 40,000 cells at the small
-       build's sizes and need an RTL split before they can be laid out: the
-       run generator (131,967 cells), the partitioner's buffer (about
-       51,600), the column reader's buffer (44,499), the merge tree's fetch
-       (43,650), the hash table's chain engine (about 40,000) and the memory
-       port's reorder buffer (about 35,000 of its own, past 40,000 with its
-       block list). ``make pnr`` fails while they remain. The own logic of
-       the units laid out by their submodules (scheduler, memory port,
-       column reader, hash table, partitioner, merge tree and merge
+     - Not complete (*Sign-off*, section 7). Of the 47 rows of the run table,
+       seven have a finished and passing run whose RTL and parameters are
+       those of this revision, made with the earlier 10 ps hold repair
+       margin. The result multiplexer's run on this revision failed
+       fast-corner hold by 2.6 ps with that margin, and its run with the
+       present 25 ps margin has not finished. The other 39 rows have no
+       finished run on this revision. Six modules are past 40,000 cells at
+       the small build's sizes and need an RTL split before they can be laid
+       out: the run generator (131,967 cells), the partitioner's buffer
+       (about 51,600), the column reader's buffer (44,499), the merge tree's
+       fetch (43,650), the hash table's chain engine (about 40,000) and the
+       memory port's reorder buffer (about 35,000 of its own, past 40,000
+       with its block list). ``make pnr`` fails while they remain. The own
+       logic of the units laid out by their submodules (scheduler, memory
+       port, column reader, hash table, partitioner, merge tree and merge
        network) is not laid out. The cell counts are from
        ``syn/run_synth.sh`` with the small build's parameters on an earlier
        revision

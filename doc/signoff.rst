@@ -540,10 +540,15 @@ is driven and sampled by flip-flops of the same clock tree. A fixed latency
 on a virtual clock cannot follow the tree at both corners (122 to 146 ps at
 WC and 68 to 87 ps at BC in the routed result multiplexer). The 50 ps clock
 uncertainty applies to setup and hold. Setup and hold are timed at the slow
-(WC) and fast (BC) corners. Hold is repaired after clock tree synthesis to a
-10 ps margin, and the repair is called again while hold still fails, up to
-four times (``pnr/cts_repair.tcl``). Arrays over 4,096 bits are fakeram
-macros behind the RAM wrapper.
+(WC) and fast (BC) corners. Hold is repaired to a 25 ps margin after clock
+tree synthesis, where the repair is called again while hold still fails, up
+to four times (``pnr/cts_repair.tcl``), and again after global routing.
+Both repairs time the wires from estimates. In the routed result
+multiplexer the extracted wires left the fast-corner hold slack of the
+endpoints near failing between 12.6 ps below and 8.2 ps above the estimate
+of the first repair, so a 10 ps margin left one output 2.6 ps short. The
+25 ps margin only adds delay cells and relaxes no check. Arrays over 4,096
+bits are fakeram macros behind the RAM wrapper.
 
 The hold budget of a path between two units laid out apart is split at the
 boundary as follows. The driving unit's output check asks that its output
@@ -557,9 +562,9 @@ the joined design.
 
 Hold repair of the result multiplexer pads every output to the 100 ps of the
 output check and the flip-flop to flip-flop paths of its queue entries,
-whose hold slack is about 2 ps with the 50 ps uncertainty and needs the
-10 ps margin. Its cell count rose from 5,526 with a minimum output delay of
-+50 ps to 6,348 on this revision.
+whose hold slack is about 2 ps with the 50 ps uncertainty. With the 10 ps
+margin the repair added 941 delay cells after clock tree synthesis, and
+with the 25 ps margin it adds 2,215.
 
 ``pnr/check_pnr.sh`` reads the corner report written from the final
 database with extracted parasitics (``pnr/report_corners.tcl``), the
@@ -607,20 +612,14 @@ sizes. They are also listed in the document *Known issues*.
 
 The finished runs are given in the following table. Cells exclude fill and
 tap cells, and run time is the sum of the flow's stage times. Every run
-listed passed ``pnr/check_pnr.sh``, and every one was made with the present
-constraints on revision f7f4b5d, whose RTL of these units is that of this
-revision except for the result multiplexer. The multiplexer's count of each
-slot's beats came after that run. Its run on this revision's RTL (6,398
-cells) routed with no DRC violation and met setup at both corners and hold
-at the slow corner (+41.8 ps), but failed ``pnr/check_pnr.sh`` with one
-endpoint at -2.6 ps of hold at the fast corner, after the hold repair to a
-10 ps margin. A row of the run table that is not
-listed here has no finished run on this revision. The runs of
-``mhj_sched_part_0``, ``mhj_sched_seq_0`` and ``mhj_sched_seq_1`` were
-stopped on an earlier revision when the free memory of the shared machine
-fell below 1.5 GB, and those of ``mhj_sched_loader`` and
-``mhj_sched_issue`` stopped at pin placement before the floorplan retry was
-added.
+listed passed ``pnr/check_pnr.sh`` with the present constraints and was made
+on revision f7f4b5d with the earlier 10 ps hold margin. Seven of them take
+the same RTL and parameters on this revision. The result multiplexer has
+changed since. The memory port's write arbiter (``mhj_mem_port_arb_wr``)
+now receives caps of five writes instead of four for the chain log and
+match byte clients at the small build's sizes, so its row is not of this
+revision either. A row of the run table that is not listed here has no
+finished run on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -726,6 +725,19 @@ added.
      - 0
      - 6 min
      - f7f4b5d
+
+The result multiplexer's runs on this revision were made by
+``pnr/run_pnr.sh`` with ``PNR_UNIT=mhj_result_mux`` and ``NUM_CORES=2``, as
+``make pnr UNIT=mhj_result_mux`` runs it. The run on revision 671d6f7 with
+the 10 ps margin (6,398 cells, 797.0 um2, 19 min 37 s) routed with no DRC
+violation and met setup at both
+corners (+958.1 ps at WC, +1,356.8 ps at BC) and hold at the slow corner
+(+41.8 ps). It failed ``pnr/check_pnr.sh`` at the fast corner with -2.6 ps
+of hold at ``o_res_lane[31]``, a path from a buffer entry through the pick
+multiplexer to the output buffer with no delay cell on it. Its run with the
+25 ps margin on revision a124cc5 met the margin in both repairs (25.0 ps
+after clock tree synthesis and 25.1 ps after global routing, as the repairs
+estimate it) and has not finished routing.
 
 8 Gate-level runs
 =================

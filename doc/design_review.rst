@@ -428,3 +428,133 @@ context was run beside a long walk of another.
      - Hash table unit ``iso_walk_rate`` (both builds), top
        ``walk_beat_rate`` (small build, and failing and listed on the large
        build for another cause)
+
+5 Review of the per-slot shares
+===============================
+
+A fifth review worked cases through the shares that the result writer, the
+chain log and the match bytes give each slot, the walk places and chain
+engine entries, the advance of SQ_HEAD on the descriptor read, and the
+output room and dispatch window room that a slot is given. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 33 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - On the large build the output write responses of slots 0 and 1 are
+       held. Slot 0 reaches its cap of 22 requests and slot 1 takes the last
+       2 of the writer's 24. The next burst of slot 2 is below its own cap,
+       so it is queued, and it waits at the memory port for an ID that only
+       the held responses free. The writer queues nothing behind it, and
+       the output of slots 2 and 3 stops until the responses return
+     - High
+     - Each slot gets a floor of one request at the writer that no other
+       slot uses, and a slot cap of the client cap less the other slots'
+       floors (21 on the large build, 10 on the small build). A slot
+       queues a burst above its floor only while the writer's requests
+       above the floors leave room, as the chain log does, and the output
+       room is recomputed from the new cap
+     - None yet
+   * - R5-2
+     - On the large build a partitioned join in slot 0 has its spill
+       responses held and holds the partitioner's cap of 26 writes, its
+       floor and the whole shared part. Slot 1's join has its chain log
+       responses held and holds 1 log write, which is the chain log's whole
+       floor at the port. Slot 2's first log run is below its slot floor
+       and is offered, the port refuses it for want of a shared ID, the
+       burst stage waits on it, and slot 2's log regions fill and close its
+       table input until slot 0's responses return. The match bytes (port
+       floor 1) and the result writer (port floor 2) fail in the same way.
+       With slot 0 held alone, every other join shares one log write, about
+       one burst in 230 cycles, where a 12K-row build needs about seven in
+       flight
+     - High
+     - The chain log, the match bytes and the result writer each get a port
+       floor of at least the sum of their slot floors (4 on the large build,
+       2 on the small build), so a slot's floor is always an ID at the
+       port. The shared part and the caps are recomputed from the larger
+       floors. The result writer's slot cap must still cover the sort's
+       12 writes in flight and the room's 5 bursts
+     - None yet
+   * - R5-3
+     - On the large build slot 0's join holds its chain log cap of 8 writes
+       with their responses held, and its context is aborted. The job ends
+       at the kill, so slot 0's count drops to 0, while the port counts the
+       8 writes against the client's cap of 11 until their discarded
+       responses arrive. Slot 1, whose responses are also held, may then
+       take 8 by its own count. The port accepts 3, and its fourth run
+       waits at the port. Slot 2's run, below its floor, waits behind it in
+       the burst stage until the memory answers. The match bytes count
+       their writes in the same way
+     - Medium
+     - A slot holds a chain log or match byte write until its response is
+       taken or discarded at the port, or until the slot clear, as the
+       result writer counts its requests
+     - None yet
+   * - R5-4
+     - On the large build slot 0 walks 64 probes down a chain of 2,000 equal
+       keys and holds its cap of 58 chain engine entries, which leaves no
+       shared entry. Slot 1's right outer join reaches its log scan, whose
+       bursts are granted only while the slot may take eight entries,
+       against its floor of 2. The scan waits until slot 0's walks end,
+       about 117,000 cycles at 200-cycle latency, and slot 1 writes no
+       unmatched build row in that time. The small build's floor of 4 fails
+       in the same way
+     - Medium
+     - A scan burst reads as many nodes, from one to eight, as its slot may
+       take entries, in an aligned group of that size. A slot held to its
+       floor then scans 2 nodes a burst on the large build and 4 on the
+       small build
+     - None yet
+   * - R5-5
+     - On the small build a descriptor read has two beats. The memory
+       answers the first with SLVERR and the second with OKAY. The fault is
+       raised with the first beat and advances SQ_HEAD, and the last beat
+       advances it again, as the interface specification (section 5.1)
+       reads, so the next descriptor is skipped and never runs. A read
+       refused by the window check advances SQ_HEAD with no read beat,
+       which ``a_advance_on_data`` does not allow
+     - Medium
+     - An error on any beat is kept with the read, and the fault is raised
+       and SQ_HEAD advanced once, with its last beat. A read refused by the
+       window check advances SQ_HEAD at the refusal, and the assertion
+       allows that case
+     - None yet
+   * - R5-6
+     - On the large build slot 0 runs an inner join of 1,000 equal build
+       keys whose probes all walk, with its output write responses held.
+       Its output room falls, but each walk already in the chain engine
+       still emits up to 1,000 pairs. Once the slot's 22 requests are out,
+       its closed bursts fill the 8 segments of the burst buffer, the
+       writer's input stops, and slot 1's join writes nothing until slot
+       0's responses return. The log scan of an outer join is not held by
+       the room either
+     - High
+     - The chain engine steps a node of a slot, and grants a log scan
+       burst, only while the slot has room. A walk that meets a slot
+       without room returns to wait on its node, as it does for match byte
+       room. ``ROOM_UNITS`` adds the pairs of the engine's node pipeline
+       and of its pair queue
+     - None yet
+   * - R5-7
+     - On the large build slot 0's build keys come in groups of twelve rows,
+       four distinct keys and then eight equal ones. After each beat of
+       distinct keys the slot is no longer serial, and its upstream picks
+       both beats of equal keys before the flag shows the first. The slot
+       then holds 7 chained entries and frees one about every three cycles,
+       so slot 1 keeps 5 entries or fewer, one beat, for about 10 cycles
+       of every 26, against the 8 entries that the interface specification
+       (section 19.1) gives every other slot
+     - Low
+     - A slot is closed in the cycle its beat is written with a chained
+       lookup, through the same unregistered port term that closes a
+       serial slot, so no second beat follows and ``a_chained_bound``
+       becomes 4
+     - None yet

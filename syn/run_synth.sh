@@ -96,9 +96,10 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
 # keeping every module, which is what a size of 0 does anyway.
 [ -n "${MHJ_BLACKBOXES:-}" ] && flow+=(SYNTH_MINIMUM_KEEP_SIZE=)
 # The hash table's walk store keeps 96 keys of 128 bits in flip-flops,
-# which the flow's 4,096-bit memory limit would refuse.
+# which the flow's 4,096-bit memory limit would refuse. Yosys sizes the array
+# at 128 rows, the next power of two, so the flow counts 16,384 bits.
 case "$top" in
-  mhj_hash_table) flow+=(SYNTH_MEMORY_MAX_BITS=12288) ;;
+  mhj_hash_table) flow+=(SYNTH_MEMORY_MAX_BITS=16384) ;;
 esac
 [ -n "${MHJ_TOP_PARAMS:-}" ] && flow+=(VERILOG_TOP_PARAMS="$MHJ_TOP_PARAMS")
 results=$("${flow[@]}" print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")

@@ -116,7 +116,7 @@ following table.
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
-       revision
+       revision. Not measured whole on this revision
      - ``make synth``
      - Every failing endpoint was in the merge tree, on a path from the
        leaf feed's pick into a pool RAM write register. The feed and fetch
@@ -124,11 +124,18 @@ following table.
        cells as black boxes, meets 2.5 ns with +84.6 ps (``run_synth.sh
        mhj_merge_tree``, sign-off, section 6). The whole design has not
        been synthesized since, because a run needs about 17 GB and more
-       than the time left beside the other runs. The path from a cell's
-       ready through the feed's valid to the leaf record that reaches all
-       64 leaves is timed only in a whole-design run. The hash table alone
-       meets 2.5 ns with +218.6 ps (``run_synth.sh mhj_hash_table``,
-       sign-off, section 6)
+       than the time left beside the other runs. The merge tree of 64 ways
+       with its cells has not been timed either. A tree of 16 ways with its
+       cells meets 2.5 ns with +51.0 ps (``synth_design.sh
+       mhj_merge_tree`` on a copy with 16 ways, sign-off, section 6), and
+       its feed and merge network with +559.6 and +577.5 ps. With 64
+       leaves the ready choice and the leaf record reach four times as
+       many leaves, which no run has timed. The hash table
+       has no figure on this revision. Its run (``run_synth.sh
+       mhj_hash_table``) first stopped at the flow's memory check, whose
+       limit was below the 16,384 bits it counts for the walk store's keys,
+       and with the limit raised it was stopped after 65 minutes, 43 of them
+       in ABC's mapping of the walk store
    * - Continuous integration in half an hour, and in the design review's
        20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
      - None

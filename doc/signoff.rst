@@ -318,7 +318,10 @@ across unit boundaries. The figures come from before placement, with an
 ideal clock and no wire load, so hold is not judged. Flip-flops are the DFF
 cells of the netlist, and area is the footprint of cells and macros.
 ``syn/run_synth.sh <module>`` synthesizes and times one unit alone with the
-same configuration and constraints.
+same configuration and constraints. ``syn/synth_design.sh mhj_merge_tree``
+treats the merge tree as ``make synth`` treats the whole design. The merge
+cell and the tree, with its cells as black boxes, are one run each, and the
+joined netlist is timed with every cell in it.
 
 Every timing report lists, for each instance at the top of the timed
 design, the worst setup slack and the failing and unconstrained endpoints,
@@ -475,20 +478,53 @@ given in the following table.
        to the fetch's key compare register
 
 The margin of 84.6 ps is under 10% of the period, so placement can take it.
-The merge cell was not run alone on this revision.
+The merge tree of 64 ways has not been timed whole, with its cells, on this
+revision.
 
-The hash table was synthesized and timed alone on the large build by
+A merge tree of 16 ways on the large build's other sizes (four lanes,
+512-bit data, 256 pool blocks) was timed whole, with its 15 cells, by
+``syn/synth_design.sh mhj_merge_tree`` on revision 671d6f7 with the package's
+way count set to 16 in a copy of the RTL. The cell and feed RTL are those of
+the revision, so the run contains the path from a leaf cell's ready through
+the feed's choice of the leaving beat to the record that reaches every leaf
+input. That record reaches 16 leaves here rather than 64, and the ready is
+chosen among 16 rather than 64, so the run does not stand for the full tree
+on this path. Its figures are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Instances, cells included
+     - 517,277
+   * - Flip-flops
+     - 73,405, of which 46,759 in the merge network
+   * - Macros
+     - 16 fakeram7_256x256
+   * - Area
+     - 115,101 um2
+   * - Worst setup slack, slow corner
+     - +51.0 ps (fetch), feed +559.6 ps, merge network +577.5 ps, pool
+       +1,500.6 ps, merge tree's own logic +877.9 ps
+   * - Total negative slack, failing endpoints
+     - 0.0 ps, 0
+   * - Worst path
+     - From the pool's fill read pointer through the feed's key forecast
+       to the fetch's key compare register
+
+The hash table is synthesized and timed alone on the large build by
 ``syn/run_synth.sh mhj_hash_table``, a unit run and not a run of the whole
-design. The script raises the flow's memory limit to 12,288 bits for this
-unit alone, because the walk store holds the keys of its 96 walks, 128 bits
-each, in flip-flops. The figures below are of a store of 64 walks of 196
-bits in one array, and the unit has not been synthesized with 96. Before the walk place and engine entry counts were kept in
-registers (architecture, section 8.3), the unit missed 2.5 ns by -381.1 ps
-with a total negative slack of -5,446.7 ps over 16 endpoints. Its worst
-paths ran from the chain engine's count over its entries into the walk
-accept, and from a beat's header through the walk store's counts into its
-open flags. The run on revision a667b32 meets 2.5 ns and gives the
-figures in the following table.
+design. The walk store keeps the keys of its 96 walks, 128 bits each, in
+flip-flops. Yosys sizes that array at 128 rows, so the flow's memory check
+counts 16,384 bits, and the script raises the flow's memory limit to that
+figure for this unit alone. With the earlier limit of 12,288 bits the run on
+revision 671d6f7 stopped at the memory check, before mapping. The run with
+the raised limit, on the same RTL, was stopped after 65 minutes on a shared
+machine, 43 of them in ABC's mapping of the walk store (``mhj_ht_walks``),
+so the hash table has no figures on this revision. The quantities it would
+give are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -497,19 +533,17 @@ figures in the following table.
    * - Quantity
      - Value
    * - Instances
-     - 590,172
+     - not measured on this revision
    * - Flip-flops
-     - 72,537
+     - not measured on this revision
    * - Area
-     - 288,057 um2
+     - not measured on this revision
    * - Worst setup slack, slow corner
-     - +218.6 ps
+     - not measured on this revision
    * - Total negative slack, failing endpoints
-     - 0.0 ps, 0
+     - not measured on this revision
    * - Worst path
-     - From the slot state input through the walk store's liveness check
-       and its pick of a dead walk to drop, into a slot's shared-part
-       register of the walk places
+     - not measured on this revision
 
 7 Layout
 ========

@@ -572,13 +572,15 @@ on-chip join and then a partitioned join of fan-out 8 from cycle 1,500 of
 each run. Context 1's jobs and events are listed below.
 
 * ``iso_diff_abort``: six sorts of 500 records, the first rung at cycle
-  3,000. Sort k (from 0) is aborted at (k + 1)/7 of its time from doorbell
-  to completion write in the run without that abort. Where the next beat
-  of context 0 comes more than 100 cycles after that point and before the
-  completion write, the abort moves to 100 cycles before that beat, so
-  that the window holds a beat while the partitioned join writes its
-  output in sparse bursts. That run sets the
-  next doorbell 9,000 cycles after this one on the small build and 10,000
+  3,000. The abort of sort k (from 0) is placed in the run without that
+  abort, 100 cycles before a beat of context 0, between 1/14 of the sort's
+  time from doorbell to completion write and the completion write. It is
+  the first such point at or after (k + 1)/7 of that time, or the last
+  before it where none follows. Every abort window therefore holds a beat
+  of context 0, also while the partitioned join reads its partitions back
+  and writes no output, and a sort during which context 0 moves no beat
+  stops the test. That run sets
+  the next doorbell 9,000 cycles after this one on the small build and 10,000
   on the large, or 500 cycles after the completion write if that is
   later, rounded up to a multiple of 100, so that the aborts fall in every
   phase of context 0's streams. The runs without each abort come first, in
@@ -617,10 +619,14 @@ the largest advance of any beat. ``+isodiff_event=K`` judges event K alone
 run A and the run without K then stop 500 cycles after the window of K. The
 plusarg ``+isodiff_trace=PREFIX`` with ``+isodiff_trace_from`` and
 ``+isodiff_trace_to`` writes one line a cycle of each run (AXI4 handshakes,
-the column reader's pick, credits and issue stage, the hash table input and
-every raised hold bit) to ``PREFIX_A.txt``, ``PREFIX_A-K.txt`` for the run
-without event K and ``PREFIX_P.txt`` for the plant run, to be compared cycle
-by cycle.
+the column reader's pick, credits and issue stage, the hash table input, the
+outer scan's claim of the table's write port, the table's result output, the
+result mux output and every raised hold bit) to ``PREFIX_A.txt``,
+``PREFIX_A-K.txt`` for the run without event K and ``PREFIX_P.txt`` for the
+plant run, to be compared cycle by cycle. Each run also writes the cycle of
+every beat of every stream, as stream, beat and cycle, to the same name with
+``_beats`` added. The plusargs work in ``iso_diff_abort`` and
+``iso_diff_commit`` as well.
 
 3.4 Planted holds
 -----------------

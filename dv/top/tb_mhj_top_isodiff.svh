@@ -221,6 +221,10 @@
     line = {line, $sformatf(" rq=%b/%b wq=%b/%b wd=%b/%b", u_dut.rd_req_valid, u_dut.rd_req_ready,
                             u_dut.wr_req_valid, u_dut.wr_req_ready, u_dut.wr_data_valid,
                             u_dut.wr_data_ready)};
+    line = {line, $sformatf(" sc=%b%b ho=%0d%0d/%0d mx=%0d%0d/%0d", u_dut.u_hash_table.scan_valid[0],
+                            u_dut.u_hash_table.scan_claim_r, u_dut.ht_res_valid,
+                            u_dut.ht_res_ready, u_dut.ht_res_hdr.tag.slot, u_dut.res_valid,
+                            u_dut.res_ready, u_dut.res_hdr.tag.slot)};
     if (axi_arvalid && axi_arready) line = {line, $sformatf(" AR%0d:%h", axi_arid, axi_araddr)};
     if (axi_rvalid && axi_rready) line = {line, $sformatf(" R%0d", axi_rid)};
     if (axi_awvalid && axi_awready) line = {line, $sformatf(" AW%0d:%h", axi_awid, axi_awaddr)};
@@ -340,6 +344,14 @@
       for (int i = 0; i < iso_beats[handle].size(); i++)
         isodiff_beats[run][j].push_back(iso_beats[handle][i] - isodiff_start);
       isodiff_beats[run][j].sort();
+    end
+    if (isodiff_trace_prefix != "") begin
+      int fd;
+      fd = $fopen($sformatf("%s_%s_beats.txt", isodiff_trace_prefix, isodiff_run_file(run)), "w");
+      for (int j = 0; j < isodiff_handles.size(); j++)
+        foreach (isodiff_beats[run][j][i])
+          $fdisplay(fd, "%0d %0d %0d", j, i, isodiff_beats[run][j][i]);
+      $fclose(fd);
     end
   endfunction
 

@@ -395,7 +395,7 @@
     if (mode == ISOMODE_ABORT) begin
       for (int k = 0; k < ISOMODE_ABORTS; k++) begin
         isomode_event_job[k] = iso_sort_job(ISOMODE_EVENT_CTX, ISOMODE_SORT_ROWS);
-        isodiff_names[k] = $sformatf("abort of sort %0d at %0d/%0d of its run", k, k + 1,
+        isodiff_names[k] = $sformatf("abort of sort %0d near %0d/%0d of its run", k, k + 1,
                                      ISOMODE_ABORTS + 1);
       end
       return;
@@ -431,23 +431,36 @@
                    desc.out_addr + desc.out_size - 1, 1'b1);
   endfunction
 
-  // The point at (k + 1) / (ISOMODE_ABORTS + 1) of the sort's span, moved
-  // to ISOMODE_ABORT_LEAD cycles before the next beat of context 0 where
-  // that beat falls later and before the sort's completion, so that the
-  // window holds a beat while the partitioned join writes sparse output
+  // The abort falls ISOMODE_ABORT_LEAD cycles before a beat of context 0
+  // inside the sort's span, so that its window holds that beat. The beat is
+  // the first at or after (k + 1) / (ISOMODE_ABORTS + 1) of the span, or the
+  // last before it where context 0 moves no beat later in the span. The
+  // abort never comes before 1 / (2 * (ISOMODE_ABORTS + 1)) of the span, to
+  // let the sort start first.
   function automatic longint isomode_abort_point(longint doorbell, longint done, int k);
     longint target;
+    longint earliest;
     longint next = -1;
+    longint last = -1;
     target = doorbell + (done - doorbell) * (k + 1) / (ISOMODE_ABORTS + 1);
+    earliest = doorbell + (done - doorbell) / (2 * (ISOMODE_ABORTS + 1));
     foreach (isodiff_handles[j]) begin
       foreach (iso_beats[isodiff_handles[j]][i]) begin
         longint at;
         at = iso_beats[isodiff_handles[j]][i] - isodiff_start;
-        if (at >= target + ISOMODE_ABORT_LEAD && at < done && (next < 0 || at < next)) next = at;
+        if (at < earliest + ISOMODE_ABORT_LEAD || at >= done) continue;
+        if (at >= target + ISOMODE_ABORT_LEAD) begin
+          if (next < 0 || at < next) next = at;
+        end else if (at > last) begin
+          last = at;
+        end
       end
     end
-    if (next >= 0) target = next - ISOMODE_ABORT_LEAD;
-    return target - doorbell;
+    if (next < 0) next = last;
+    if (next < 0)
+      $fatal(1, "%s: ctx %0d moved no beat while sort %0d ran (cycles %0d to %0d of the run)",
+             test_name, ISOMODE_STREAM_CTX, k, earliest, done);
+    return next - ISOMODE_ABORT_LEAD - doorbell;
   endfunction
 
   // Sort k of context 1 and its abort. The run without the abort sets its
@@ -600,6 +613,9 @@
     int     unjudged = 0;
     string  failures[$];
     count = isomode_events(mode);
+    void'($value$plusargs("isodiff_trace=%s", isodiff_trace_prefix));
+    void'($value$plusargs("isodiff_trace_from=%d", isodiff_trace_from));
+    void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
     isodiff_ev_ctx = ISOMODE_EVENT_CTX;
     isomode_doorbell[0] = ISOMODE_EVENT_AT;
     isomode_ready[0] = 1'b1;

@@ -84,12 +84,28 @@ following table.
        commit 2 16, commits 1 and 5 2, both aborts 0
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
-       section 3.3). In ``iso_diff_commit`` the large build's charge fell
-       on beat 2,240 of context 0's probe column (cycle 20,988 against
-       20,833 without the commit) and the small build's on beat 1,316 of
-       its join output (cycle 24,163 against 23,870), both near the end of
-       the window, where the full outer join runs beside context 0's join.
-       The commit of a sort of zero records was charged 0 on both builds.
+       section 3.3). In ``iso_diff_commit`` on the small build, the
+       traces of run A and the run without the commit of the full outer
+       join match at every stage until the running join of context 1 ends,
+       and context 0's streams match until cycle 23,346. From 23,259 the
+       full outer join's own work takes turns at the hash table's write
+       port. Its 30 build and probe beats alternate with context 0's beats
+       at the beat arbiter, and from 23,578 to 24,089 its bucket scan of
+       one bank (256 buckets) takes every other cycle of the port
+       (architecture, section 8.4). Context 0's beats entered the table on
+       709 of the 1,000 cycles from 23,200 against 1,000 without the
+       commit, and waited on the 256 cycles the scan took. The column
+       reader, the table's result output, the result mux and the result
+       writer then ran 291 to 293 cycles behind, which gives the charge on
+       beat 1,316 of the join output (cycle 24,163 against 23,870). No
+       hold bit was raised from cycle 22,300 to 24,400, and no stage held
+       a beat of context 0 for the commit itself. The charge is therefore
+       the sharing of the write port with the committed job, whose scan
+       visits every bucket of its bank group whatever the number of its
+       rows. The large build's charge of 155 cycles fell on beat 2,240 of
+       context 0's probe column (cycle 20,988 against 20,833 without the
+       commit), and its trace has not been taken. The commit of a sort of
+       zero records was charged 0 on both builds.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
@@ -188,7 +204,10 @@ run on it.
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 155 cycles on
-       the large build and 293 on the small, over 32 (section 2)
+       the large build and 293 on the small, over 32. On the small build
+       the charge is the committed join's own share of the hash table's
+       write port, mostly its bucket scan, and no stage held a beat of
+       context 0 for the commit (section 2)
    * - ``top/iso_diff_abort``, ``top_small/iso_diff_abort``
      - The sixth abort (cycle 54,813 on the large build, 52,519 on the
        small) fell where context 0 had no beat, and its window held no beat
@@ -452,7 +471,10 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port, which halves the other slots' lookup rate for
-       about 1,000 cycles on a 16-bank group
+       about 1,000 cycles on a 16-bank group. The scan visits every bucket
+       of the group, however few rows the join built. In the small build's
+       ``iso_diff_commit`` the scan of a join of 10 build rows on one bank
+       took 256 cycles of the port from context 0's join (section 2)
    * - Completion ring faults
      - With the sweep wait and walk limits, ``ring_fault`` on the large
        build once took a completion that no job wrote (cookie 0, status OK,

@@ -208,12 +208,14 @@ run on it.
        the charge is the committed join's own share of the hash table's
        write port, mostly its bucket scan, and no stage held a beat of
        context 0 for the commit (section 2)
-   * - ``top/iso_diff_abort``, ``top_small/iso_diff_abort``
-     - The sixth abort (cycle 54,813 on the large build, 52,519 on the
-       small) fell where context 0 had no beat, and its window held no beat
-       of context 0 to judge, which fails the test. The other five were
-       charged 0 on both builds. The abort points of the test are at fault,
-       not the design
+   * - ``top/iso_diff_abort``
+     - The sixth abort (cycle 54,813) fell where context 0 had no beat, and
+       its window held no beat of context 0 to judge, which fails the test.
+       The other five were charged 0. The abort points are now placed
+       before a beat of context 0 in each sort's span (test plan, section
+       3.3), and the small build passes with them (sixth abort at cycle
+       50,546, 8 beats judged, every charge 0). The large build has not
+       run with them
    * - ``top_small/held_out_writes``
      - The output write responses of context 0 are held, and the inner join
        of context 1 must complete within twice its time alone (interface

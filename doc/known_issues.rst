@@ -109,9 +109,9 @@ following table.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
-       build, eight on the large). With its present six aborts it ran on
-       the large build only, and charged five aborts 0 (section 3). The rest of this
-       entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
+       build, eight on the large). With its present abort points the small
+       build charges all six aborts 0, and the large build has not run
+       with them (section 3). The rest of this entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
        In the trace of commit 3, the partitioned join of context 3 asked for
        its probe column block at 0x40_0310_CE00 46 cycles later than in the
        run without the commit (cycle 11,507 against 11,461), and the memory

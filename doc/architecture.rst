@@ -1130,6 +1130,19 @@ beat carries up to four pairs. A walk of one slot beside a table join of
 another therefore takes about as many pairs a cycle as the join, where
 alternate beats of one chain pair each took half the output beats.
 
+The output is not held by slot. Instead a slot is admitted at the table's
+input only while the result writer reports room for it (section 11), joined
+into ``o_slot_open`` with the walk places and chain log room, and the outer
+scan issues a slot's lookups only while it has room. Once the room is
+withdrawn the slot can still have two input beats on their way, the 12
+entries of the dispatch window and, for each port, the 8 lookups its result
+credits allow, and each of these produces at most one result of four pairs.
+The writer's ``ROOM_UNITS`` covers them together with the output register,
+so no result of a slot without room ever waits in a shared queue head or in
+the output register. The chain engine's pairs are not admitted by slot. A
+walk that is already under way can emit more pairs than the room covers,
+and the output then waits for that slot's responses as before.
+
 9 Partitioning
 ==============
 
@@ -1412,9 +1425,8 @@ robin over the slots picks the burst to queue for sending among the list
 heads whose slot is below its cap, and the heads of dead jobs are dropped at
 once. A slot counts its requests from the pick until their write responses
 return, so a slot whose responses are held stops at its cap (interface
-specification, section 14.2) while the other slots keep their turns. The
-writer's input is not held by slot, so a held slot whose closed bursts fill
-the burst buffer stops the input for every slot. A closed burst is queued
+specification, section 14.2) while the other slots keep their turns. A
+closed burst is queued
 for sending while fewer than two queued bursts wait to be read out of the
 buffer. Its request is offered to the memory port once
 its first beat has been read, or earlier while at least two beats of older
@@ -1424,6 +1436,28 @@ waits on the buffer once a request is taken. The next request therefore
 reaches the port while the burst before it streams, which hides the port's
 request path (about seven cycles from request to the first data pull), and W
 carries a beat every cycle from one burst to the next.
+
+The writer's input is shared by every slot, so a beat that waited in it for
+a segment held by a slot's unqueued bursts would stop all slots. The writer
+therefore reports a room flag a slot (``o_slot_room``), registered, that the
+hash table and the result multiplexer use to admit that slot's results. A
+slot's demand (``demand``) is its requests counted against the cap plus its
+closed bursts in the list plus its open burst. Its room is set while the
+demand is at most the cap less ``ROOM_BURSTS`` (5 on the large build, 3 on
+the small build), or while the slot's job is not live. ``ROOM_BURSTS``
+follows from ``ROOM_UNITS``, the result units of a slot that can still reach
+the buffer once its room is withdrawn. Those units fill at most
+``ROOM_BEATS`` beats (42 and 32), which touch one 1 KiB window more than
+they fill, and one burst more covers the register's cycle. Every burst a
+slot closes then finds a request below its cap at once, so the segments of
+the buffer are only ever held by open bursts, at most one a slot, and by
+bursts on their way out.
+
+The record path waits at the multiplexer's input: a record beat enters its
+buffer only while its slot has room. The merge tree serves one sort at a
+time at its root, so this holds back only that sort. The hash table's path
+is admitted further upstream (section 8.5), and the multiplexer takes its
+beats without looking at the room, because they are already covered by it.
 
 A request's records are added to its slot's rows when the memory port
 reports the window check's result for it (``i_wr_check_valid``), not when the

@@ -227,7 +227,8 @@ fault case was worked through the host interface, and R4-10 when a unit
 test of the memory port held reorder blocks behind long reads. R4-12 was
 found when a host that writes every slot SQ_HEAD has passed was worked
 through the descriptor fetch with the AR channel held, and R4-13 when a join of one
-context was run beside a long walk of another.
+context was run beside a long walk of another. R4-14 was found when a join
+was run beside a context whose output write responses were held.
 
 .. list-table::
    :header-rows: 1
@@ -428,3 +429,18 @@ context was run beside a long walk of another.
      - Hash table unit ``iso_walk_rate`` (both builds), top
        ``walk_beat_rate`` (small build, and failing and listed on the large
        build for another cause)
+   * - R4-14
+     - Context 0 runs a left outer join of 300 by 3,000 rows and the memory
+       holds its output write responses. Once it held its slot's 9 requests
+       on the small build, its further closed bursts filled the 4 segments
+       of the burst buffer, the writer's shared input stopped, and the inner
+       join of context 1 wrote nothing until the responses were released
+     - High
+     - The writer reports room a slot, set while the slot's requests,
+       unqueued bursts and open burst leave enough requests for every result
+       still on its way. The hash table admits a slot's beats and outer scan
+       lookups, and the result multiplexer its record beats, only with room,
+       so a closed burst never waits for an ID (interface, section 14.2, and
+       architecture, sections 8.5 and 11). Chain walk pairs are not covered
+     - Result writer ``held_room`` (both builds), top ``held_out_writes``
+       (both builds)

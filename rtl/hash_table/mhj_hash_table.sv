@@ -16,6 +16,7 @@ module mhj_hash_table
     input  logic                                           i_beat_valid,
     output logic                                           o_beat_ready,
     output logic                  [             SLOTS-1:0] o_slot_open,
+    input  logic                  [             SLOTS-1:0] i_out_room,
     input  mhj_pkg::beat_hdr_t                             i_beat_hdr,
     input  mhj_pkg::norm_lane_t                            i_beat_lane          [LANES],
     input  mhj_pkg::slot_job_t                             i_slot_job           [SLOTS],
@@ -172,17 +173,27 @@ module mhj_hash_table
   logic    [LANES-1:0] alloc_valid;
   lookup_t             alloc        [LANES];
 
-  // The scan gets every other cycle of the write port while it has entries, so
-  // a busy input stream cannot starve it. A live beat also needs walk places
-  // of its slot for every lane, and a dead one is taken and dropped.
+  // The scan gets every other cycle of the write port while it has entries
+  // and its slot has output room, so a busy input stream cannot starve it. A
+  // live beat also needs walk places of its slot for every lane, and a dead
+  // one is taken and dropped.
+  logic scan_want;
+
+  always_comb begin
+    scan_want = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (scan_lookup[0].tag.slot == mhj_pkg::slot_t'(slot)) scan_want = scan_valid[0] && i_out_room[slot];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scan_claim_r <= 1'b0;
-    else scan_claim_r <= scan_valid[0] && !scan_claim_r;
+    else scan_claim_r <= scan_want && !scan_claim_r;
   end
 
   assign o_beat_ready = i_rst_n && room && !scan_claim_r && (beat_places || !beat_live);
   assign beat_take    = i_beat_valid && o_beat_ready;
-  assign scan_take    = scan_valid[0] && room && !beat_take;
+  assign scan_take    = scan_want && room && !beat_take;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -210,11 +221,12 @@ module mhj_hash_table
   logic    [SLOTS-1:0] walks_open;
   logic    [SLOTS-1:0] log_open;
 
-  // A slot is open to its upstream while it has walk places for two beats and
-  // chain log room for every insert it can still have in flight, so a slot
-  // whose log writes wait keeps its beats upstream and never fills the window
-  // with inserts that wait for log room.
-  assign o_slot_open = walks_open & log_open;
+  // A slot is open to its upstream while it has walk places for two beats,
+  // chain log room for every insert it can still have in flight and room in
+  // the result writer. A slot whose log or output writes wait therefore keeps
+  // its beats upstream, and the results it has inside the table still fit the
+  // writer's room.
+  assign o_slot_open = walks_open & log_open & i_out_room;
   drop_count_t probe_drop[SLOTS];
 
   mhj_ht_window #(

@@ -21,6 +21,7 @@ module mhj_result_mux
     output logic                  o_rec_ready,
     input  rec_hdr_t              i_rec_hdr,
     input  sort_rec_t             i_rec      [LANES],
+    input  logic      [SLOTS-1:0] i_slot_room,
     // result writer
     output logic                  o_res_valid,
     input  logic                  i_res_ready,
@@ -40,6 +41,7 @@ module mhj_result_mux
   localparam int COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(BUFFER_DEPTH);
   localparam int HELD_W = $clog2(2 * BUFFER_DEPTH + 1);
+  localparam int SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   typedef logic [ROWS_W-1:0] rows_t;
   typedef logic [HELD_W-1:0] held_t;
@@ -108,6 +110,21 @@ module mhj_result_mux
     end
   end
 
+  // A record beat waits at the merge tree while its slot has no room. The
+  // hash table keeps such a slot's beats at its own input instead, so its
+  // output is never held here.
+  logic rec_room;
+  logic rec_offer;
+
+  always_comb begin
+    rec_room = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (i_rec_hdr.tag.slot == slot_t'(slot)) rec_room = i_slot_room[slot];
+    end
+  end
+
+  assign rec_offer = i_rec_valid && rec_room;
+
   mhj_fifo #(
       .WIDTH(HT_ENTRY_W),
       .DEPTH(BUFFER_DEPTH)
@@ -131,7 +148,7 @@ module mhj_result_mux
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(i_rec_valid),
+      .i_valid(rec_offer),
       .o_ready(rec_buf_ready),
       .i_data (rec_in_entry),
       .o_valid(rec_head_valid),
@@ -141,7 +158,7 @@ module mhj_result_mux
   );
 
   assign o_ht_ready  = ht_buf_ready && i_rst_n;
-  assign o_rec_ready = rec_buf_ready && i_rst_n;
+  assign o_rec_ready = rec_buf_ready && rec_room && i_rst_n;
 
   // ===========================================================================
   // Record beat as result units
@@ -238,7 +255,7 @@ module mhj_result_mux
   logic              rec_leave;
 
   assign ht_push   = i_ht_valid && ht_buf_ready;
-  assign rec_push  = i_rec_valid && rec_buf_ready;
+  assign rec_push  = rec_offer && rec_buf_ready;
   assign ht_leave  = ht_pop && ht_head_valid;
   assign rec_leave = rec_pop && rec_head_valid;
 
@@ -295,7 +312,11 @@ module mhj_result_mux
 
   a_rec_ready_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_ready == (rec_count != FULL_COUNT));
+      o_rec_ready == (rec_count != FULL_COUNT && rec_room));
+
+  a_rec_taken_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_push |-> i_slot_room[i_rec_hdr.tag.slot[SLOT_INDEX_W-1:0]]);
 
   a_share_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module mhj_result_writer
     input  logic        [   SLOTS-1:0] i_res_idle,
     output logic        [   SLOTS-1:0] o_flush_done,
     output logic        [        63:0] o_rows_written  [SLOTS],
+    output logic        [   SLOTS-1:0] o_slot_room,
     output logic                       o_wr_req_valid,
     input  logic                       i_wr_req_ready,
     output mem_req_t                   o_wr_req,
@@ -134,7 +135,8 @@ module mhj_result_writer
       .i_check_pass   (i_wr_check_pass),
       .i_check_user   (i_wr_check_user),
       .o_units_written(units_written),
-      .o_slot_busy    (burst_busy)
+      .o_slot_busy    (burst_busy),
+      .o_slot_room    (o_slot_room)
   );
 
   // ===========================================================================

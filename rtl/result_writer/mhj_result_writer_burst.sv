@@ -41,7 +41,8 @@ module mhj_result_writer_burst
     input  logic        [          15:0]       i_check_user,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        [     SLOTS-1:0][63:0] o_units_written,
-    output logic        [     SLOTS-1:0]       o_slot_busy
+    output logic        [     SLOTS-1:0]       o_slot_busy,
+    output logic        [     SLOTS-1:0]       o_slot_room
 );
 
   // ===========================================================================
@@ -74,6 +75,26 @@ module mhj_result_writer_burst
   localparam int SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT) - 2;
   localparam int HELD_W = $clog2(SLOT_CAP + 1);
   localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(SLOT_CAP);
+
+  // Result units of a slot that can still reach the buffer once its room is
+  // withdrawn: two input beats ahead of the hash table, its dispatch window,
+  // the lookups its result credits allow, six beats between the table's output
+  // register and the packer's split register, and the packer's piece, output
+  // and partial beats.
+  localparam int ADMIT_LOOKUPS = 2 * num_lanes(BUILD) + mhj_ht_pkg::WINDOW_ENTRIES +
+      num_lanes(BUILD) * mhj_ht_pkg::QUEUE_DEPTH;
+  localparam int PATH_BEATS = 6;
+  localparam int ROOM_UNITS = (ADMIT_LOOKUPS + PATH_BEATS * num_lanes(BUILD)) * OUT_UNITS +
+      3 * BEAT_UNITS;
+
+  // Those units fill at most ROOM_BEATS beats, which can open one burst more
+  // than they fill, and the room register adds the burst of one cycle.
+  localparam int ROOM_BEATS = (ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
+  localparam int ROOM_BURSTS = (ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
+  localparam int ROOM_LIMIT = SLOT_CAP - ROOM_BURSTS;
+  localparam int DEMAND_W = $clog2(SLOT_CAP + SEGMENTS + 2);
+
+  typedef logic [DEMAND_W-1:0] demand_t;
 
   // The request's user field is {slot, epoch}.
   localparam int USER_SLOT_LSB = EPOCH_W;
@@ -246,11 +267,9 @@ module mhj_result_writer_burst
     if (close_push) desc_r[close_burst.seg] <= close_burst;
   end
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_list
-    /* verilator lint_off UNUSEDSIGNAL */  // never full, one segment per entry
-    logic [$clog2(SEGMENTS + 1)-1:0] list_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOTS-1:0][$clog2(SEGMENTS + 1)-1:0] list_count;
 
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_list
     assign close_slot[slot] = close_push && close_burst.slot == slot_t'(slot);
 
     mhj_fifo #(
@@ -266,7 +285,7 @@ module mhj_result_writer_burst
         .o_valid(list_valid[slot]),
         .i_ready(list_pop[slot]),
         .o_data (list_seg[slot]),
-        .o_count(list_count)
+        .o_count(list_count[slot])
     );
   end
 
@@ -618,6 +637,35 @@ module mhj_result_writer_burst
     end
   end
 
+  // ===========================================================================
+  // Room by slot
+  // ===========================================================================
+
+  // A slot has room while every burst its results can still open finds a
+  // request below its cap, so no closed burst of a live job waits for an ID.
+  demand_t [SLOTS-1:0] demand;
+  logic    [SLOTS-1:0] room_r;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      demand[slot] = demand_t'(held_r[slot]) + demand_t'(list_count[slot]) +
+          demand_t'(open_valid_r[slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        room_r[slot] <= (demand[slot] <= demand_t'(ROOM_LIMIT)) ||
+            !beat_live(i_slot_state[slot], i_slot_state[slot].epoch);
+      end
+    end
+  end
+
+  assign o_slot_room = room_r;
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_units_written[slot] = units_written_r[slot];
@@ -641,6 +689,10 @@ module mhj_result_writer_burst
   a_check_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
+
+  if (ROOM_LIMIT < 1) begin : g_room_check
+    $error("the room of a slot leaves no request for its results");
+  end
 
   a_req_check_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> check_ready);

@@ -252,6 +252,7 @@ module mhj_top
   norm_lane_t          dest_lane   [NUM_DESTS][LANES];
   logic [NUM_DESTS-1:0][SLOTS-1:0] credit_return;
   logic [SLOTS-1:0]    ht_slot_open;
+  logic [SLOTS-1:0]    out_room;
   logic [SLOTS-1:0]    queue_idle  [NUM_DESTS];
   logic [SLOTS-1:0]    key_norm_idle;
 
@@ -749,6 +750,7 @@ module mhj_top
       .i_beat_valid      (ht_in_valid),
       .o_beat_ready      (ht_in_ready),
       .o_slot_open       (ht_slot_open),
+      .i_out_room        (out_room),
       .i_beat_hdr        (ht_in_hdr),
       .i_beat_lane       (ht_in_lane),
       .i_slot_job        (slot_job),
@@ -1099,6 +1101,7 @@ module mhj_top
       .o_rec_ready(fin_ready),
       .i_rec_hdr  (mt_hdr),
       .i_rec      (mt_rec),
+      .i_slot_room(out_room),
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),
@@ -1127,6 +1130,7 @@ module mhj_top
       .i_res_idle      (mux_idle),
       .o_flush_done    (flush_done),
       .o_rows_written  (rows_written),
+      .o_slot_room     (out_room),
       .o_wr_req_valid  (wr_req_valid[WR_RESULT]),
       .i_wr_req_ready  (wr_req_ready[WR_RESULT]),
       .o_wr_req        (wr_req[WR_RESULT]),

@@ -78,6 +78,7 @@ module tb_mhj_hash_table #(
   logic                         beat_valid;
   logic                         beat_ready;
   logic         [    SLOTS-1:0] slot_open;
+  logic         [    SLOTS-1:0] out_room = '1;
   beat_hdr_t                    beat_hdr;
   norm_lane_t                   beat_lane      [LANES];
   slot_job_t                    slot_job       [SLOTS];
@@ -141,6 +142,7 @@ module tb_mhj_hash_table #(
       .i_beat_valid         (beat_valid),
       .o_beat_ready         (beat_ready),
       .o_slot_open          (slot_open),
+      .i_out_room           (out_room),
       .i_beat_hdr           (beat_hdr),
       .i_beat_lane          (beat_lane),
       .i_slot_job           (slot_job),
@@ -1753,6 +1755,57 @@ module tb_mhj_hash_table #(
     u_mem.held_slot = -1;
   endtask
 
+  // Slot 0's output room is withdrawn in the middle of a left outer probe.
+  // Its results that still leave the table are at most those of two input
+  // beats, the dispatch window, the result credits of every port and the
+  // output register (architecture, section 8.5), and the join of slot 1 runs
+  // to its end beside it.
+  localparam int OUT_ROOM_PAIRS = (2 * LANES + 12 + 8 * LANES) * OUT_UNITS + LANES * OUT_UNITS;
+  localparam int OUT_ROOM_BOUND = 60_000;
+
+  task automatic test_out_room();
+    job_cfg_t held;
+    job_cfg_t other;
+    int       waited;
+    int       pairs_at_close;
+    int       pairs_after;
+    stall_pct        = 0;
+    backpressure_pct = 0;
+
+    held            = default_cfg(0, JT_LEFT);
+    held.build_rows = 120;
+    held.probe_rows = 3000;
+    held.dup_pct    = 0;
+    held.match_pct  = 60;
+    submit(held);
+    while (rcv_total[0][KIND_PROBE] < 40 && !abort_all) @(negedge clk);
+    out_room[0]    = 1'b0;
+    pairs_at_close = rcv_total[0][KIND_PROBE];
+
+    other            = default_cfg(1, JT_INNER);
+    other.build_rows = 100;
+    other.probe_rows = 600;
+    other.dup_pct    = 0;
+    submit(other);
+    waited = 0;
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) begin
+      @(negedge clk);
+      if (++waited > OUT_ROOM_BOUND) begin
+        $fatal(1, "slot 1 did not complete in %0d cycles beside slot 0 without room", waited);
+      end
+    end
+    wait_cycles(500);
+    pairs_after = rcv_total[0][KIND_PROBE] - pairs_at_close;
+    $display("out_room: slot 1 completed in %0d cycles, slot 0 sent %0d pairs after its room went (bound %0d)",
+             waited, pairs_after, OUT_ROOM_PAIRS);
+    if (pairs_after > OUT_ROOM_PAIRS) begin
+      $fatal(1, "slot 0 sent %0d pairs after its room was withdrawn, over %0d", pairs_after,
+             OUT_ROOM_PAIRS);
+    end
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's probe ended without output room");
+    out_room[0] = 1'b1;
+  endtask
+
   // A probe stream into a large table with no stalls and no backpressure.
   task automatic test_throughput();
     job_cfg_t cfg;
@@ -2314,6 +2367,7 @@ module tb_mhj_hash_table #(
       "iso_walk_rate":        test_iso_walk_rate();
       "iso_sweep":            test_iso_sweep();
       "log_hold":             test_log_hold();
+      "out_room":             test_out_room();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();

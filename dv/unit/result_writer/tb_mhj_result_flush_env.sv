@@ -89,6 +89,7 @@ module tb_mhj_result_flush_env
   logic        [        15:0] check_users           [$];
   err_evt_t                   err;
   hold_t                      hold                  [SLOTS];
+  logic        [   SLOTS-1:0] slot_room;
 
   mhj_result_mux #(
       .BUILD(BUILD)
@@ -103,6 +104,7 @@ module tb_mhj_result_flush_env
       .o_rec_ready(rec_ready),
       .i_rec_hdr  (rec_hdr),
       .i_rec      (rec),
+      .i_slot_room(slot_room),
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),
@@ -127,6 +129,7 @@ module tb_mhj_result_flush_env
       .i_res_idle     (mux_idle),
       .o_flush_done   (flush_done),
       .o_rows_written (rows_written),
+      .o_slot_room    (slot_room),
       .o_wr_req_valid (wr_req_valid),
       .i_wr_req_ready (wr_req_ready),
       .o_wr_req       (wr_req),

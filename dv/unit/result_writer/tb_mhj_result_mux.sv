@@ -78,6 +78,7 @@ module tb_mhj_result_mux
       .o_rec_ready(rec_ready),
       .i_rec_hdr  (rec_hdr),
       .i_rec      (rec),
+      .i_slot_room('1),
       .o_res_valid(res_valid),
       .i_res_ready(res_ready),
       .o_res_hdr  (res_hdr),

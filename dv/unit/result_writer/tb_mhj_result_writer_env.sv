@@ -58,6 +58,7 @@ module tb_mhj_result_writer_env
   int                         kill_pct = 20;
   int                         window_pct = 10;
   bit                         held_test = 1'b0;
+  bit                         room_test = 1'b0;
   bit                         sort_jobs = 1'b0;
   bit                         resets = 1'b0;
   bit                         throughput = 1'b0;
@@ -80,6 +81,7 @@ module tb_mhj_result_writer_env
   logic        [   SLOTS-1:0] flush = '0;
   logic        [   SLOTS-1:0] flush_done;
   logic        [        63:0] rows_written         [SLOTS];
+  logic        [   SLOTS-1:0] slot_room;
   logic                       wr_req_valid;
   logic                       wr_req_ready = 1'b0;
   mem_req_t                   wr_req;
@@ -116,6 +118,7 @@ module tb_mhj_result_writer_env
       .i_res_idle     ('1),
       .o_flush_done   (flush_done),
       .o_rows_written (rows_written),
+      .o_slot_room    (slot_room),
       .o_wr_req_valid (wr_req_valid),
       .i_wr_req_ready (wr_req_ready),
       .o_wr_req       (wr_req),
@@ -433,11 +436,16 @@ module tb_mhj_result_writer_env
         automatic int choices[$];
         res_valid = 1'b0;
         for (int slot = 0; slot < SLOTS; slot++) begin
-          if (beat_queue[slot].size() != 0) choices.push_back(slot);
+          if (room_test && slot_room[slot]) room_slack[slot] = ROOM_UNITS;
+          if (beat_queue[slot].size() != 0 &&
+              (!room_test || beat_units(beat_queue[slot][0]) <= room_slack[slot])) begin
+            choices.push_back(slot);
+          end
         end
         if (choices.size() != 0 && (throughput || random_pct(in_valid_pct) != 0)) begin
           int slot;
           slot      = choices[$urandom_range(choices.size()-1)];
+          if (room_test) room_slack[slot] -= beat_units(beat_queue[slot][0]);
           res_beat  = beat_queue[slot].pop_front();
           res_valid = 1'b1;
           beat_held = 1'b1;
@@ -449,6 +457,21 @@ module tb_mhj_result_writer_env
       end
     end
   end
+
+  // With the room test the driver acts as the result producers do: a slot's
+  // beats are offered while it has room, and after the room is withdrawn at
+  // most the units the interface specification, section 14.2, lets still
+  // arrive.
+  localparam int ROOM_UNITS = (BUILD == BUILD_SMALL) ? 124 : 328;
+
+  int room_slack[SLOTS];
+
+  function automatic int beat_units(beat_t beat);
+    int units;
+    units = 0;
+    for (int lane = 0; lane < LANES; lane++) units += $countones(beat.lanes[lane].mask);
+    return units;
+  endfunction
 
   // A beat whose tag is dead must be dropped without a trace.
   function automatic beat_t stale_beat();
@@ -893,6 +916,47 @@ module tb_mhj_result_writer_env
     finish_job(0, held_job, gen, aborted);
   endtask
 
+  // Slot 0's responses are held while it sends far more than the buffer and
+  // its cap hold. Its beats stop when its room is withdrawn, and the job of
+  // slot 1 must then be written in full beside it.
+  task automatic run_held_room(int gen);
+    localparam int BURST_UNITS = MAX_WR_BYTES / 8;
+    bit   aborted;
+    int   waited;
+    int   units_before;
+    job_t held_job;
+    job_t other_job;
+
+    hold_resp[0] = 1'b1;
+    held_job = start_job(0, (CLIENT_CAP + 16) * BURST_UNITS, next_region);
+    waited = 0;
+    while (slot_room[0] || beat_held ||
+           (beat_queue[0].size() != 0 && beat_units(beat_queue[0][0]) <= room_slack[0])) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) $fatal(1, "slot 0 kept its room beside held responses");
+    end
+    repeat (500) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+    end
+    if (beat_queue[0].size() == 0) $fatal(1, "slot 0 sent its whole job beside held responses");
+
+    units_before = accepted_units[held_job.id];
+    other_job = start_job(1, 1500, next_region + addr_t'(BEAT_BYTES * $urandom_range(127)));
+    finish_job(1, other_job, gen, aborted);
+    if (aborted) return;
+    if (slot_room[0]) $fatal(1, "slot 0 regained its room with its responses held");
+    if (accepted_units[held_job.id] != units_before) begin
+      $fatal(1, "slot 0 took %0d units without room", accepted_units[held_job.id] - units_before);
+    end
+    $display("held_room: slot 1 done at cycle %0d, slot 0 stopped at %0d units, %0d written",
+             cycle, accepted_units[held_job.id], written_units[held_job.id]);
+
+    hold_resp[0] = 1'b0;
+    finish_job(0, held_job, gen, aborted);
+  endtask
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -969,6 +1033,10 @@ module tb_mhj_result_writer_env
         window_pct   = 60;
       end
       "held", "small_held":     held_test = 1'b1;
+      "held_room", "small_held_room": begin
+        held_test = 1'b1;
+        room_test = 1'b1;
+      end
       "backpressure": begin
         aw_ready_pct = 15;
         w_ready_pct  = 20;
@@ -1000,7 +1068,8 @@ module tb_mhj_result_writer_env
       int gen;
       gen = reset_gen;
       fork
-        run_held(gen);
+        if (room_test) run_held_room(gen);
+        else run_held(gen);
       join_none
       while (jobs_done < 2) @(negedge i_clk);
     end else begin

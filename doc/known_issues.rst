@@ -515,17 +515,17 @@ The weaknesses of isolation and progress are listed in the following table.
        below its floor with its blocks free, and the column reader spent
        53,882 cycles short of blocks or behind the block turn (``make
        regress``)
-   * - Result writer beside held output writes
-     - A slot whose write responses are held keeps at most 22 of the
-       result writer's requests at the memory port (9 on the small build),
-       and the other slots' bursts pass it (unit tests ``held`` and
-       ``small_held``). Its further closed bursts wait in the writer's burst
-       buffer of 8 segments (4 on the small build), and once they fill it
-       the writer takes no result beat of any slot, because the hash table
-       and the merge tree feed every slot's results through one input
-       without flow control by slot. A held job therefore stops the output
-       of the other contexts after about 30 KiB of its own output (13 KiB on
-       the small build), against the interface specification, section 19.1
+   * - Chain pairs and client IDs beside held output writes
+     - A slot's output room (interface specification, section 14.2) bounds
+       its table lookups, outer scan lookups and record beats, but not the
+       pairs of chain walks already under way or of the chain engine's scan
+       for outer joins. A held join whose walks emit more pairs than the
+       room covers closes bursts that wait for its own IDs, and once they
+       fill the burst buffer the writer takes no result beat of any slot.
+       On the large build two slots held at once can also take all 24 of
+       the writer's client IDs (22 and 2), and the request of a third slot
+       then waits at the head of the writer's request queue. Neither case
+       has a test
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -708,6 +708,14 @@ finds no walk places for a live beat it offers. The tests are listed below.
        slot 1 builds a chain of 400 equal keys in its own banks. Slot 1's
        join must write its log and complete, with its results checked,
        within 60,000 cycles while slot 0's responses are still held
+   * - ``out_room``
+     - Slot 0 runs a left outer join of 120 by 3,000 rows with distinct
+       build keys, and its output room is withdrawn after its first 40
+       pairs. Slot 1 then runs an inner join of 100 by 600 rows, which must
+       complete within 60,000 cycles. The pairs of slot 0 that leave the
+       table after the room fell must not exceed those of two input beats,
+       the 12 window entries, 8 result credits a port and the output
+       register, 4 pairs each (224 on the large build, 92 on the small)
    * - ``match_hold`` (chain engine)
      - The testbench's memory applies the port's cap of the match byte
        client and holds every write response of slot 0. Slot 0 runs a
@@ -1234,7 +1242,13 @@ cap at the memory port (24 bursts and 11 on the small build), and then run a
 job of 1,500 pairs on slot 1. The testbench's port holds that cap. Slot 1's
 job must be written, flushed and answered within the testbench's stall limit
 of 20,000 cycles while slot 0's responses stay held, and slot 0's job must
-then complete in full. The tests ``window`` and ``small_window`` end most jobs
+then complete in full. The tests ``held_room`` and ``small_held_room`` drive
+the writer as the result producers do. A slot's beats are offered while its
+room flag is set, and after the flag falls at most 328 further result units
+(124 on the small build). Slot 0's responses are held while it sends 16
+bursts more than its cap, so its room must fall and stay low. Slot 1's job
+of 1,500 pairs must then be written within the stall limit, and slot 0's job
+must complete in full once its responses are released. The tests ``window`` and ``small_window`` end most jobs
 with a window that stops at a 4 KiB boundary inside their output. The
 testbench's port refuses every burst that passes the boundary and kills the
 job, and the job's rows must equal the units written, all at the start of

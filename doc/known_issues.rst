@@ -145,18 +145,20 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. On this revision's RTL
-the listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
-``iso_diff_commit``, ``walk_beat_rate``, ``held_out_writes`` and the small
-build's ``probe_rate_k8``) were run and failed with their expected messages
-after passing their end-of-test checks. So were the listed probe rate lines
-that only ``make regress`` runs. Of the other top-level tests of ``make
-regress``, those run on this revision's RTL are ``probe_rate_k8_s1`` to
+a row an entry or a group of entries with one reason. On the RTL before the
+result writer's output room (interface specification, section 14.2), the
+listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
+``iso_diff_commit``, ``walk_beat_rate`` and the small build's
+``probe_rate_k8``) were run and failed with their expected messages after
+passing their end-of-test checks. So were the listed probe rate lines that
+only ``make regress`` runs. Of the other top-level tests of ``make
+regress``, those run on that RTL are ``probe_rate_k8_s1`` to
 ``probe_rate_k8_s4``, ``kill_full_rate``, ``chaos_s2`` to ``chaos_s4``,
 ``iso_sweep``, ``walk_isolation``, ``hold_spill`` and ``hold_sort``, all
 passing (``chaos_s2`` to ``chaos_s4``, ``iso_sweep``, ``walk_isolation``,
-``hold_spill`` and ``hold_sort`` on both builds). The others have not been
-run on it.
+``hold_spill`` and ``hold_sort`` on both builds). On the RTL with the
+output room, the only top-level test run is the small build's
+``held_out_writes``, which passes. The others have not been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -195,15 +197,6 @@ run on it.
        of context 0 to judge, which fails the test. The other five were
        charged 0 on both builds. The abort points of the test are at fault,
        not the design
-   * - ``top_small/held_out_writes``
-     - The output write responses of context 0 are held, and the inner join
-       of context 1 must complete within twice its time alone (interface
-       specification, section 19.1). On this revision context 0 held 9
-       writes, its slot's cap in the result writer (section 14.2), and the
-       join of context 1 wrote no output and had not completed after 10,898
-       cycles, against 5,449 alone. Context 0's output of 3,000 pairs is
-       larger than a held slot may fill on the small build (section 6.2,
-       result writer beside held output writes). The large build passes
 
 4 Waived and incomplete checks
 ==============================

@@ -179,13 +179,12 @@ following table.
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
 a row an entry or a group of entries with one reason. On this revision's RTL
-the listed tests of the CI list (``iso_diff``, ``iso_diff_abort``,
-``iso_diff_commit``, ``walk_beat_rate``, ``held_out_writes`` and the small
-build's ``probe_rate_k8``) were run and failed with their expected messages
-after passing their end-of-test checks. So were the listed probe rate lines
-that only ``make regress`` runs. Every other line marked ``regress`` in the
-tests lists, top-level and unit, was run on this revision's RTL on each
-build whose list holds it, and passed.
+the listed tests of the CI list were run in ``make test`` and failed with
+their expected messages after passing their end-of-test checks. The
+listed probe rate lines and the other lines marked ``regress`` were run on
+the RTL before the result writer's output room and the window's chained
+entry count, and passed apart from the listed ones. They have not been run
+on this revision's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -229,15 +228,6 @@ build whose list holds it, and passed.
        3.3), and the small build passes with them (sixth abort at cycle
        50,546, 8 beats judged, every charge 0). The large build has not
        run with them
-   * - ``top_small/held_out_writes``
-     - The output write responses of context 0 are held, and the inner join
-       of context 1 must complete within twice its time alone (interface
-       specification, section 19.1). On this revision context 0 held 9
-       writes, its slot's cap in the result writer (section 14.2), and the
-       join of context 1 wrote no output and had not completed after 10,898
-       cycles, against 5,449 alone. Context 0's output of 3,000 pairs is
-       larger than a held slot may fill on the small build (section 6.2,
-       result writer beside held output writes). The large build passes
 
 4 Waived and incomplete checks
 ==============================
@@ -550,17 +540,17 @@ The weaknesses of isolation and progress are listed in the following table.
        below its floor with its blocks free, and the column reader spent
        53,882 cycles short of blocks or behind the block turn (``make
        regress``)
-   * - Result writer beside held output writes
-     - A slot whose write responses are held keeps at most 22 of the
-       result writer's requests at the memory port (9 on the small build),
-       and the other slots' bursts pass it (unit tests ``held`` and
-       ``small_held``). Its further closed bursts wait in the writer's burst
-       buffer of 8 segments (4 on the small build), and once they fill it
-       the writer takes no result beat of any slot, because the hash table
-       and the merge tree feed every slot's results through one input
-       without flow control by slot. A held job therefore stops the output
-       of the other contexts after about 30 KiB of its own output (13 KiB on
-       the small build), against the interface specification, section 19.1
+   * - Chain pairs and client IDs beside held output writes
+     - A slot's output room (interface specification, section 14.2) bounds
+       its table lookups, outer scan lookups and record beats, but not the
+       pairs of chain walks already under way or of the chain engine's scan
+       for outer joins. A held join whose walks emit more pairs than the
+       room covers closes bursts that wait for its own IDs, and once they
+       fill the burst buffer the writer takes no result beat of any slot.
+       On the large build two slots held at once can also take all 24 of
+       the writer's client IDs (22 and 2), and the request of a third slot
+       then waits at the head of the writer's request queue. Neither case
+       has a test
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -430,6 +430,25 @@ was run beside a context whose output write responses were held.
        ``walk_beat_rate`` (small build, and failing and listed on the large
        build for another cause)
 
+   * - R4-14
+     - Context 0 runs a left outer join of 300 by 3,000 rows and the memory
+       holds its output write responses. Once it held its slot's 9 requests
+       on the small build, its further closed bursts filled the 4 segments
+       of the burst buffer, the writer's shared input stopped, and the inner
+       join of context 1 wrote nothing until the responses were released
+     - High
+     - The writer reports room a slot, set while the slot's requests,
+       unqueued bursts and open burst leave enough requests for every result
+       still on its way. The hash table admits a slot's beats and outer scan
+       lookups, and the result multiplexer its record beats, only with room,
+       so a closed burst never waits for an ID (interface, section 14.2, and
+       architecture, sections 8.5 and 11). Chain walk pairs are not covered
+     - Result writer ``held_room`` (both builds), top ``held_out_writes``
+       (both builds)
+
+5 Review of the per-slot shares
+===============================
+
 A fifth review worked cases through the shares that the result writer, the
 chain log and the match bytes give each slot, the walk places and chain
 engine entries, the advance of SQ_HEAD on the descriptor read, and the
@@ -556,22 +575,3 @@ listed below.
        serial slot, so no second beat follows and ``a_chained_bound``
        becomes 4
      - None yet
-=======
-   * - R4-14
-     - Context 0 runs a left outer join of 300 by 3,000 rows and the memory
-       holds its output write responses. Once it held its slot's 9 requests
-       on the small build, its further closed bursts filled the 4 segments
-       of the burst buffer, the writer's shared input stopped, and the inner
-       join of context 1 wrote nothing until the responses were released
-     - High
-     - The writer reports room a slot, set while the slot's requests,
-       unqueued bursts and open burst leave enough requests for every result
-       still on its way. The hash table admits a slot's beats and outer scan
-       lookups, and the result multiplexer its record beats, only with room,
-       so a closed burst never waits for an ID (interface, section 14.2, and
-       architecture, sections 8.5 and 11). Chain walk pairs are not covered
-     - Result writer ``held_room`` (both builds), top ``held_out_writes``
-       (both builds)
-
-5 Review of the per-slot shares
-========================

@@ -680,8 +680,9 @@ beat of. The signals of the table's input are listed below.
    * - ``o_slot_open``
      - out
      - SLOTS
-     - Registered. Bit s is set while slot s holds walk places for two more
-       beats
+     - Bit s is set while slot s holds walk places for two more beats and
+       chain log room, and its chained window entries allow a beat (section
+       8.2). Registered except for the port term of a serial slot
 
 The table takes a beat when its window has room and the beat's slot holds
 walk places for one beat, or when the beat's epoch is no longer live, in
@@ -697,7 +698,9 @@ Only the table takes places from a slot, and it takes at most one beat a
 cycle, so a beat chosen in cycle t while its slot's bit is set still finds
 places for one beat in cycle t + 1, even if a beat of the same slot was taken
 in cycle t. An upstream that registers its choice, as the beat arbiter does,
-therefore has its beat taken as soon as the window has room. A slot without
+therefore has its beat taken as soon as the window has room. A serial slot
+(section 8.2) is also closed while its beat is offered, which only keeps a
+second beat of it upstream. A slot without
 places stops only its own beats. The beat arbiter applies the rule to the
 beats of both its sources, and the table's input queue keeps a list a slot
 and chooses only among the slots whose bit is set, so the beats of other
@@ -901,6 +904,28 @@ same way. The hazard rules are listed below.
 These rules cover build-build, build-probe and probe-probe hazards on one
 bucket, so the probe phase can start right behind the build on the same
 banks.
+
+A lookup written with a wait on an older write of its bucket is marked
+chained. A run of equal build keys chains every insert, and the bucket then
+takes one insert about every three cycles, so more than one beat of such a
+slot in the window only takes room from the lookups of other slots. Each
+slot's chained entries are therefore counted the way the room is, with the
+new entries of the cycle added and its winners taken as leaving, and the
+table is open to a slot (``o_slot_open``) only while that count leaves room
+for a beat within four entries. On the large build a slot with a chained
+entry is closed until it has none. The count and its flag are registered,
+so the issue pick gains no logic.
+
+The upstream picks a beat before the flag shows the last one, so a second
+beat could follow each reopening. A slot that has held chained entries is
+therefore serial until it takes a beat with none, and while a serial slot's
+beat waits at the port the table closes the slot. A serial slot reopens for
+one beat at a time, and its beats never wait at the port for this rule,
+because the port's ready does not check it. Other slots keep at least eight
+entries on the large build, two beats, which a stream of one beat a cycle
+needs when its lookups issue in the cycle after they enter. A slot
+entering a run of equal keys with no chained entry yet can take two beats,
+so it holds at most eight chained entries (``a_chained_bound``).
 
 8.3 Overflow chains
 -------------------

@@ -227,7 +227,8 @@ fault case was worked through the host interface, and R4-10 when a unit
 test of the memory port held reorder blocks behind long reads. R4-12 was
 found when a host that writes every slot SQ_HEAD has passed was worked
 through the descriptor fetch with the AR channel held, and R4-13 when a join of one
-context was run beside a long walk of another.
+context was run beside a long walk of another. R4-14 was found when the
+same join was traced beside the build of that walk's equal keys.
 
 .. list-table::
    :header-rows: 1
@@ -426,5 +427,18 @@ context was run beside a long walk of another.
        slot keeps its cap, which carries one beat a cycle (interface,
        section 19.1, and architecture, section 8.3)
      - Hash table unit ``iso_walk_rate`` (both builds), top
-       ``walk_beat_rate`` (small build, and failing and listed on the large
-       build for another cause)
+       ``walk_beat_rate`` (small build, and large build with R4-14)
+   * - R4-14
+     - Context 0 builds 1,500 equal keys on the large build while an
+       on-chip join of context 1 runs. The inserts wait on each other in
+       the dispatch window and left it about one every three cycles, but
+       context 0 held about 5 of the 12 entries and its beats waited at the
+       port for room in 1,188 cycles, so context 1's beats entered the table
+       at 0.253 a cycle against 0.355 alone
+     - Medium
+     - A slot's lookups that wait on an older write of their bucket may
+       hold at most 4 entries with the next beat, and a slot holding such
+       lookups is offered one beat at a time (interface, section 19.1, and
+       architecture, section 8.2)
+     - Hash table unit ``iso_window_rate`` (both builds), top
+       ``walk_beat_rate`` (both builds)

@@ -1880,6 +1880,17 @@ A context whose walks hold all that its slot may take stops only its own
 lookups. The lookups and chain walks of other contexts keep entering the
 hash table and the chain engine beside it.
 
+A build whose keys fall into one bucket is not an event either. Its inserts
+wait on each other in the hash table's dispatch window of 12 entries and
+enter their bucket about one every three cycles. A lookup that waits on an
+older write of its bucket is chained, and the table takes a slot's next beat
+only while its chained lookups leave room for that beat within 4 entries
+(architecture, section 8.2). A slot holding chained lookups has one beat at
+a time offered to the table, so every other slot keeps at least 8 entries on
+the large build and the table takes the beats of other contexts beside the
+build. The hash table unit test ``iso_window_rate`` and the top-level test
+``walk_beat_rate`` measure this.
+
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.
 

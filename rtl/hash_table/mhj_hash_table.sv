@@ -209,12 +209,26 @@ module mhj_hash_table
   logic    [SLOTS-1:0] spill_ok_new;
   logic    [SLOTS-1:0] walks_open;
   logic    [SLOTS-1:0] log_open;
+  logic    [SLOTS-1:0] chain_open;
+  logic    [SLOTS-1:0] chain_serial;
+  logic    [SLOTS-1:0] port_slot;
+  logic    [SLOTS-1:0] window_open;
 
-  // A slot is open to its upstream while it has walk places for two beats and
-  // chain log room for every insert it can still have in flight, so a slot
-  // whose log writes wait keeps its beats upstream and never fills the window
-  // with inserts that wait for log room.
-  assign o_slot_open = walks_open & log_open;
+  // A slot is open to its upstream while it has walk places for two beats,
+  // chain log room for every insert it can still have in flight, and few
+  // enough lookups waiting on older writes of their buckets. A slot whose log
+  // writes wait keeps its beats upstream and never fills the window with
+  // inserts that wait for log room. A serial slot is also closed while its
+  // beat waits at the port, so that the upstream's next pick of it cannot
+  // follow before the window counts that beat.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      port_slot[slot] = i_beat_valid && i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot);
+    end
+  end
+
+  assign window_open = chain_open & ~(chain_serial & port_slot);
+  assign o_slot_open = walks_open & log_open & window_open;
   drop_count_t probe_drop[SLOTS];
 
   mhj_ht_window #(
@@ -237,6 +251,8 @@ module mhj_hash_table
       .o_bank_valid  (bank_valid),
       .o_bank_port   (bank_port),
       .o_slot_busy   (window_busy),
+      .o_chain_open  (chain_open),
+      .o_chain_serial(chain_serial),
       .o_dead_held   (dead_held),
       .o_sweep_held  (sweep_held),
       .o_probe_drop  (probe_drop)

@@ -27,6 +27,8 @@ module mhj_ht_window
     output logic                 [BANKS-1:0] o_bank_valid,
     output port_t                            o_bank_port   [BANKS],
     output logic                 [SLOTS-1:0] o_slot_busy,
+    output logic                 [SLOTS-1:0] o_chain_open,
+    output logic                 [SLOTS-1:0] o_chain_serial,
     output logic                 [SLOTS-1:0] o_dead_held,
     output logic                 [SLOTS-1:0] o_sweep_held,
     output drop_count_t                      o_probe_drop  [SLOTS]
@@ -34,10 +36,13 @@ module mhj_ht_window
 
   localparam int N = WINDOW_ENTRIES;
   localparam int RANK_W = $clog2(N + 1);
+  localparam int CHAIN_CAP = 4;
+  localparam int CHAIN_W = $clog2(N + LANES + 1);
 
   typedef logic [N-1:0] entry_mask_t;
   typedef logic [BANKS-1:0] bank_mask_t;
   typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [CHAIN_W-1:0] chain_count_t;
 
   function automatic bank_mask_t bank_decode(op_e op, bank_t bank_index);
     bank_mask_t mask;
@@ -75,6 +80,7 @@ module mhj_ht_window
   logic        [      1:0] wait_r       [    N];
   entry_mask_t             live_r;
   entry_mask_t             blocked_r;
+  entry_mask_t             chained_r;
   logic                    room_r;
 
   logic        [LANES-1:0] port_valid_r;
@@ -264,6 +270,7 @@ module mhj_ht_window
   logic        [1:0] wait_nxt     [N];
   entry_mask_t       live_nxt;
   entry_mask_t       blocked_nxt;
+  entry_mask_t       chained_nxt;
   rank_t             held_count;
 
   always_comb begin
@@ -276,6 +283,7 @@ module mhj_ht_window
       same_bank_nxt[entry] = same_bank_r[entry];
       dep_nxt[entry]       = dep_r[entry] & ~leave;
       live_nxt[entry]      = live_r[entry] && live[entry];
+      chained_nxt[entry]   = chained_r[entry] && !leave[entry];
       if (|(dep_r[entry] & grant)) wait_nxt[entry] = 2'd2;
       else if (wait_r[entry] != 2'd0) wait_nxt[entry] = wait_r[entry] - 2'd1;
       else wait_nxt[entry] = 2'd0;
@@ -302,6 +310,7 @@ module mhj_ht_window
         same_bank_nxt[place[lane]] = new_same_bank[lane];
         dep_nxt[place[lane]]       = new_dep[lane];
         live_nxt[place[lane]]      = 1'b1;
+        chained_nxt[place[lane]]   = |new_dep_all[lane];
         wait_nxt[place[lane]]      = new_wait[lane];
         for (int other = 0; other < LANES; other++) begin
           if (other < lane && i_alloc_valid[other]) older_nxt[place[lane]][place[other]] = 1'b1;
@@ -340,6 +349,7 @@ module mhj_ht_window
       valid_r   <= '0;
       live_r    <= '0;
       blocked_r <= '0;
+      chained_r <= '0;
       room_r    <= 1'b0;
       for (int entry = 0; entry < N; entry++) begin
         bank_oh_r[entry]   <= '0;
@@ -352,6 +362,7 @@ module mhj_ht_window
       valid_r   <= valid_nxt;
       live_r    <= live_nxt;
       blocked_r <= blocked_nxt;
+      chained_r <= chained_nxt;
       room_r    <= held_count <= rank_t'(N - LANES) + winner_count;
       for (int entry = 0; entry < N; entry++) begin
         bank_oh_r[entry]   <= bank_oh_nxt[entry];
@@ -368,6 +379,64 @@ module mhj_ht_window
   end
 
   assign o_room = room_r;
+
+  // ===========================================================================
+  // Chained entries a slot
+  // ===========================================================================
+
+  // A chained entry waits on an older write of its bucket, so a run of equal
+  // keys takes its bucket's writes one at a time. A slot is open while its
+  // chained entries, counted as the room is, leave room for a beat within
+  // CHAIN_CAP. Winners are taken as leaving, which keeps the grant off this
+  // path. A slot that has held chained entries stays serial until it takes
+  // another beat, and the table then closes it while one of its beats waits
+  // at the port, so it reopens for one beat at a time.
+  entry_mask_t              in_slot        [SLOTS];
+  chain_count_t             chained_held   [SLOTS];
+  chain_count_t             chained_won    [SLOTS];
+  chain_count_t             chained_new    [SLOTS];
+  chain_count_t             chained_next   [SLOTS];
+  logic         [SLOTS-1:0] slot_alloc;
+  logic         [SLOTS-1:0] chain_open_nxt;
+  logic         [SLOTS-1:0] chain_open_r;
+  logic         [SLOTS-1:0] serial_nxt;
+  logic         [SLOTS-1:0] serial_r;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int entry = 0; entry < N; entry++) begin
+        in_slot[slot][entry] = entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot);
+      end
+      chained_held[slot] = chain_count_t'($countones(valid_r & chained_r & in_slot[slot]));
+      chained_won[slot]  = chain_count_t'($countones(winner & chained_r & in_slot[slot]));
+
+      chained_new[slot]  = '0;
+      slot_alloc[slot]   = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_alloc_valid[lane] && i_alloc[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
+          slot_alloc[slot] = 1'b1;
+          if (|new_dep_all[lane]) chained_new[slot] = chained_new[slot] + 1'b1;
+        end
+      end
+
+      chained_next[slot] = chained_held[slot] - chained_won[slot] + chained_new[slot];
+      chain_open_nxt[slot] = chained_next[slot] + chain_count_t'(LANES) <= chain_count_t'(CHAIN_CAP);
+      serial_nxt[slot] = chained_next[slot] != '0 || (serial_r[slot] && !slot_alloc[slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_open_r <= '1;
+      serial_r     <= '0;
+    end else begin
+      chain_open_r <= chain_open_nxt;
+      serial_r     <= serial_nxt;
+    end
+  end
+
+  assign o_chain_open   = chain_open_r;
+  assign o_chain_serial = serial_r;
 
   // ===========================================================================
   // Issue ports
@@ -512,6 +581,13 @@ module mhj_ht_window
     a_place_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[lane] |-> !valid_r[place[lane]]);
+  end
+
+  // One beat past the flag, or two while the slot was not yet serial
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_chain_check
+    a_chained_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(chained_held[slot]) <= CHAIN_CAP + LANES);
   end
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_check

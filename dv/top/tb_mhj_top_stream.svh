@@ -83,6 +83,135 @@
     end
   end
 
+  // ===========================================================================
+  // Window trace (+window_trace)
+  // ===========================================================================
+
+  // While the meter runs, the dispatch window's entries of each slot, the
+  // reasons the metered context's beats are refused, and what blocks the
+  // entries held while they are refused for want of room
+  localparam int WT_N = mhj_ht_pkg::WINDOW_ENTRIES;
+  localparam int WT_REASONS = 4;
+  localparam int WT_BLOCKS = 6;
+
+  bit     window_trace = 1'b0;
+  longint wt_cycles;
+  longint wt_held       [SLOTS];
+  longint wt_inserts    [SLOTS];
+  longint wt_histogram  [SLOTS][WT_N + 1];
+  longint wt_refused    [WT_REASONS];
+  longint wt_no_room;
+  longint wt_no_room_first;
+  longint wt_no_room_last;
+  longint wt_room_held  [SLOTS];
+  longint wt_room_block [SLOTS][WT_BLOCKS];
+  longint wt_taken_other;
+  longint wt_refused_other;
+
+  initial window_trace = $test$plusargs("window_trace");
+
+  function automatic void window_trace_clear();
+    wt_cycles = 0;
+    wt_no_room = 0;
+    wt_no_room_first = -1;
+    wt_no_room_last = -1;
+    wt_taken_other = 0;
+    wt_refused_other = 0;
+    for (int r = 0; r < WT_REASONS; r++) wt_refused[r] = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      wt_held[s] = 0;
+      wt_inserts[s] = 0;
+      wt_room_held[s] = 0;
+      for (int k = 0; k <= WT_N; k++) wt_histogram[s][k] = 0;
+      for (int b = 0; b < WT_BLOCKS; b++) wt_room_block[s][b] = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (window_trace && job_meter_on && rst_n) begin
+      int  held      [SLOTS];
+      int  metered;
+      bit  mine;
+      bit  refused;
+      metered = -1;
+      for (int s = 0; s < SLOTS; s++) begin
+        held[s] = 0;
+        if (u_dut.slot_state[s].active && int'(u_dut.slot_job[s].ctx) == job_meter_ctx) metered = s;
+      end
+      wt_cycles++;
+      for (int e = 0; e < WT_N; e++) begin
+        if (u_dut.u_hash_table.u_window.valid_r[e]) begin
+          int s;
+          s = int'(u_dut.u_hash_table.u_window.entry_r[e].tag.slot);
+          held[s]++;
+          if (u_dut.u_hash_table.u_window.entry_r[e].op == mhj_ht_pkg::OP_INSERT) wt_inserts[s]++;
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        wt_held[s] += held[s];
+        wt_histogram[s][held[s]]++;
+      end
+
+      mine = u_dut.ht_in_valid && metered >= 0 && int'(u_dut.ht_in_hdr.tag.slot) == metered;
+      refused = u_dut.ht_in_valid && !u_dut.ht_in_ready;
+      if (u_dut.ht_in_valid && !mine) begin
+        if (u_dut.ht_in_ready) wt_taken_other++;
+        else wt_refused_other++;
+      end
+      if (mine && refused) begin
+        if (!u_dut.u_hash_table.room) wt_refused[0]++;
+        else if (u_dut.u_hash_table.scan_claim_r) wt_refused[1]++;
+        else if (!u_dut.u_hash_table.beat_places) wt_refused[2]++;
+        else wt_refused[3]++;
+        if (!u_dut.u_hash_table.room) begin
+          wt_no_room++;
+          if (wt_no_room_first < 0) wt_no_room_first = cycle;
+          wt_no_room_last = cycle;
+          for (int e = 0; e < WT_N; e++) begin
+            if (u_dut.u_hash_table.u_window.valid_r[e]) begin
+              int s;
+              int b;
+              s = int'(u_dut.u_hash_table.u_window.entry_r[e].tag.slot);
+              wt_room_held[s]++;
+              if (!u_dut.u_hash_table.u_window.live_r[e]) b = 5;
+              else if (!u_dut.u_hash_table.u_window.i_credit_ok) b = 4;
+              else if (u_dut.u_hash_table.u_window.dep_r[e] != '0 ||
+                       u_dut.u_hash_table.u_window.wait_r[e] != 2'd0) b = 0;
+              else if (u_dut.u_hash_table.u_window.entry_r[e].op == mhj_ht_pkg::OP_INSERT &&
+                       !u_dut.u_hash_table.u_window.i_spill_ok[s]) b = 1;
+              else if (u_dut.u_hash_table.u_window.blocked_r[e]) b = 2;
+              else b = 3;
+              wt_room_block[s][b]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void window_trace_report(string phase);
+    string line;
+    if (!window_trace) return;
+    $display("window_trace: %s: %0d cycles, refusals of the metered context: room %0d, scan %0d, walk places %0d, other %0d; beats of other slots taken %0d, refused %0d",
+             phase, wt_cycles, wt_refused[0], wt_refused[1], wt_refused[2], wt_refused[3],
+             wt_taken_other, wt_refused_other);
+    $display("window_trace: %s: refusals for room from cycle %0d to %0d", phase, wt_no_room_first,
+             wt_no_room_last);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wt_held[s] == 0) continue;
+      line = "";
+      for (int k = 0; k <= WT_N; k++) line = {line, $sformatf(" %0d", wt_histogram[s][k])};
+      $display("window_trace: %s: slot %0d (ctx %0d) holds %0.2f entries on average (%0.2f inserts), cycles by entries held 0..%0d:%s",
+               phase, s, int'(u_dut.slot_job[s].ctx), real'(wt_held[s]) / real'(wt_cycles),
+               real'(wt_inserts[s]) / real'(wt_cycles), WT_N, line);
+      if (wt_room_held[s] != 0)
+        $display("window_trace: %s: slot %0d in the %0d cycles without room: %0.2f entries on average, entry-cycles by block: bucket hazard %0d, log room %0d, bank %0d, none %0d, credit %0d, dead %0d",
+                 phase, s, wt_no_room, real'(wt_room_held[s]) / real'(wt_no_room),
+                 wt_room_block[s][0], wt_room_block[s][1], wt_room_block[s][2],
+                 wt_room_block[s][3], wt_room_block[s][4], wt_room_block[s][5]);
+    end
+  endfunction
+
   function automatic void job_meter_start(int c, desc_t desc);
     iso_column_range(desc, 1'b1, job_meter_col_lo, job_meter_col_hi);
     job_meter_ctx = c;
@@ -91,6 +220,7 @@
     job_meter_column.delete();
     job_meter_table.delete();
     job_meter_refused = 0;
+    window_trace_clear();
     job_meter_on = 1'b1;
   endfunction
 
@@ -293,6 +423,7 @@
     $display("[%0d] %s: ctx %0d join alone: %0d cycles from fetch to completion, %0d table beats at %0.3f a cycle, %0d refused, probe column %0.3f rows a cycle",
              cycle, test_name, J, time_alone, job_meter_table.size(), rate_alone, refused_alone,
              column_alone);
+    window_trace_report("alone");
 
     // the walk, then the same join 2,000 cycles after its first column read
     walk_desc = chain_equal_job(W, JT_INNER, BEAT_WALK_ROWS, BEAT_WALK_PROBES, 0);
@@ -319,6 +450,7 @@
     $display("[%0d] %s: ctx %0d join beside the walk of %0d probes down %0d equal keys: %0d cycles from fetch to completion, %0d table beats at %0.3f a cycle, %0d refused, probe column %0.3f rows a cycle",
              cycle, test_name, J, BEAT_WALK_PROBES, BEAT_WALK_ROWS, time_beside,
              job_meter_table.size(), rate_beside, refused_beside, column_beside);
+    window_trace_report("beside the walk");
     if (u_mem.watch_writes(walk_cpl) != 0)
       failures.push_back($sformatf("the walk of ctx %0d ended before the join of ctx %0d", W, J));
 

@@ -1645,6 +1645,80 @@ module tb_mhj_hash_table #(
     end
   endtask
 
+  // Slot 1 runs the same join beside a build of slot 0 whose keys are all
+  // equal, so that slot 0's inserts into one bucket wait on each other in the
+  // window. The two slots share the one input port, so the table must take
+  // their beats together at about slot 1's rate alone, and slot 1 must keep at
+  // least its half of the port's round robin.
+  localparam int EQUAL_BUILD_ROWS = 3000;
+  localparam int EQUAL_LEAD = 200;
+  localparam int WINDOW_RATE_PCT = 90;
+  localparam int WINDOW_SHARE_PCT = 50;
+
+  bit window_watch = 1'b0;
+  int window_other_beats = 0;
+
+  // slot 0's beats taken while slot 1 still has beats to send
+  always @(posedge clk) begin
+    if (rst_n && window_watch && beat_valid && beat_ready && beat_slot == 0 &&
+        beat_q[1].size() != 0) begin
+      window_other_beats++;
+    end
+  end
+
+  function automatic real job_beat_rate(int slot);
+    return real'(stream_beats[slot]) / real'(probe_last_cycle[slot] - build_first_cycle[slot] + 1);
+  endfunction
+
+  task automatic test_iso_window_rate();
+    job_cfg_t builder;
+    real      alone;
+    real      beside;
+    real      both;
+    int       waited;
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    submit(rate_cfg());
+    wait_workers();
+    alone = job_beat_rate(1);
+
+    builder                 = default_cfg(0, JT_INNER);
+    builder.build_rows      = 0;
+    builder.full_key_copies = EQUAL_BUILD_ROWS;
+    builder.probe_rows      = LANES;
+    builder.match_pct       = 100;
+    builder.old_pct         = 0;
+    builder.never_pct       = 0;
+    submit(builder);
+    waited = 0;
+    while ((build_first_cycle[0] == 0 || cycle < build_first_cycle[0] + EQUAL_LEAD) && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "slot 0's build did not start");
+    end
+    window_other_beats = 0;
+    window_watch = 1'b1;
+    submit(rate_cfg());
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) @(negedge clk);
+    window_watch = 1'b0;
+    beside = job_beat_rate(1);
+    both = real'(stream_beats[1] + window_other_beats) /
+        real'(probe_last_cycle[1] - build_first_cycle[1] + 1);
+    $display("iso_window_rate: slot 1 beats %0.3f a cycle alone, %0.3f beside slot 0's build of %0d equal keys (%0.1f%%, at least %0d%%), both slots %0.3f (%0.1f%%, at least %0d%%)",
+             alone, beside, EQUAL_BUILD_ROWS, 100.0 * beside / alone, WINDOW_SHARE_PCT, both,
+             100.0 * both / alone, WINDOW_RATE_PCT);
+    if (alone < MIN_BEAT_RATE) $fatal(1, "slot 1 alone sent %0.3f beats a cycle", alone);
+    if (beside * 100.0 < alone * real'(WINDOW_SHARE_PCT)) begin
+      $fatal(1, "slot 1 sent %0.3f beats a cycle beside slot 0's equal keys, %0.3f alone", beside,
+             alone);
+    end
+    if (both * 100.0 < alone * real'(WINDOW_RATE_PCT)) begin
+      $fatal(1, "the table took %0.3f beats a cycle of both slots beside slot 0's equal keys, %0.3f of slot 1 alone",
+             both, alone);
+    end
+    if (probe_first_cycle[0] != 0) $fatal(1, "slot 0's build ended before slot 1's join");
+  endtask
+
   // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
   // With the wait for the sweep, slot 0's input must keep moving. Without it,
   // slot 1's inserts wait in the window for the sweep, and the measure must
@@ -2312,6 +2386,7 @@ module tb_mhj_hash_table #(
       "walk_floors":          test_walk_floors();
       "iso_walks":            test_iso_walks();
       "iso_walk_rate":        test_iso_walk_rate();
+      "iso_window_rate":      test_iso_window_rate();
       "iso_sweep":            test_iso_sweep();
       "log_hold":             test_log_hold();
       default:                $fatal(1, "unknown test %s", test_name);
@@ -2319,7 +2394,7 @@ module tb_mhj_hash_table #(
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
                           "build_rate", "walk_floors", "iso_walks", "iso_walk_rate",
-                          "log_hold"} &&
+                          "iso_window_rate", "log_hold"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

@@ -438,12 +438,15 @@ The weaknesses of isolation and progress are listed in the following table.
        keeps its whole cap of places for its lookups. ``walk_beat_rate``
        passes on the small build, at 0.862 table beats a cycle beside the
        walk against 0.931 alone, and fails on the large build (section 3).
-       In its join beside the walk, context 0 is still building its 1,500
-       equal keys, every slot's walk place flags stay set, and the table
-       refuses context 1's beats for want of window room. The window most
-       likely holds context 0's inserts into one bucket, which the hazard
-       rules take one at a time. This is not confirmed, and it is not
-       mended
+       With ``+window_trace`` on the large build, context 1's beats were
+       refused for window room in 2,257 of 5,444 cycles beside the walk and
+       never for walk places. In those cycles context 0 held 5.2 window
+       entries on average, 95% of them waiting on the hazard of its one
+       bucket, and context 0's own beats waited at the port in 1,188
+       cycles. Chained lookups are now limited to 4 entries a slot
+       (architecture, section 8.2), and the hash table unit test
+       ``iso_window_rate`` passes on the large build. ``walk_beat_rate`` has
+       not been run on this revision's RTL
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log

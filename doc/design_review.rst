@@ -228,7 +228,8 @@ test of the memory port held reorder blocks behind long reads. R4-12 was
 found when a host that writes every slot SQ_HEAD has passed was worked
 through the descriptor fetch with the AR channel held, and R4-13 when a join of one
 context was run beside a long walk of another. R4-14 was found when a join
-was run beside a context whose output write responses were held.
+was run beside a context whose output write responses were held, and R4-15
+when the join of R4-13 was traced beside the build of that walk's equal keys.
 
 .. list-table::
    :header-rows: 1
@@ -445,6 +446,21 @@ was run beside a context whose output write responses were held.
        architecture, sections 8.5 and 11). Chain walk pairs are not covered
      - Result writer ``held_room`` (both builds), top ``held_out_writes``
        (both builds)
+
+   * - R4-15
+     - Context 0 builds 1,500 equal keys on the large build while an
+       on-chip join of context 1 runs. The inserts wait on each other in
+       the dispatch window and left it about one every three cycles, but
+       context 0 held about 5 of the 12 entries and its beats waited at the
+       port for room in 1,188 cycles, so context 1's beats entered the table
+       at 0.253 a cycle against 0.355 alone
+     - Medium
+     - A slot's lookups that wait on an older write of their bucket may
+       hold at most 4 entries with the next beat, and a slot holding such
+       lookups is offered one beat at a time (interface, section 19.1, and
+       architecture, section 8.2)
+     - Hash table unit ``iso_window_rate`` (both builds), top
+       ``walk_beat_rate`` (both builds)
 
 5 Review of the per-slot shares
 ===============================

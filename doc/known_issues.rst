@@ -77,11 +77,13 @@ following table.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff``, ``top/iso_diff_commit``,
        ``top_small/iso_diff_commit``
-     - Missed on both builds. 155 cycles on the large build and 293 on the
-       small build, each for the commit of a full outer join of 10 by 20
-       rows behind a running join (``iso_diff_commit``). In ``iso_diff``
-       on the large build, 46 cycles (commit 3), commit 4 37, commit 0 26,
-       commit 2 16, commits 1 and 5 2, both aborts 0
+     - Missed on both builds, on this revision. 146 cycles on the large
+       build and 290 on the small build, each for the commit of a full
+       outer join of 10 by 20 rows behind a running join
+       (``iso_diff_commit``). In ``iso_diff`` on the large build, 35 cycles
+       (commit 3), commit 1 15, commit 5 12, commit 0 9, commit 2 8,
+       commit 4 2, both aborts 0. ``iso_diff_abort`` charges all six aborts
+       0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
        section 3.3). In ``iso_diff_commit`` on the small build, the
@@ -102,17 +104,18 @@ following table.
        a beat of context 0 for the commit itself. The charge is therefore
        the sharing of the write port with the committed job, whose scan
        visits every bucket of its bank group whatever the number of its
-       rows. The large build's charge of 155 cycles fell on beat 2,240 of
-       context 0's probe column (cycle 20,988 against 20,833 without the
-       commit), and its trace has not been taken. The commit of a sort of
+       rows. The trace was taken on the RTL before the output room and the
+       window's chained entry count, when the charge was 293. The large
+       build's charge, then 155 cycles on beat 2,240 of context 0's probe
+       column, has not been traced. The commit of a sort of
        zero records was charged 0 on both builds.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
        build, eight on the large). With its present abort points the small
-       build charges all six aborts 0, and the large build has not run
-       with them (section 3). The rest of this entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
-       In the trace of commit 3, the partitioned join of context 3 asked for
+       build and the large build charge all six aborts 0 on this revision. The rest of this entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
+       The trace of commit 3 below was taken when its charge was 46 cycles.
+       In it, the partitioned join of context 3 asked for
        its probe column block at 0x40_0310_CE00 46 cycles later than in the
        run without the commit (cycle 11,507 against 11,461), and the memory
        port took the request in its first cycle in both runs. The block
@@ -204,30 +207,17 @@ on this revision's RTL.
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff``
-     - The differential measure charged commit 3 with 46 cycles against the
-       run without it, and commit 4 with 37, while the hold checker counted
-       at most 1 in run A (section 2)
-   * - ``top/walk_beat_rate``
-     - Context 1's beats entered the hash table at 0.253 a cycle beside the
-       walk against 0.355 alone (71%, at least 90%), and its join took 5,106
-       cycles against 3,942 alone (130%, at most 125%), on this revision.
-       Walk places no longer limit it (section 6.2, window room beside a
-       long chain build)
+     - The differential measure charged commit 3 with 35 cycles against the
+       run without it, while the hold checker counted at most 1 in run A,
+       on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 155 cycles on
-       the large build and 293 on the small, over 32. On the small build
+       10 by 20 rows behind a running join of context 1 with 146 cycles on
+       the large build and 290 on the small, over 32, on this revision. On
+       the small build
        the charge is the committed join's own share of the hash table's
        write port, mostly its bucket scan, and no stage held a beat of
        context 0 for the commit (section 2)
-   * - ``top/iso_diff_abort``
-     - The sixth abort (cycle 54,813) fell where context 0 had no beat, and
-       its window held no beat of context 0 to judge, which fails the test.
-       The other five were charged 0. The abort points are now placed
-       before a beat of context 0 in each sort's span (test plan, section
-       3.3), and the small build passes with them (sixth abort at cycle
-       50,546, 8 beats judged, every charge 0). The large build has not
-       run with them
 
 4 Waived and incomplete checks
 ==============================
@@ -321,13 +311,17 @@ following table.
        and the slot counts. Neither the hash table's own synthesis nor
        ``syn/unit_paths.sh`` has been run on this revision
    * - Design review of this revision's changes
-     - The sharing by rows at the result multiplexer and the hash table's
-       output, the registered boundaries of the result multiplexer, run
-       writer, run generator and partitioner, the column reader's dead group at
-       the issue stage, the completion writer's stale writes across a
-       ring rewrite, and the slot regions and write shares of the chain log
-       and the match bytes with the parking of walks on a full match byte
-       queue have had no design review. The run generator's and
+     - The write shares a slot of the result writer, the chain log and the
+       match bytes, the walk places, the advance of SQ_HEAD, the output room
+       and the window's chained entries were reviewed from the documents
+       (design review, section 5). Its findings R5-1 to R5-7 are open, have
+       no test yet and are listed in section 6.2. The sharing by rows at the
+       result multiplexer and the hash table's output, the registered
+       boundaries of the result multiplexer, run writer, run generator and
+       partitioner, the column reader's dead group at the issue stage, the
+       completion writer's stale writes across a ring rewrite, and the
+       parking of walks on a full match byte queue have had no design
+       review. The run generator's and
        partitioner's unit testbenches now open a job a cycle before its
        first beat, as the engine does, and the partitioner now drops a
        beat of a slot cleared a cycle before that it used to stall
@@ -436,8 +430,11 @@ The weaknesses of isolation and progress are listed in the following table.
        memory port holds a killed job's writes until their responses are
        discarded. While a killed join's writes get no response, the client
        can offer a write of another slot that the port does not take until
-       those responses return, and the client's other slots wait behind it.
-       No test covers this case
+       those responses return, and the client's other slots wait behind it
+       (design review, R5-3). ``kill_held_writes`` passes on both builds
+       with a killed join's chain log writes held, because the other
+       context's join offered no write that the port refused. No test
+       covers the refused write
    * - Kill hold at the column reader's issue stage
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column
@@ -454,26 +451,12 @@ The weaknesses of isolation and progress are listed in the following table.
        on both builds on this revision, and so do ``hold_spill`` and
        ``hold_sort``. On the small build the join's step from build to probe
        reads takes 538 cycles beside the held writes and 538 alone
-   * - Window room beside a long chain build
-     - The walk places are as many as two caps and the floors of the other
-       slots (architecture, section 8.3), so a slot beside a long walk
-       keeps its whole cap of places for its lookups. ``walk_beat_rate``
-       passes on the small build, at 0.862 table beats a cycle beside the
-       walk against 0.931 alone, and fails on the large build (section 3).
-       With ``+window_trace`` on the large build, context 1's beats were
-       refused for window room in 2,257 of 5,444 cycles beside the walk and
-       never for walk places. In those cycles context 0 held 5.2 window
-       entries on average, 95% of them waiting on the hazard of its one
-       bucket, and context 0's own beats waited at the port in 1,188
-       cycles. Chained lookups are now limited to 4 entries a slot
-       (architecture, section 8.2), and the hash table unit test
-       ``iso_window_rate`` passes on the large build. ``walk_beat_rate`` has
-       not been run on this revision's RTL
    * - Outer log scan beside long walks
      - A log scan burst needs an aligned group of eight free chain engine
        entries, which the floors do not keep free, so an outer join's log
        scan can wait while another slot's walks hold the engine
-       (architecture, section 13.4)
+       (architecture, section 13.4). Beside a walk that holds 58 entries the
+       wait is about 117,000 cycles (design review, R5-4). No test covers it
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port, which halves the other slots' lookup rate for
@@ -541,8 +524,9 @@ The weaknesses of isolation and progress are listed in the following table.
        specification, section 14.2, and ``id_floors`` prints it apart. On
        the large build on this revision no client waited more than 2 cycles
        below its floor with its blocks free, and the column reader spent
-       53,882 cycles short of blocks or behind the block turn (``make
-       regress``)
+       32,077 cycles and the partition reader 53,445 short of blocks or
+       behind the block turn (``make regress``, top ``id_floors``, on the
+       RTL before the output room)
    * - Chain pairs and client IDs beside held output writes
      - A slot's output room (interface specification, section 14.2) bounds
        its table lookups, outer scan lookups and record beats, but not the
@@ -553,7 +537,28 @@ The weaknesses of isolation and progress are listed in the following table.
        On the large build two slots held at once can also take all 24 of
        the writer's client IDs (22 and 2), and the request of a third slot
        then waits at the head of the writer's request queue. Neither case
-       has a test
+       has a test (design review, R5-1 and R5-6)
+   * - Slot floors of the write clients
+     - The chain log, the match bytes and the result writer give every slot
+       a floor of write IDs, but the memory port's floor of each of these
+       clients is smaller than the sum of its slot floors. A slot below its
+       floor can therefore offer a write that the port refuses while other
+       slots' held writes fill the client's share, and its table input then
+       closes until those responses return (design review, R5-2). No test
+       covers it
+   * - SQ_HEAD on a faulted descriptor read
+     - On the small build a descriptor read has two beats. A first beat
+       with SLVERR and a second with OKAY would advance SQ_HEAD once at the
+       fault and once at the last beat, as the interface specification,
+       section 5.1, is written, and a read refused by the window check
+       advances SQ_HEAD with no beat (design review, R5-5). Neither case has
+       a test
+   * - Chained entries in the dispatch window
+     - A slot that enters a run of equal keys can hold up to 8 chained
+       entries (``a_chained_bound``), not the 4 that leave every other slot
+       8 of the 12 entries. With build keys in groups of 4 distinct and 8
+       equal, the other slot keeps 5 entries or fewer for about 10 of every
+       26 cycles (design review, R5-7). No test covers it
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

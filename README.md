@@ -116,8 +116,8 @@ submodules.
 
 The targets of the requirements and the other rates the testbenches print
 are given in the following table. The probe rates of the large build,
-the result writer's rates and the differential isolation row were measured
-on the RTL of this revision. The other figures come from one run of
+the sort rate with random keys and the differential isolation row were
+measured on the RTL of this revision. The other figures come from one run of
 `.ci/run` on revision c13d75c, whose test phase is `make test`, and from
 the top-level tests that only `make regress` runs, which were run on the
 same binaries. Each figure
@@ -132,7 +132,7 @@ unless the figure says otherwise.
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.72 (met), with 0.91 read and 0.93 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.88 and 3.88 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 2 small in `iso_commit`, 2 and 0 in `abort_reclaim`, 2 and 1 in run A of `iso_diff`; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
-| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 155 large and 293 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 46 large and 2 small in `iso_diff` | `make test` (top and top_small `iso_diff`, `iso_diff_commit`) |
+| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 146 large and 290 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 35 large and 2 small in `iso_diff`; 0 for every abort of `iso_diff_abort` on both builds | `make test` (top and top_small `iso_diff`, `iso_diff_commit`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 192 large (abort in probe) and 62 small (abort in build) in `abort_reclaim`; `make regress`: 138 and 117 in `iso_abort`, 102 and 88 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
 | Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |

@@ -115,14 +115,16 @@ submodules.
 ## 4 Measured results
 
 The targets of the requirements and the other rates the testbenches print
-are given in the following table. The probe rates of the large build,
-the sort rate with random keys and the differential isolation row were
-measured on the RTL of this revision. The other figures come from one run of
-`.ci/run` on revision c13d75c, whose test phase is `make test`, and from
-the top-level tests that only `make regress` runs, which were run on the
-same binaries. Each figure
-names the make target and test that measure it. The large build is meant
-unless the figure says otherwise.
+are given in the following table. The figures of the tests in `make test`
+that name this revision below (the 8-byte probe rate, the sort rate with
+random keys and the differential isolation row) come from `.ci/run` on the
+RTL of this revision. The other `make regress` figures of the large
+build's probe rates (12- and 16-byte keys, full outer join, further key
+sets) and of isolation and reclaim were measured on the RTL before this
+revision's output room and window change, and the remaining figures come
+from one run of `.ci/run` on revision c13d75c and the `make regress` tests
+run on its binaries. Each figure names the make target and test that
+measure it. The large build is meant unless the figure says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|

@@ -398,17 +398,24 @@ needs. ``syn/unit_paths.sh`` lists them.
    * - Hash table
      - Slot state, slot clear and beat header to the beat ready, slot
        state to the chain read and match write requests and to the idle,
-       slot job to the log write request
+       slot job to the log write request, beat valid and beat header to the
+       slot open flags (a slot whose lookups wait on older writes of their
+       bucket is closed while its beat waits at the port)
    * - Hash table beat arbiter
      - Table ready, slot state, slot clear, open vector and the other
        source's beat to both source readies
+   * - Result multiplexer
+     - Record header to the record ready, because a record beat is taken
+       only while the result writer gives its slot room. The room itself is
+       a register of the writer
    * - Key normalizer queue
      - Slot state to the queue's valid. A head judged on slot state a
        cycle old was built and is not in this revision, because no
        top-level test has run on it
 
-The result multiplexer, the run writer, the run generator and the
-partitioner are registered at their boundaries in this revision. After
+The run writer, the run generator and the partitioner are registered at
+their boundaries in this revision, and so is the result multiplexer apart
+from the record ready above. After
 those changes ``syn/unit_paths.sh`` listed 27 rule-breaking paths on both
 builds, on a tree without this revision's column reader and host interface
 changes, which touch no boundary; it has not been run on this revision.

@@ -155,27 +155,20 @@ following table.
        limit was below the 16,384 bits it counts for the walk store's keys,
        and with the limit raised it was stopped after 65 minutes, 43 of them
        in ABC's mapping of the walk store
-   * - Continuous integration in half an hour, and in the design review's
-       20 minutes with 8 jobs and 90 minutes with 2 (R4-5)
+   * - Continuous integration in the design review's 20 minutes with 8
+       jobs and 90 minutes with 2 (R4-5)
      - None
-     - Not timed with the present build settings, with 8 jobs or with 2
+     - 28 min 54 s with 8 jobs on this revision, test phase 24 min 2 s. Not
+       timed with 2 jobs
      - ``.ci/run``
-     - The large build's top-level testbench with coverage is the longest
-       build of the test phase. Its initial block holds every inlined call
-       of the host model's tasks, about 143,500 lines of C++ in one function
-       that Verilator cannot split. Built with 2 jobs on a shared machine,
-       a compiler of one of the two default file groups at full optimization
-       reached 3.8 GB and was stopped for lack of memory after 889 s. File
-       by file at ``FAST_BUILD=1`` optimization, 98 of its 198 optimized files
-       (102 MB of 184) took 894 CPU s, the initial block's file 287 CPU s and
-       1.4 GB, and the build was stopped before the rest and the
-       unoptimized files were compiled. One mid-sized file took 61 CPU s at
-       full optimization and 35 at ``FAST_BUILD=1``, compiled alone without
-       the precompiled header. At full optimization, on the coverage build
-       of the previous CI run, ``top/probe_rate_k8``,
-       ``top/sort_rate_random`` and ``top/equal_keys`` (``make test``) took
-       11.3, 44.3 and 253.4 CPU s and passed. Their times at
-       ``FAST_BUILD=1`` have not been measured
+     - The half hour of the requirements is kept with 8 jobs and the 20
+       minutes is not. The test phase used 11,419 CPU s, more than 20
+       minutes of 8 cores alone. The large build's top-level testbench took
+       747 s and 1,971 CPU s to build and the small build's 472 s. Its
+       initial block holds every inlined call of the host model's tasks,
+       about 143,500 lines of C++ in one function that Verilator cannot
+       split, which sets the floor of that build. The run with 2 jobs has
+       not been timed
 
 3 Failing tests
 ===============

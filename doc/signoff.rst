@@ -12,18 +12,16 @@ targets measured by the testbench are given in the README, and the issues
 that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
-The figures of sections 2 to 5 come from one run of ``.ci/run`` on revision
-c13d75c, made from a clean clone with an empty home folder and ``JOBS=8`` on
-an 8-core machine. Other simulations ran beside it at the lowest priority,
-and no other build of the top level. The commits after
-c13d75c change only the documents. In its test phase 467 tests passed and
-none failed, besides the two listed failures ``top/iso_diff`` and
-``top_small/probe_rate_k8``. Every top-level test that only ``make
-regress`` runs was run on both builds outside the continuous-integration
-run: the isolation, held-writer and ``chaos`` tests from the binaries of
-revision 7d069c4, whose RTL is the same, and the others from those of
-c13d75c. The RTL has changed since c13d75c, and sections 2 to 5 have not
-been measured again on it.
+The figures of sections 2 and 3 come from one run of ``.ci/run`` on
+revision a778024, whose RTL and tests are those of this revision (the
+commits after it change only the documents), made from a clean clone with an empty home folder and ``JOBS=8``
+on an 8-core machine with no other work on it. In its test phase 503 tests
+passed and none failed, besides the four listed failures. Those of
+sections 4 and 5 were measured on revision c13d75c, and in the run on this
+revision every formal task passed and 32 mutants were killed, with the
+waivers M39 and M46. The top-level tests that only ``make regress`` runs
+were run on the RTL before this revision's output room and window change,
+and not on this revision.
 
 2 Continuous integration
 ========================
@@ -49,56 +47,49 @@ longer than their tests. Every build and test writes its CPU seconds beside
 its log.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). With 8 jobs the run took 24 min 11 s, over that aim
+(design review, R4-5). With 8 jobs the run took 28 min 54 s, over that aim
 and within the half hour of the requirements. The large build's top-level
-testbench took 1,039 s of the test phase to build before its first test
-could start. The run with 2 jobs was not measured. The phase times are given in
-the following table.
+testbench took 747 s of the test phase to build before its first test
+could start. The run with 2 jobs was not measured. The phase times of the
+run on this revision, from a clean clone with an empty home folder, are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 25 25 25 25
 
    * - Phase
      - Wall time, 8 jobs
      - CPU seconds, 8 jobs
      - Wall time, 2 jobs
-     - Revision
    * - lint
-     - 0 min 18 s
-     - 27
+     - 0 min 25 s
+     - 37
      - not measured
-     - c13d75c
    * - test
-     - 20 min 53 s
-     - 7,205
+     - 24 min 2 s
+     - 11,419
      - not measured
-     - c13d75c
    * - coverage
-     - 0 min 9 s
-     - 9
+     - 0 min 12 s
+     - 12
      - not measured
-     - c13d75c
    * - elab
-     - 0 min 54 s
-     - 87
+     - 1 min 24 s
+     - 130
      - not measured
-     - c13d75c
    * - formal
-     - 0 min 10 s
-     - 30
+     - 0 min 14 s
+     - 47
      - not measured
-     - c13d75c
    * - mutants
-     - 1 min 47 s
-     - 608
+     - 2 min 37 s
+     - 991
      - not measured
-     - c13d75c
    * - Whole run
-     - 24 min 11 s
-     - 7,967
+     - 28 min 54 s
+     - 12,638
      - not measured
-     - c13d75c
 
 3 Coverage
 ==========
@@ -106,95 +97,80 @@ the following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run took the data of 467 tests. The two listed
-failures stop before they write their data and are left out, so the large
-build's ``iso_diff`` and the small build's ``probe_rate_k8`` add no
-points. The figures are given in the following table.
+of the test plan hit. The run on this revision took the data of 503 tests.
+The four listed failures stop before they write their data and are left
+out, so the large build's ``iso_diff`` and ``iso_diff_commit`` and the
+small build's ``iso_diff_commit`` and ``probe_rate_k8`` add no points. The
+figures are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 22 12 22
+   :widths: 25 25 25 25
 
    * - Unit
      - Line points
      - Branch points
      - Excluded
-     - Revision
    * - col_reader
      - 204 of 208 (98.1%)
      - 186 of 186 (100%)
      - 0
-     - c13d75c
    * - common
      - 33 of 34 (97.1%)
      - 72 of 72 (100%)
      - 0
-     - c13d75c
    * - hash_table
-     - 442 of 445 (99.3%)
-     - 547 of 550 (99.5%)
+     - 501 of 504 (99.4%)
+     - 604 of 610 (99.0%)
      - 0
-     - c13d75c
    * - host_if
      - 118 of 119 (99.2%)
-     - 124 of 124 (100%)
+     - 126 of 126 (100%)
      - 0
-     - c13d75c
    * - key_norm
      - 85 of 93 (91.4%)
      - 120 of 120 (100%)
      - 8
-     - c13d75c
    * - mem_port
-     - 121 of 128 (94.5%)
-     - 193 of 194 (99.5%)
+     - 123 of 130 (94.6%)
+     - 195 of 196 (99.5%)
      - 0
-     - c13d75c
    * - partition
      - 178 of 183 (97.3%)
      - 247 of 250 (98.8%)
      - 0
-     - c13d75c
    * - rac
      - 48 of 49 (98.0%)
      - 48 of 48 (100%)
      - 0
-     - c13d75c
    * - result_writer
-     - 86 of 86 (100%)
-     - 122 of 122 (100%)
+     - 103 of 103 (100%)
+     - 131 of 132 (99.2%)
      - 0
-     - c13d75c
    * - sched
      - 177 of 180 (98.3%)
      - 322 of 324 (99.4%)
      - 0
-     - c13d75c
    * - scratch
      - 84 of 86 (97.7%)
      - 76 of 76 (100%)
      - 0
-     - c13d75c
    * - sort
      - 288 of 289 (99.7%)
      - 462 of 470 (98.3%)
      - 0
-     - c13d75c
    * - top
      - 50 of 50 (100%)
      - 71 of 72 (98.6%)
      - 0
-     - c13d75c
    * - All of ``rtl/``
-     - 1,914 of 1,950 (98.2%)
-     - 2,590 of 2,608 (99.3%)
+     - 1,992 of 2,028 (98.2%)
+     - 2,660 of 2,682 (99.2%)
      - 8
-     - c13d75c
    * - Cover points of the test plan hit
      - 53 of 53
      -
      -
-     - c13d75c
 
 4 Formal proofs
 ===============

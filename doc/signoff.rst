@@ -13,7 +13,7 @@ that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision a778024, whose RTL and tests are those of this revision (the
+revision c7c7de4, whose RTL and tests are those of this revision (the
 commits after it change only the documents), made from a clean clone with an empty home folder and ``JOBS=8``
 on an 8-core machine with no other work on it. In its test phase 503 tests
 passed and none failed, besides the four listed failures. Those of

@@ -135,21 +135,21 @@ following table.
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
-       revision. Not measured whole on this revision
+       revision. Not measured whole on this revision. The merge tree of 64
+       ways with its 63 cells meets 2.5 ns with +84.6 ps and no failing
+       endpoint on this revision
      - ``make synth``
      - Every failing endpoint was in the merge tree, on a path from the
        leaf feed's pick into a pool RAM write register. The feed and fetch
-       now choose on registers only, and the merge tree alone, with its
-       cells as black boxes, meets 2.5 ns with +84.6 ps (``run_synth.sh
-       mhj_merge_tree``, sign-off, section 6). The whole design has not
-       been synthesized since, because a run needs about 17 GB and more
-       than the time left beside the other runs. The merge tree of 64 ways
-       with its cells has not been timed either. A tree of 16 ways with its
-       cells meets 2.5 ns with +51.0 ps (``synth_design.sh
-       mhj_merge_tree`` on a copy with 16 ways, sign-off, section 6), and
-       its feed and merge network with +559.6 and +577.5 ps. With 64
-       leaves the ready choice and the leaf record reach four times as
-       many leaves, which no run has timed. The hash table
+       now choose on registers only. The merge tree of the large build
+       with its cells (``syn/synth_design.sh mhj_merge_tree``, sign-off,
+       section 6) has its worst path in the fetch (+84.6 ps), and the
+       merge network's worst path, from a leaf cell's ready through the
+       feed's choice to the record that reaches every leaf, has +167.9 ps.
+       Both margins are from before placement, and the record net will
+       gain buffers and wire in layout. The whole design has not been
+       synthesized since, because a run needs about 17 GB and more than
+       the time left beside the other runs. The hash table
        has no figure on this revision. Its run (``run_synth.sh
        mhj_hash_table``) first stopped at the flow's memory check, whose
        limit was below the 16,384 bits it counts for the walk store's keys,

@@ -422,51 +422,12 @@ breaking the unit boundary rule of the architecture, section 3.1, as a loop
 back to its own unit, or as open at one end. It fails if it cannot read a
 unit. The paths it finds are listed in the document *Known issues*.
 
-The merge tree was also synthesized and timed alone on the large build,
-with its merge cells as black boxes, by ``syn/run_synth.sh mhj_merge_tree``
-with ``MHJ_BLACKBOXES=mhj_merge_cell``. The script's own timing step fails
-with black boxes (document *Known issues*, section 4), so the netlist was
-timed from a copy with the black boxes' parameters stripped and an empty
-merge cell module. The run was made on revision cdbc2c1, and no file of the
-merge tree or of the packages it reads has changed since. The figures are
-given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Quantity
-     - Value
-   * - Instances, cells as black boxes
-     - 402,981
-   * - Flip-flops, cells excluded
-     - 49,078
-   * - Macros
-     - 16 fakeram7_256x256
-   * - Area
-     - 96,157 um2
-   * - Worst setup slack, slow corner
-     - +84.6 ps (fetch), feed +363.6 ps, pool +1,500.8 ps, merge tree's
-       own logic +768.2 ps
-   * - Total negative slack, failing endpoints
-     - 0.0 ps, 0
-   * - Worst path
-     - From the pool's fill read pointer through the feed's key forecast
-       to the fetch's key compare register
-
-The margin of 84.6 ps is under 10% of the period, so placement can take it.
-The merge tree of 64 ways has not been timed whole, with its cells, on this
-revision.
-
-A merge tree of 16 ways on the large build's other sizes (four lanes,
-512-bit data, 256 pool blocks) was timed whole, with its 15 cells, by
-``syn/synth_design.sh mhj_merge_tree`` on revision 671d6f7 with the package's
-way count set to 16 in a copy of the RTL. The cell and feed RTL are those of
-the revision, so the run contains the path from a leaf cell's ready through
-the feed's choice of the leaving beat to the record that reaches every leaf
-input. That record reaches 16 leaves here rather than 64, and the ready is
-chosen among 16 rather than 64, so the run does not stand for the full tree
-on this path. Its figures are given in the following table.
+The merge tree of the large build (64 ways, 63 merge cells, four lanes,
+512-bit data, 256 pool blocks) was synthesized and timed whole, with its
+cells, by ``syn/synth_design.sh mhj_merge_tree`` with ``SYN_JOBS=2`` and
+``NUM_CORES=2`` on revision 675c1f5. The two Yosys runs took 29 minutes, and
+the timing step held about 12 GB. Its figures are given in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -475,21 +436,68 @@ on this path. Its figures are given in the following table.
    * - Quantity
      - Value
    * - Instances, cells included
-     - 517,277
+     - 1,701,537
    * - Flip-flops
-     - 73,405, of which 46,759 in the merge network
+     - 245,260
    * - Macros
      - 16 fakeram7_256x256
    * - Area
-     - 115,101 um2
+     - 279,154 um2
    * - Worst setup slack, slow corner
-     - +51.0 ps (fetch), feed +559.6 ps, merge network +577.5 ps, pool
-       +1,500.6 ps, merge tree's own logic +877.9 ps
+     - +84.6 ps
    * - Total negative slack, failing endpoints
      - 0.0 ps, 0
    * - Worst path
      - From the pool's fill read pointer through the feed's key forecast
-       to the fetch's key compare register
+       to the fetch's forecast key register
+
+The flip-flops and worst setup slack of each instance of the merge tree are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Instance
+     - Flip-flops
+     - Worst setup slack
+     - Failing endpoints
+   * - Fetch (``u_fetch``)
+     - 23,606
+     - +84.6 ps
+     - 0
+   * - Merge network (``u_net``)
+     - 196,377
+     - +167.9 ps
+     - 0
+   * - Feed (``u_feed``)
+     - 17,368
+     - +363.6 ps
+     - 0
+   * - Merge tree's own logic
+     - 450
+     - +768.2 ps
+     - 0
+   * - Output (``u_out``)
+     - 1,060
+     - +1,401.1 ps
+     - 0
+   * - Pool (``u_pool``)
+     - 6,399
+     - +1,500.8 ps
+     - 0
+
+The worst path into the merge network was read from the same netlist with
+OpenSTA (``report_checks -through`` the network's leaf input pins). It
+starts at a lane queue head of a leaf cell, passes the cell's lane compare
+to its input ready (957 ps), the feed's choice of the leaving beat by that
+ready and the beat select, and ends at a lane queue register of another
+leaf cell (2,263 ps). The last gate of the beat select drives the 128 lane
+queue registers of one record bit, 395 ps unbuffered. The worst path
+through the leaf room flags has +382.3 ps. The margins of the fetch (3.4%
+of the period) and of the merge network (6.7%) are small before
+placement, and the record net that reaches every leaf will gain buffers
+and wire in layout. The merge tree has not been laid out.
 
 The hash table is synthesized and timed alone on the large build by
 ``syn/run_synth.sh mhj_hash_table``, a unit run and not a run of the whole

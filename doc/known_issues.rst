@@ -154,7 +154,12 @@ following table.
        mhj_hash_table``) first stopped at the flow's memory check, whose
        limit was below the 16,384 bits it counts for the walk store's keys,
        and with the limit raised it was stopped after 65 minutes, 43 of them
-       in ABC's mapping of the walk store
+       in ABC's mapping of the walk store. ABC spends that time in the
+       choice computation of the flow's script, about ten minutes each of
+       six times on the walk store's 330,000 AND nodes (sign-off,
+       section 6). The walk store's netlist is also 146 cells deep before
+       mapping, through the priority chain of its dead walk pick, a path
+       that no run has timed
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None

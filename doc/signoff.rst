@@ -508,8 +508,31 @@ figure for this unit alone. With the earlier limit of 12,288 bits the run on
 revision 671d6f7 stopped at the memory check, before mapping. The run with
 the raised limit, on the same RTL, was stopped after 65 minutes on a shared
 machine, 43 of them in ABC's mapping of the walk store (``mhj_ht_walks``),
-so the hash table has no figures on this revision. The quantities it would
-give are listed in the following table.
+so the hash table has no figures on this revision. The walk store has not
+changed since.
+
+The walk store alone was taken through the flow's Yosys steps up to ABC
+on revision 675c1f5, and its ABC input was then mapped by ABC with the
+flow's script (``abc_speed.script``) and the slow-corner libraries, with a
+timer after each step. The store reaches ABC as 148,999 cells, of which
+104,014 are two-input multiplexers and 20,097 are flip-flops, which gives
+about 330,000 AND nodes. The time goes to the script's choice computation,
+which runs six times (``&dch`` once and ``&synch2`` in each of five
+later rounds). The ``&dch`` step took 690 s and the first two ``&synch2``
+steps 568 and 471 s, while no other step took more than 23 s, so the six
+choice steps come to about an hour for this module alone. The run was
+stopped after 30 minutes. The size comes from the store's 96 entries of
+196 bits (the key and 68 bits of walk state), each of which any of the four
+lanes can write, which takes three multiplexers a bit, and from the
+196-bit read of the offered entry by its index. The write cone alone is
+about 123,000 AND nodes and took 208 s in ``&dch``. The same netlist is
+146 cells deep in Yosys's gate netlist, on the path from the slot state
+through the liveness of each entry, the 96-entry priority chain of the
+dead walk pick (``drop_idx``), the slot of that walk and the slot returns
+into the share counters. ABC's first two rounds brought it to 54 AND levels.
+Whether that path meets 2.5 ns is not known until the hash table is timed.
+The quantities the hash table's run would give are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1

@@ -298,10 +298,9 @@ following table.
    * - Unit timing with black boxes
      - ``syn/run_synth.sh`` with ``MHJ_BLACKBOXES`` fails in its timing
        step, because the black-box instances keep their parameter lists
-       (STA-0171) and have no master (ORD-2013). The merge tree's figure
-       was timed from a copy of its netlist with the parameters stripped
-       and an empty merge cell module, as ``syn/synth_design.sh`` joins
-       the whole design
+       (STA-0171) and have no master (ORD-2013). ``syn/synth_design.sh``
+       strips the parameter lists and joins the black boxes' own netlists,
+       which is how the merge tree is timed with its cells
    * - Hash table output timing
      - With the balance and the chain run, the output's deepest path grew
        from 48 to 61 levels of two-input gates (Yosys generic gates, no

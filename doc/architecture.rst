@@ -978,6 +978,29 @@ cap less the other slots' floors (interface specification, section 14.2).
 A slot whose writes wait for their responses therefore keeps its runs in its
 own queue, and the runs of other slots pass it.
 
+Each slot keeps a floor bit and a count of its writes above the floor. A
+run's ``above_floor`` bit is the slot's floor bit as it stands in the cycle
+before the request is raised, and the bit is also placed in the top bit of
+the request's user field, which returns with the response and says which
+count to lower. The port discards a killed job's responses without showing
+them, so the bit and the count of a killed slot fall only at the slot clear.
+The job-end controller clears a slot only when the slot is quiet, which
+includes the port's count of the tag's requests, and the burst stage keeps
+the slot busy while it holds a request of the slot. No write of the slot is
+therefore held at the port when its counts restart. Only a live slot's
+writes keep the slot busy, because a killed slot's writes are already
+covered by the port's count of the tag.
+
+A run above its slot's floor can wait at the port for a shared ID while the
+port's shared part is full, which another client can hold for a memory round
+trip. The stage withdraws such a request when the port has not taken it
+after 8 cycles and another slot has a closed run and no floor write, and the
+round robin then reaches the other slot. The withdrawn run's nodes stay at
+the head of its queue, and its head does not step until a run is sent. A
+request sent below the floor stays until the port takes it. The port's
+arbiter must accept the withdrawal of a request marked above the floor that
+it has not taken.
+
 The normalizer marks a row never-match when a key column is null or NaN. A
 never-match build row is not inserted, and right and full outer joins emit it
 at once. A never-match probe row skips the table and is emitted as unmatched
@@ -992,7 +1015,9 @@ acknowledged. Right and full outer joins record chain matches. The first
 a later node sets the node's match bytes with one strobed write. The match
 byte writes wait in a queue of two for each slot and leave one at a time,
 picked round robin over the slots that may take another write, under a
-floor and a slot cap for each slot as for the chain log's writes. A node whose match bytes
+floor and a slot cap for each slot as for the chain log's writes. They are
+counted, marked and withdrawn in the same way as the chain log's runs, and a
+withdrawn write stays at the head of its slot's queue. A node whose match bytes
 find its slot's queue full is not stepped. Its walk returns to wait on the
 same node, emits nothing, and is read again once the queue has room, one
 such walk of a slot at a time. The node pipeline therefore never waits for

@@ -514,8 +514,13 @@ listed below.
        2 on the small build), so a slot's floor is always an ID at the
        port. The shared part and the caps are recomputed from the larger
        floors. The result writer's slot cap must still cover the sort's
-       12 writes in flight and the room's 5 bursts
-     - None yet
+       12 writes in flight and the room's 5 bursts. As built, the chain log
+       and the match bytes mark a slot's writes past its floor
+       ``above_floor``, and withdraw such a write that the port has not
+       taken after 8 cycles while another slot waits below its floor
+       (interface, section 14.2, and architecture, section 8.3)
+     - Hash table unit ``log_floors`` (both builds), chain engine unit
+       ``match_floors`` (both builds), top ``held_log_floors``
    * - R5-3
      - On the large build slot 0's join holds its chain log cap of 8 writes
        with their responses held, and its context is aborted. The job ends
@@ -529,8 +534,11 @@ listed below.
      - Medium
      - A slot holds a chain log or match byte write until its response is
        taken or discarded at the port, or until the slot clear, as the
-       result writer counts its requests
-     - None yet
+       result writer counts its requests. As built, the port shows no
+       discarded response, so a killed slot's counts fall at the slot clear,
+       which waits until the port holds no request of the tag
+     - Hash table unit ``log_kill_held`` (both builds), chain engine unit
+       ``match_kill_held`` (both builds), top ``kill_held_log``
    * - R5-4
      - On the large build slot 0 walks 64 probes down a chain of 2,000 equal
        keys and holds its cap of 58 chain engine entries, which leaves no

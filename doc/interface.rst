@@ -1489,20 +1489,35 @@ tree alone can hold 54 reads, the sort target's need, and the chain engine
 and column reader together can hold 60, the probe target's 47 node reads and
 13 column reads of 8-byte keys.
 
-The chain log and the match bytes each serve every join slot. Each divides
-its cap among the slots in the way the port divides its IDs among the
-clients: a slot has a floor of one write that no other slot uses and a slot
-cap of the client's cap less the floors of the other slots, which is 8 for
-the chain log and 4 for the match bytes on the large build, and 4 for both
-on the small build. A write of a slot is offered to the port only while the
-slot holds fewer writes than its floor, or fewer than its slot cap while the
-client's writes above the floors leave room. A slot holds a write from its
-acceptance by the port until its response returns or its job ends. The
-writes of different slots are offered in no fixed order, and a write of a
-slot that holds its share is not offered, so it holds back no write of
-another slot. A join whose chain log or match byte writes wait for their
-responses therefore holds back only its own writes of that client, and the
-other slots keep their floors of the client's writes.
+The chain log and the match bytes each serve every join slot, and each
+divides its cap among the slots in the way the port divides its IDs among
+the clients. A slot has a floor of one write that no other slot uses, and the
+client's port floor is the sum of its slots' floors. A slot's cap is the
+client's cap less the floors of the other slots, which is 8 for the chain log
+and 4 for the match bytes on the large build, and 4 for both on the small
+build. A slot that holds no write of the client sends its next write with
+``above_floor`` = 0, and the port counts it in the client's floor. A slot that
+holds its floor write sends its next one with ``above_floor`` = 1, and only
+while the slot holds fewer writes than its cap and the client's writes sent
+with ``above_floor`` = 1 number fewer than its cap less its port floor (7 for
+the chain log and 3 for the match bytes on the large build, 3 for both on the
+small build). The response carries back which of the two a write was.
+
+A write is held by its slot from its acceptance by the port until its
+response is taken or discarded at the port. The port discards the responses
+of a killed job without passing them to the client, and a killed job's writes
+therefore stay counted until the slot clear, which restarts the counts. The
+slot clear comes only once the port holds no request of the job's tag
+(section 15.1), when the counts agree again with what the port holds.
+
+The writes of different slots are offered in no fixed order, and a write of
+a slot at its share is not offered. A write sent with ``above_floor`` = 1 can
+still wait at the port while the shared part is full. If the port has not
+taken it after 8 cycles and another slot has a write below its floor ready,
+it is withdrawn and offered again later, and the floor write goes first. A
+join whose chain log or match byte writes wait for their responses, or are
+killed while they wait, therefore holds back only its own writes of that
+client, and every other slot keeps the floor of its writes.
 
 The partitioner and the run writer each serve one job at a time. A job takes
 either unit when it starts the phase that needs it and keeps it until the job

@@ -53,19 +53,24 @@ module mhj_ht_chain_match
   localparam int OUTSTANDING_W = 8;
 
   // Write IDs of the client, shared among the slots as the port shares its
-  // IDs among the clients
+  // IDs among the clients. Each slot's floor is one write, sent with
+  // above_floor clear, and the port's floor of the client is the sum of them.
   localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_MATCH);
   localparam int SLOT_FLOOR = 1;
   localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
   localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
+  localparam int WITHDRAW_WAIT = 8;
+  localparam int WAIT_W = $clog2(WITHDRAW_WAIT + 1);
+  localparam int USER_ABOVE = mhj_pkg::MEM_USER_W - 1;
 
-  if (SHARED < 0) begin : g_bad_share
+  if (SHARED < 0 || $bits(mhj_pkg::job_tag_t) > USER_ABOVE) begin : g_bad_share
     $error("mhj_ht_chain_match: client cap below the slot floors");
   end
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
   function automatic word_addr_t word_addr(slot_idx_t slot,
                                            logic [ONCHIP_INDEX_W-NODE_IN_WORD_W-1:0] word);
@@ -189,8 +194,18 @@ module mhj_ht_chain_match
   logic                    offer_take;
   logic                    offer_r;
   slot_idx_t               offer_slot_r;
+  logic                    offer_above_r;
+  wait_t                   offer_wait_r;
+  logic                    floor_waits;
+  logic                    withdraw;
   logic                    req_done_r;
   logic                    req_fire;
+  logic        [SLOTS-1:0] floor_held_r;
+  outstanding_t            above_r      [SLOTS];
+  outstanding_t            held         [SLOTS];
+  logic        [SLOTS-1:0] slot_live;
+  logic                    resp_above;
+  slot_idx_t               resp_slot;
   logic                    data_fire;
   byte_write_t             send_head;
 
@@ -226,8 +241,25 @@ module mhj_ht_chain_match
 
   // One write is offered at a time, picked round robin over the slots whose
   // head may take a write ID. An offered request stays until the port takes
-  // it, even after a kill, and its data beat follows it.
+  // it, even after a kill, and its data beat follows it. The exception is a
+  // write above its slot's floor, which can wait at the port for the shared
+  // IDs of every client. It is withdrawn after WITHDRAW_WAIT cycles while
+  // another slot's head would go below its floor, and stays at the head of
+  // its queue.
   assign offer_req  = (offer_r || req_done_r) ? '0 : (byte_valid & byte_live & id_ok);
+
+  always_comb begin
+    floor_waits = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_idx_t'(slot) != offer_slot_r && byte_valid[slot] && byte_live[slot] &&
+          !floor_held_r[slot]) begin
+        floor_waits = 1'b1;
+      end
+    end
+  end
+
+  assign withdraw = offer_r && !i_wr_req_ready && offer_above_r &&
+      offer_wait_r == wait_t'(WITHDRAW_WAIT) && floor_waits;
   assign offer_take = offer_any && !offer_r && !req_done_r;
 
   mhj_rr_arb #(
@@ -254,7 +286,7 @@ module mhj_ht_chain_match
       req_done_r <= 1'b0;
     end else begin
       if (offer_take) offer_r <= 1'b1;
-      else if (req_fire) offer_r <= 1'b0;
+      else if (req_fire || withdraw) offer_r <= 1'b0;
       if (req_fire) req_done_r <= 1'b1;
       else if (data_fire) req_done_r <= 1'b0;
     end
@@ -262,6 +294,12 @@ module mhj_ht_chain_match
 
   always_ff @(posedge i_clk) begin
     if (offer_take) offer_slot_r <= offer_idx;
+    if (offer_take) offer_above_r <= floor_held_r[offer_idx];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !offer_r) offer_wait_r <= '0;
+    else if (offer_wait_r != wait_t'(WITHDRAW_WAIT)) offer_wait_r <= offer_wait_r + 1'b1;
   end
 
   // Dead heads leave at once, except the one being sent.
@@ -283,6 +321,8 @@ module mhj_ht_chain_match
     o_wr_req.host    = 1'b0;
     o_wr_req.scratch = 1'b1;
     o_wr_req.user    = mhj_pkg::MEM_USER_W'(send_head.tag);
+    o_wr_req.user[USER_ABOVE] = offer_above_r;
+    o_wr_req.above_floor = offer_above_r;
     o_wr_data        = '0;
     o_wr_strb        = '0;
     for (int row = 0; row < ROWS; row++) begin
@@ -292,61 +332,61 @@ module mhj_ht_chain_match
   end
 
   // ===========================================================================
-  // Outstanding writes per slot
+  // Writes held per slot
   // ===========================================================================
 
-  // Responses of a dead tag never arrive, so a slot's count is dropped as
-  // soon as its tag dies.
-  outstanding_t      outstanding_r      [SLOTS];
-  mhj_pkg::epoch_t   outstanding_epoch_r[SLOTS];
-  mhj_pkg::job_tag_t resp_tag;
-
-  assign resp_tag = mhj_pkg::job_tag_t'(i_wr_resp_user[$bits(mhj_pkg::job_tag_t)-1:0]);
+  // A write is held from its take until its response. The port discards the
+  // responses of a killed job without showing them, so those writes stay
+  // counted until the slot clear, which follows the last of them at the
+  // port. Only a live job's writes keep the slot busy.
+  assign resp_above = i_wr_resp_user[USER_ABOVE];
+  assign resp_slot  = slot_idx_t'(i_wr_resp_user[$bits(mhj_pkg::job_tag_t)-1-:mhj_pkg::SLOT_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        outstanding_r[slot]       <= '0;
-        outstanding_epoch_r[slot] <= '0;
-      end
+      floor_held_r <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) above_r[slot] <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        logic add;
-        logic sub;
-        logic alive;
-        add = req_fire && offer_slot_r == slot_idx_t'(slot);
-        sub   = i_wr_resp_valid && resp_tag.slot == mhj_pkg::slot_t'(slot) &&
-            resp_tag.epoch == outstanding_epoch_r[slot] && outstanding_r[slot] != '0;
-        alive = mhj_pkg::beat_live(i_slot_state[slot], outstanding_epoch_r[slot]) &&
-            !i_slot_clear[slot];
-        if (add) outstanding_epoch_r[slot] <= send_head.tag.epoch;
-        if (add && (!alive || outstanding_r[slot] == '0)) outstanding_r[slot] <= outstanding_t'(1);
-        else if (!alive) outstanding_r[slot] <= '0;
-        else if (add && !sub) outstanding_r[slot] <= outstanding_r[slot] + 1'b1;
-        else if (sub && !add) outstanding_r[slot] <= outstanding_r[slot] - 1'b1;
+        logic slot_take;
+        logic slot_resp;
+        slot_take = req_fire && offer_slot_r == slot_idx_t'(slot);
+        slot_resp = i_wr_resp_valid && resp_slot == slot_idx_t'(slot);
+        if (i_slot_clear[slot]) begin
+          floor_held_r[slot] <= 1'b0;
+          above_r[slot]      <= '0;
+        end else begin
+          if (slot_take && !offer_above_r) floor_held_r[slot] <= 1'b1;
+          else if (slot_resp && !resp_above) floor_held_r[slot] <= 1'b0;
+          above_r[slot] <= above_r[slot] + outstanding_t'(slot_take && offer_above_r) -
+              outstanding_t'(slot_resp && resp_above && above_r[slot] != '0);
+        end
       end
     end
   end
 
-  // write share of each slot
+  // A slot without its floor write sends the next one as its floor. A slot
+  // holding it sends above the floor, within its slot cap and the client's
+  // writes above the floors.
   outstanding_t above_sum;
 
   always_comb begin
     above_sum = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (outstanding_r[slot] > outstanding_t'(SLOT_FLOOR)) begin
-        above_sum = above_sum + outstanding_r[slot] - outstanding_t'(SLOT_FLOOR);
-      end
+      held[slot] = above_r[slot] + outstanding_t'(floor_held_r[slot]);
+      above_sum  = above_sum + above_r[slot];
+      slot_live[slot] = mhj_pkg::beat_live(i_slot_state[slot], i_slot_state[slot].epoch) &&
+          !i_slot_clear[slot];
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      id_ok[slot] = outstanding_r[slot] < outstanding_t'(SLOT_FLOOR) ||
-          (outstanding_r[slot] < outstanding_t'(SLOT_CAP) && above_sum < outstanding_t'(SHARED));
+      id_ok[slot] = !floor_held_r[slot] ||
+          (held[slot] < outstanding_t'(SLOT_CAP) && above_sum < outstanding_t'(SHARED));
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_busy[slot] = (outstanding_r[slot] != '0) ||
+      o_busy[slot] = (slot_live[slot] && held[slot] != '0) ||
           (set_valid && set_head.tag.slot == mhj_pkg::slot_t'(slot)) ||
           (rmw_write_r && rmw_slot_r == slot_idx_t'(slot)) ||
           byte_valid[slot] || ((offer_r || req_done_r) && offer_slot_r == slot_idx_t'(slot));
@@ -372,7 +412,25 @@ module mhj_ht_chain_match
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(o_wr_req));
+      o_wr_req_valid && !i_wr_req_ready && !withdraw |=> o_wr_req_valid && $stable(o_wr_req));
+
+  a_withdraw_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      withdraw |-> o_wr_req.above_floor && !i_wr_req_ready);
+
+  a_resp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_resp_valid |-> i_slot_clear[resp_slot] ||
+      (resp_above ? above_r[resp_slot] != '0 : floor_held_r[resp_slot]));
+
+  a_floor_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_fire && !offer_above_r |-> !floor_held_r[offer_slot_r]);
+
+  a_above_in_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_fire && offer_above_r |-> above_sum < outstanding_t'(SHARED) &&
+      held[offer_slot_r] < outstanding_t'(SLOT_CAP));
 
   a_send_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -391,20 +449,23 @@ module mhj_ht_chain_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_data_valid |-> o_wr_strb != '0 && (o_wr_strb & ~(AXI_DW/8)'(4'hF << MATCH_LANE)) == '0);
 
-  a_outstanding_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      outstanding_r[0] != '1);
   // verilog_format: on
 
   int out_sum;
+  int floor_sum;
 
   always_comb begin
-    out_sum = 0;
-    for (int slot = 0; slot < SLOTS; slot++) out_sum += int'(outstanding_r[slot]);
+    out_sum   = 0;
+    floor_sum = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      out_sum += int'(held[slot]);
+      floor_sum += int'(floor_held_r[slot]);
+    end
   end
 
   a_client_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_sum <= CLIENT_CAP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_sum <= CLIENT_CAP && out_sum - floor_sum <= SHARED);
 
   // Offers to other slots while a slot's head may take a write. Round robin
   // passes it over at most SLOTS - 1 times.
@@ -424,7 +485,7 @@ module mhj_ht_chain_match
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_slot_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        outstanding_r[slot] <= outstanding_t'(SLOT_CAP));
+        held[slot] <= outstanding_t'(SLOT_CAP));
 
     a_offer_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);

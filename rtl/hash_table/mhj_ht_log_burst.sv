@@ -64,13 +64,18 @@ module mhj_ht_log_burst
   localparam int OUT_W = 6;
 
   // Write IDs of the client, shared among the slots as the port shares its
-  // IDs among the clients
+  // IDs among the clients. Each slot's floor is one write, sent with
+  // above_floor clear, and the port's floor of the client is the sum of them.
   localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_CHAIN);
   localparam int SLOT_FLOOR = 1;
   localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
   localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
+  localparam int WITHDRAW_WAIT = 8;
+  localparam int WAIT_W = $clog2(WITHDRAW_WAIT + 1);
+  localparam int USER_ABOVE = mhj_pkg::MEM_USER_W - 1;
 
-  if (SHARED < 0 || SLOT_CAP >= (1 << OUT_W) || SLOT_DEPTH * SLOTS != BUF_ROWS * LANES)
+  if (SHARED < 0 || SLOT_CAP >= (1 << OUT_W) || SLOT_DEPTH * SLOTS != BUF_ROWS * LANES ||
+      SLOT_IDX_W >= USER_ABOVE)
   begin : g_bad_share
     $error("mhj_ht_log_burst: write share or queue size out of range");
   end
@@ -83,9 +88,12 @@ module mhj_ht_log_burst
   typedef logic [PLACE_W-1:0] place_t;
   typedef logic [SEG_LOW_W-1:0] seg_low_t;
   typedef logic [OUT_W-1:0] out_count_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
   logic       [    SLOTS-1:0] restart_r;
-  out_count_t                 outstanding_r[SLOTS];
+  logic       [    SLOTS-1:0] floor_held_r;
+  out_count_t                 above_r      [SLOTS];
+  out_count_t                 held         [SLOTS];
 
   // ===========================================================================
   // Node buffer, LANES banks by buffer place
@@ -171,19 +179,21 @@ module mhj_ht_log_burst
   // Write share of each slot
   // ===========================================================================
 
+  // A slot without its floor write sends the next one as its floor. A slot
+  // holding it sends above the floor, within its slot cap and the client's
+  // writes above the floors.
   logic       [SLOTS-1:0] id_ok;
   out_count_t             above_sum;
 
   always_comb begin
     above_sum = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (outstanding_r[slot] > out_count_t'(SLOT_FLOOR)) begin
-        above_sum = above_sum + outstanding_r[slot] - out_count_t'(SLOT_FLOOR);
-      end
+      held[slot] = above_r[slot] + out_count_t'(floor_held_r[slot]);
+      above_sum  = above_sum + above_r[slot];
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      id_ok[slot] = outstanding_r[slot] < out_count_t'(SLOT_FLOOR) ||
-          (outstanding_r[slot] < out_count_t'(SLOT_CAP) && above_sum < out_count_t'(SHARED));
+      id_ok[slot] = !floor_held_r[slot] ||
+          (held[slot] < out_count_t'(SLOT_CAP) && above_sum < out_count_t'(SHARED));
     end
   end
 
@@ -210,7 +220,7 @@ module mhj_ht_log_burst
       run_closed[slot] = used[slot] != '0 && (run_avail[slot] == seg_left || i_flush[slot] ||
                                               used[slot] >= place_t'(SLOT_DEPTH / 2));
       ready_live[slot] = i_live[slot] && run_closed[slot] && id_ok[slot] &&
-          (!restart_r[slot] || outstanding_r[slot] == '0);
+          (!restart_r[slot] || held[slot] == '0);
       ready_dead[slot] = !i_live[slot] && used[slot] != '0;
     end
   end
@@ -230,6 +240,10 @@ module mhj_ht_log_burst
 
   drain_e                      drain_r;
   slot_idx_t                   drain_slot_r;
+  logic                        req_above_r;
+  wait_t                       req_wait_r;
+  logic                        floor_waits;
+  logic                        withdraw;
   lane_idx_t                   drain_bank_r;
   logic                        in_burst_r;
   log_entry_t                  node_r;
@@ -296,6 +310,22 @@ module mhj_ht_log_burst
   assign fetch_use = node_done && run_left_r > run_t'(1) && (fetch_valid_r || fetch_read_r);
   assign fetch_node = fetch_valid_r ? fetch_r : buf_rdata[fetch_bank_r];
 
+  // A write above its slot's floor can wait at the port for the shared IDs
+  // of every client. It is withdrawn after WITHDRAW_WAIT cycles while a run
+  // of another slot would go below its floor, and its nodes stay at the head
+  // of its queue while the floor write goes ahead.
+  always_comb begin
+    floor_waits = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_idx_t'(slot) != drain_slot_r && ready_live[slot] && !floor_held_r[slot]) begin
+        floor_waits = 1'b1;
+      end
+    end
+  end
+
+  assign withdraw = drain_r == DRAIN_REQ && !i_wr_req_ready && req_above_r &&
+      req_wait_r == wait_t'(WITHDRAW_WAIT) && floor_waits;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_read_r  <= 1'b0;
@@ -334,6 +364,8 @@ module mhj_ht_log_burst
             in_burst_r <= 1'b1;
             run_left_r <= run_len_r;
             beat_r     <= '0;
+          end else if (withdraw) begin
+            drain_r <= DRAIN_IDLE;
           end
         end
         DRAIN_NEXT: if (read_taken) drain_r <= DRAIN_READ;
@@ -358,6 +390,12 @@ module mhj_ht_log_burst
     if (fetch_use) node_r <= fetch_node;
     if (drain_r == DRAIN_HOLD) run_len_r <= run_avail[drain_slot_r];
     if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
+    if (drain_r == DRAIN_HOLD) req_above_r <= floor_held_r[drain_slot_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || drain_r != DRAIN_REQ) req_wait_r <= '0;
+    else if (req_wait_r != wait_t'(WITHDRAW_WAIT)) req_wait_r <= req_wait_r + 1'b1;
   end
 
   always_comb begin
@@ -380,7 +418,9 @@ module mhj_ht_log_burst
     o_wr_req.ctx = i_slot_job[drain_slot_r].ctx;
     o_wr_req.host = 1'b0;
     o_wr_req.scratch = 1'b1;
-    o_wr_req.user = 16'(drain_slot_r);
+    o_wr_req.user = mhj_pkg::MEM_USER_W'(drain_slot_r);
+    o_wr_req.user[USER_ABOVE] = req_above_r;
+    o_wr_req.above_floor = req_above_r;
 
     o_wr_data_valid = drain_r == DRAIN_DATA;
     o_wr_data = packed_node[int'(beat_r)*AXI_DW+:AXI_DW];
@@ -409,29 +449,40 @@ module mhj_ht_log_burst
   // Writes in flight and restarts
   // ===========================================================================
 
+  // A write is held from its take until its response. The port discards
+  // the responses of a killed job without showing them, so those writes stay
+  // counted until the slot clear, which follows the last of them at the port.
   logic      req_take;
   logic      resp_take;
   slot_idx_t resp_slot;
+  logic      resp_above;
 
-  assign req_take  = o_wr_req_valid && i_wr_req_ready;
-  assign resp_take = i_wr_resp_valid;
-  assign resp_slot = slot_idx_t'(i_wr_resp_user);
+  assign req_take   = o_wr_req_valid && i_wr_req_ready;
+  assign resp_take  = i_wr_resp_valid;
+  assign resp_slot  = slot_idx_t'(i_wr_resp_user);
+  assign resp_above = i_wr_resp_user[USER_ABOVE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_r <= '1;
-      for (int slot = 0; slot < SLOTS; slot++) outstanding_r[slot] <= '0;
+      restart_r    <= '1;
+      floor_held_r <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) above_r[slot] <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
+        logic slot_take;
+        logic slot_resp;
+        slot_take = req_take && drain_slot_r == slot_idx_t'(slot);
+        slot_resp = resp_take && resp_slot == slot_idx_t'(slot);
         if (i_slot_clear[slot]) begin
-          restart_r[slot]     <= 1'b1;
-          outstanding_r[slot] <= '0;
+          restart_r[slot]    <= 1'b1;
+          floor_held_r[slot] <= 1'b0;
+          above_r[slot]      <= '0;
         end else begin
-          if (req_take && drain_slot_r == slot_idx_t'(slot)) restart_r[slot] <= 1'b0;
-          outstanding_r[slot] <= outstanding_r[slot] +
-              out_count_t'(req_take && drain_slot_r == slot_idx_t'(slot)) -
-              out_count_t'(resp_take && resp_slot == slot_idx_t'(slot) &&
-                           outstanding_r[slot] != '0);
+          if (slot_take) restart_r[slot] <= 1'b0;
+          if (slot_take && !req_above_r) floor_held_r[slot] <= 1'b1;
+          else if (slot_resp && !resp_above) floor_held_r[slot] <= 1'b0;
+          above_r[slot] <= above_r[slot] + out_count_t'(slot_take && req_above_r) -
+              out_count_t'(slot_resp && resp_above && above_r[slot] != '0);
 
           // the next partition's first write waits for every earlier one
           if (i_restart[slot]) restart_r[slot] <= 1'b1;
@@ -443,7 +494,7 @@ module mhj_ht_log_burst
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_drain_hold[slot] = drain_r != DRAIN_IDLE && drain_slot_r == slot_idx_t'(slot);
-      o_writes_out[slot] = outstanding_r[slot] != '0;
+      o_writes_out[slot] = held[slot] != '0;
     end
   end
 
@@ -451,7 +502,7 @@ module mhj_ht_log_burst
   // matters here.
   /* verilator lint_off UNUSEDSIGNAL */  // error flag, spare user bits, grant vector
   logic unused_resp;
-  assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[15:SLOT_IDX_W]) ^ (|pick_grant);
+  assign unused_resp = i_wr_resp_err ^ (|i_wr_resp_user[USER_ABOVE-1:SLOT_IDX_W]) ^ (|pick_grant);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -460,24 +511,44 @@ module mhj_ht_log_burst
 
 `ifndef SYNTHESIS
   int out_sum;
+  int floor_sum;
 
   always_comb begin
-    out_sum = 0;
-    for (int slot = 0; slot < SLOTS; slot++) out_sum += int'(outstanding_r[slot]);
+    out_sum   = 0;
+    floor_sum = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      out_sum += int'(held[slot]);
+      floor_sum += int'(floor_held_r[slot]);
+    end
   end
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req_valid && !i_wr_req_ready && !withdraw |=> o_wr_req_valid && $stable(
       o_wr_req
   ));
 
+  a_withdraw_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      withdraw |-> o_wr_req.above_floor && !i_wr_req_ready);
+
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_resp_valid |-> outstanding_r[resp_slot] != '0 || i_slot_clear[resp_slot]);
+      i_wr_resp_valid |-> i_slot_clear[resp_slot] ||
+      (resp_above ? above_r[resp_slot] != '0 : floor_held_r[resp_slot]));
+
+  a_floor_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_take && !req_above_r |-> !floor_held_r[drain_slot_r]);
+
+  a_above_floor_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_take && req_above_r |-> above_sum < out_count_t'(SHARED) &&
+      held[drain_slot_r] < out_count_t'(SLOT_CAP));
 
   a_client_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_sum <= CLIENT_CAP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_sum <= CLIENT_CAP && out_sum - floor_sum <= SHARED);
 
   a_pick_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -519,11 +590,11 @@ module mhj_ht_log_burst
     a_restart_after_writes :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_take && drain_slot_r == slot_idx_t'(slot) && restart_r[slot] |->
-        outstanding_r[slot] == '0);
+        held[slot] == '0);
 
     a_slot_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        outstanding_r[slot] <= out_count_t'(SLOT_CAP));
+        held[slot] <= out_count_t'(SLOT_CAP));
 
     a_pick_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);

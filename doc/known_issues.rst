@@ -424,17 +424,6 @@ The weaknesses of isolation and progress are listed in the following table.
 
    * - Weakness
      - Effect and state
-   * - Write shares after a kill
-     - The chain log and the match bytes count a slot's writes from request
-       to response and drop the count when the slot's job ends, but the
-       memory port holds a killed job's writes until their responses are
-       discarded. While a killed join's writes get no response, the client
-       can offer a write of another slot that the port does not take until
-       those responses return, and the client's other slots wait behind it
-       (design review, R5-3). ``kill_held_writes`` passes on both builds
-       with a killed join's chain log writes held, because the other
-       context's join offered no write that the port refused. No test
-       covers the refused write
    * - Kill hold at the column reader's issue stage
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column

@@ -696,11 +696,10 @@ must charge no sweep hold, and the measure of section 3.1 applies.
 3.6 Hash table isolation at the unit
 ------------------------------------
 
-Five tests of the hash table's own testbench and one of the chain
+Seven tests of the hash table's own testbench and three of the chain
 engine's check the sweep wait, the floors, caps and count of walk places and
-chain engine entries, and the slot caps of the chain log and match byte
-writes
-(architecture, section 8.3). The testbench chooses a beat only of a slot whose
+chain engine entries, and the floors and slot caps of the chain log and match
+byte writes (architecture, section 8.3). The testbench chooses a beat only of a slot whose
 ``o_slot_open`` bit is set, or of a killed job, and fails when the table
 finds no walk places for a live beat it offers. The tests are listed below.
 
@@ -762,6 +761,42 @@ finds no walk places for a live beat it offers. The tests are listed below.
        Slot 1's walks must all be taken and its engine work end within
        50,000 cycles. Slot 0's responses are then released, and both
        joins, with slot 0's outer scan, are checked against the model
+   * - ``log_floors``
+     - The testbench's memory keeps the port's floor of one chain log write
+       a slot and its shared count, takes a write marked ``above_floor``
+       only in the shared count, and refuses every such write, as a port
+       whose shared part other clients fill. It holds every response of
+       slot 0, and the joins of ``log_hold`` run on slots 0 and 1. Slot 0
+       must hold exactly its floor write, and slot 1 must write at least
+       two log bursts and complete within 60,000 cycles. The memory fails
+       the test when a slot sends a second write below its floor, when a
+       write above the floor is taken, and when a request changes or one
+       below the floor is withdrawn before it is taken
+   * - ``log_kill_held``
+     - The same memory with the shared part open holds the responses of
+       every slot but the last. Slot 0 builds a chain of 2,400 equal keys
+       until the memory holds its slot cap of log writes (8 on the large
+       build, 4 on the small), and its job is then killed. On the large
+       build slot 1 then builds a chain of 800 equal keys. The last slot
+       builds a chain of 400 equal keys and must complete within 60,000
+       cycles, while the memory still holds slot 0's writes and slot 1
+       never holds more than its floor of one. Slot 0 is cleared only once
+       the memory has released and discarded its writes
+   * - ``match_floors`` (chain engine)
+     - The memory of ``log_floors`` for the match byte client, with slot
+       0's responses held. Slot 0 runs the right outer join of
+       ``match_hold``, and 2,000 cycles after its walks are taken it must
+       hold exactly its floor write. Slot 1 then runs the same join, whose
+       walks must all be taken, with at least two match writes, within
+       50,000 cycles. Both joins and their outer scans are then checked
+   * - ``match_kill_held`` (chain engine)
+     - The memory of ``log_kill_held`` for the match byte client. Slot 0's
+       right outer join runs until the memory holds its slot cap of match
+       writes (4 on both builds), and its job is then killed. On the large
+       build slot 1 runs the same join with its responses held. The last
+       slot's join must take all its walks within 50,000 cycles while slot
+       0's writes are still held, and slot 1 may hold no more than its
+       floor of one
 
 3.7 Sizes
 ---------

@@ -275,6 +275,7 @@ module tb_mhj_hash_table #(
   int           stall_pct = 0;
   int           backpressure_pct = 0;
   bit           abort_all = 1'b0;
+  bit           kill_request         [     SLOTS];
   longint       pairs_checked = 0;
 
   tb_beat_t     beat_q               [     SLOTS] [        $];
@@ -843,8 +844,17 @@ module tb_mhj_hash_table #(
     u_mem.page_bound[slot] = build_rows / 128 + 1;
   endfunction
 
+  // As the job-end controller does, the slot is cleared only once the memory
+  // port holds none of its writes.
   task automatic end_job(int slot);
+    int waited;
     wait_idle(slot);
+    waited = 0;
+    while (u_mem.writes_held(slot) != 0 && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "timed out waiting for the writes of slot %0d", slot);
+    end
     @(negedge clk);
     slot_clear[slot] = 1'b1;
     @(negedge clk);
@@ -890,7 +900,8 @@ module tb_mhj_hash_table #(
     slot = cfg.slot;
 
     if (cfg.kill_after != 0) begin
-      wait_cycles(cfg.kill_after);
+      if (cfg.kill_after > 0) wait_cycles(cfg.kill_after);
+      else while (!kill_request[slot] && !abort_all) @(negedge clk);
       if (abort_all) return;
       kill_job(slot);
       end_job(slot);
@@ -1829,6 +1840,151 @@ module tb_mhj_hash_table #(
     u_mem.held_slot = -1;
   endtask
 
+  // The port's shared part is full of other clients' writes, and slot 0's
+  // chain log responses are held. Slot 0 keeps its one floor write at the
+  // port and its runs above the floor wait, while slot 1's runs still go out
+  // through its own floor and its join completes.
+  task automatic test_log_floors();
+    job_cfg_t    held;
+    job_cfg_t    other;
+    int          waited;
+    int unsigned other_start;
+    stall_pct           = 0;
+    backpressure_pct    = 0;
+    u_mem.wr_lat_min    = 100;
+    u_mem.wr_lat_max    = 200;
+    u_mem.wr_cap_on     = 1'b1;
+    u_mem.floors_on     = 1'b1;
+    u_mem.shared_closed = 1'b1;
+    u_mem.held_slot     = 0;
+
+    held                 = default_cfg(0, JT_INNER);
+    held.build_rows      = 0;
+    held.full_key_copies = 2400;
+    held.probe_rows      = 40;
+    held.match_pct       = 50;
+    held.old_pct         = 0;
+    held.never_pct       = 0;
+    submit(held);
+    while (build_first_cycle[0] == 0 && !abort_all) @(negedge clk);
+    wait_cycles(4000);
+    if (u_mem.held_of_slot[0][0] != 1) begin
+      $fatal(1, "slot 0 holds %0d chain log writes at the port, expected its floor of 1",
+             u_mem.held_of_slot[0][0]);
+    end
+
+    other                 = held;
+    other.slot            = 1;
+    other.base            = BANKS / SLOTS;
+    other.full_key_copies = 400;
+    submit(other);
+    other_start = cycle;
+    waited      = 0;
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > LOG_HOLD_BOUND) begin
+        $fatal(1, "slot 1 wrote %0d log bursts and did not complete in %0d cycles beside slot 0's floor write, with the shared part full",
+               u_mem.writes_of_slot[0][1], LOG_HOLD_BOUND);
+      end
+    end
+    $display("log_floors: slot 1 wrote %0d log bursts and completed in %0d cycles, slot 0 held %0d, %0d withdrawals",
+             u_mem.writes_of_slot[0][1], cycle - other_start, u_mem.held_of_slot[0][0],
+             u_mem.withdrawals[0]);
+    if (u_mem.writes_of_slot[0][1] < 2) $fatal(1, "slot 1 wrote fewer than two log bursts");
+    if (u_mem.writes_of_slot[0][0] != 1) begin
+      $fatal(1, "slot 0 had %0d log writes taken with the shared part full",
+             u_mem.writes_of_slot[0][0]);
+    end
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's join ended while its writes were held");
+
+    // Slot 0 then runs to its end with the shared part open.
+    u_mem.shared_closed = 1'b0;
+    u_mem.held_slot     = -1;
+  endtask
+
+  // Slot 0's chain log responses are held until it holds its slot cap of
+  // writes, and its job is then killed. The port keeps its writes, and so
+  // does its count, while slot 1 (large build) holds its own writes too.
+  // The last slot's join must still complete through its floor. Every
+  // write is released at the end, and slot 0 is cleared only after that.
+  localparam int LOG_SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_CHAIN) - (SLOTS - 1);
+
+  task automatic test_log_kill_held();
+    job_cfg_t held;
+    job_cfg_t other;
+    job_cfg_t last;
+    int       waited;
+    int       last_slot;
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    u_mem.wr_lat_min = 100;
+    u_mem.wr_lat_max = 200;
+    u_mem.wr_cap_on  = 1'b1;
+    u_mem.floors_on  = 1'b1;
+    u_mem.held_mask  = '1;
+    last_slot        = SLOTS - 1;
+    u_mem.held_mask[last_slot] = 1'b0;
+
+    held                 = default_cfg(0, JT_INNER);
+    held.build_rows      = 0;
+    held.full_key_copies = 2400;
+    held.probe_rows      = 40;
+    held.match_pct       = 50;
+    held.old_pct         = 0;
+    held.never_pct       = 0;
+    held.kill_after      = -1;
+    submit(held);
+    waited = 0;
+    while (u_mem.held_of_slot[0][0] < LOG_SLOT_CAP && !abort_all) begin
+      @(negedge clk);
+      if (++waited > LOG_HOLD_BOUND) begin
+        $fatal(1, "slot 0 reached %0d held log writes, not its slot cap of %0d",
+               u_mem.held_of_slot[0][0], LOG_SLOT_CAP);
+      end
+    end
+    kill_request[0] = 1'b1;
+    while (!killed[0][job_epoch[0]] && !abort_all) @(negedge clk);
+    wait_cycles(200);
+
+    if (SLOTS > 2) begin
+      other                 = held;
+      other.slot            = 1;
+      other.base            = BANKS / SLOTS;
+      other.full_key_copies = 800;
+      other.kill_after      = 0;
+      submit(other);
+    end
+    last                 = held;
+    last.slot            = last_slot;
+    last.base            = last_slot * (BANKS / SLOTS);
+    last.full_key_copies = 400;
+    last.kill_after      = 0;
+    submit(last);
+    waited = 0;
+    while ((worker_busy[last_slot] || job_q[last_slot].size() != 0) && !abort_all) begin
+      @(negedge clk);
+      if (++waited > LOG_HOLD_BOUND) begin
+        $fatal(1, "slot %0d wrote %0d log bursts and did not complete in %0d cycles beside killed slot 0's %0d held writes",
+               last_slot, u_mem.writes_of_slot[0][last_slot], LOG_HOLD_BOUND,
+               u_mem.held_of_slot[0][0]);
+      end
+    end
+    $display("log_kill_held: slot %0d completed in %0d cycles with %0d log bursts, killed slot 0 held %0d, slot 1 at most %0d",
+             last_slot, waited, u_mem.writes_of_slot[0][last_slot], u_mem.held_of_slot[0][0],
+             u_mem.max_held_of_slot[0][1]);
+    if (u_mem.held_of_slot[0][0] != LOG_SLOT_CAP) $fatal(1, "slot 0's held writes left the port");
+    if (u_mem.writes_of_slot[0][last_slot] < 2) $fatal(1, "the last slot wrote fewer than two log bursts");
+    if (SLOTS > 2 && u_mem.max_held_of_slot[0][1] != 1) begin
+      $fatal(1, "slot 1 held %0d log writes beside slot 0's whole share, expected its floor of 1",
+             u_mem.max_held_of_slot[0][1]);
+    end
+    if (!worker_busy[0]) $fatal(1, "slot 0 was cleared while the port held its writes");
+
+    u_mem.held_mask = '0;
+    kill_request[0] = 1'b0;
+  endtask
+
   // Slot 0's output room is withdrawn in the middle of a left outer probe.
   // Its results that still leave the table are at most those of two input
   // beats, the dispatch window, the result credits of every port and the
@@ -2402,6 +2558,7 @@ module tb_mhj_hash_table #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       job_epoch[slot]   = epoch_t'(urand(256));
       worker_busy[slot] = 1'b0;
+      kill_request[slot] = 1'b0;
       for (int epoch = 0; epoch < 256; epoch++) killed[slot][epoch] = 1'b0;
     end
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -2442,13 +2599,15 @@ module tb_mhj_hash_table #(
       "iso_window_rate":      test_iso_window_rate();
       "iso_sweep":            test_iso_sweep();
       "log_hold":             test_log_hold();
+      "log_floors":           test_log_floors();
+      "log_kill_held":        test_log_kill_held();
       "out_room":             test_out_room();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
                           "build_rate", "walk_floors", "iso_walks", "iso_walk_rate",
-                          "iso_window_rate", "log_hold"} &&
+                          "iso_window_rate", "log_hold", "log_floors", "log_kill_held"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

@@ -76,8 +76,25 @@ module tb_mhj_ht_mem #(
   int wr_cap[2];
   int wr_held[2] = '{0, 0};
   int held_slot = -1;
+  bit [SLOTS-1:0] held_mask = '0;
   int writes_of_slot[2][SLOTS];
   int resps_of_slot[2][SLOTS];
+
+  // Floors as the port keeps them, applied when floors_on is set: a request
+  // sent with above_floor clear is counted in the client's floor of one write
+  // a slot while that has room, and any other in its shared count, which is
+  // refused while shared_closed stands for a shared part full of other
+  // clients' writes. Each write remembers its count until its response.
+  bit floors_on = 1'b0;
+  bit shared_closed = 1'b0;
+  int port_floor = SLOTS;
+  int floor_used[2] = '{0, 0};
+  int shared_used[2] = '{0, 0};
+  int below_of_slot[2][SLOTS];
+  int held_of_slot[2][SLOTS];
+  int max_held_of_slot[2][SLOTS];
+  int above_taken[2] = '{0, 0};
+  int withdrawals[2] = '{0, 0};
 
   longint unsigned rng = 64'h1234_5678_9ABC_DEF1;
 
@@ -172,6 +189,23 @@ module tb_mhj_ht_mem #(
     end
   endfunction
 
+  function automatic bit slot_held(int slot);
+    return slot == held_slot || held_mask[slot];
+  endfunction
+
+  function automatic bit port_takes(int client);
+    if (!floors_on) return 1'b1;
+    if (!wr_req[client].above_floor && floor_used[client] < port_floor) return 1'b1;
+    return !shared_closed && shared_used[client] < wr_cap[client] - port_floor;
+  endfunction
+
+  function automatic int writes_held(int slot);
+    int count;
+    count = 0;
+    for (int client = 0; client < 2; client++) count += held_of_slot[client][slot];
+    return count;
+  endfunction
+
   function automatic bit tag_live(job_tag_t tag);
     return int'(tag.slot) < SLOTS && beat_live(slot_state[tag.slot], tag.epoch) &&
         !slot_clear[tag.slot];
@@ -250,6 +284,7 @@ module tb_mhj_ht_mem #(
 
   typedef struct {
     mem_req_t            req;
+    bit                  in_floor;
     int                  beats_seen;
     beat_t               data[$];
     logic [AXI_DW/8-1:0] strb[$];
@@ -267,7 +302,13 @@ module tb_mhj_ht_mem #(
     if (!rst_n) begin
       for (int client = 0; client < 2; client++) begin
         writes[client].delete();
-        wr_held[client] = 0;
+        wr_held[client]     = 0;
+        floor_used[client]  = 0;
+        shared_used[client] = 0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          below_of_slot[client][slot] = 0;
+          held_of_slot[client][slot]  = 0;
+        end
       end
       landing.delete();
       land_client.delete();
@@ -278,10 +319,14 @@ module tb_mhj_ht_mem #(
       for (int client = 0; client < 2; client++) begin
         foreach (landing[index]) begin
           if (land_client[index] == client && landing[index].due <= now &&
-              int'(landing[index].req.tag.slot) != held_slot) begin
+              !slot_held(int'(landing[index].req.tag.slot))) begin
             write_t entry;
             entry = landing[index];
             wr_held[client]--;
+            held_of_slot[client][entry.req.tag.slot]--;
+            if (!entry.req.above_floor) below_of_slot[client][entry.req.tag.slot]--;
+            if (entry.in_floor) floor_used[client]--;
+            else if (floors_on) shared_used[client]--;
             for (int beat = 0; beat < entry.data.size(); beat++) begin
               write_beat(longint'(entry.req.addr) + longint'(beat * BEAT_BYTES), entry.data[beat],
                          entry.strb[beat]);
@@ -299,9 +344,31 @@ module tb_mhj_ht_mem #(
       end
       for (int client = 0; client < 2; client++) begin
         wr_req_ready[client] = pick(0, 99) < ready_pct &&
-            (!wr_cap_on || wr_held[client] < wr_cap[client]);
+            (!wr_cap_on || wr_held[client] < wr_cap[client]) && port_takes(client);
         wr_data_ready[client] = pick(0, 99) < ready_pct + 20;
       end
+    end
+  end
+
+  // A request still offered in the next cycle must be the same request,
+  // unless it was sent above its floor, which the client may withdraw.
+  logic     [1:0] offered_q = '0;
+  mem_req_t       offered_req_q [2];
+
+  always @(posedge clk) begin
+    for (int client = 0; client < 2; client++) begin
+      if (rst_n && offered_q[client]) begin
+        if (!wr_req_valid[client]) begin
+          if (!offered_req_q[client].above_floor) begin
+            $fatal(1, "client %0d withdrew a write below its floor", client);
+          end
+          withdrawals[client]++;
+        end else if (wr_req[client] != offered_req_q[client]) begin
+          $fatal(1, "client %0d changed a request the port had not taken", client);
+        end
+      end
+      offered_q[client]     <= rst_n && wr_req_valid[client] && !wr_req_ready[client];
+      offered_req_q[client] <= wr_req[client];
     end
   end
 
@@ -310,9 +377,29 @@ module tb_mhj_ht_mem #(
       for (int client = 0; client < 2; client++) begin
         if (wr_req_valid[client] && wr_req_ready[client]) begin
           write_t entry;
+          int     slot;
+          slot             = int'(wr_req[client].tag.slot);
           entry.req        = wr_req[client];
+          entry.in_floor   = floors_on && !wr_req[client].above_floor &&
+              floor_used[client] < port_floor;
           entry.beats_seen = 0;
           entry.due        = 0;
+          if (floors_on && !wr_req[client].above_floor && below_of_slot[client][slot] != 0) begin
+            $fatal(1, "client %0d: slot %0d sent a second write below its floor of one", client,
+                   slot);
+          end
+          if (floors_on && wr_req[client].above_floor && shared_closed) begin
+            $fatal(1, "client %0d: a write above the floor taken while the shared part is full",
+                   client);
+          end
+          if (!wr_req[client].above_floor) below_of_slot[client][slot]++;
+          else above_taken[client]++;
+          if (entry.in_floor) floor_used[client]++;
+          else if (floors_on) shared_used[client]++;
+          held_of_slot[client][slot]++;
+          if (held_of_slot[client][slot] > max_held_of_slot[client][slot]) begin
+            max_held_of_slot[client][slot] = held_of_slot[client][slot];
+          end
           check_owner(client == 0 ? "log write" : "match write", wr_req[client],
                       (int'(wr_req[client].len) + 1) * BEAT_BYTES);
           writes[client].push_back(entry);
@@ -426,8 +513,11 @@ module tb_mhj_ht_mem #(
     wr_cap[1] = mhj_mem_port_pkg::wr_credit(BUILD, WR_MATCH);
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int client = 0; client < 2; client++) begin
-        writes_of_slot[client][slot] = 0;
-        resps_of_slot[client][slot]  = 0;
+        writes_of_slot[client][slot]   = 0;
+        resps_of_slot[client][slot]    = 0;
+        below_of_slot[client][slot]    = 0;
+        held_of_slot[client][slot]     = 0;
+        max_held_of_slot[client][slot] = 0;
       end
       page_bound[slot] = 0;
       draws[slot]      = 0;

@@ -38,11 +38,15 @@ module tb_mhj_ht_chain #(
     addr_t    addr;
     job_tag_t tag;
     logic [15:0] user;
+    bit       above;
+    bit       in_floor;
   } wr_req_rec_t;
 
   typedef struct {
     job_tag_t    tag;
     logic [15:0] user;
+    bit          above;
+    bit          in_floor;
     longint      due;
   } wr_resp_t;
 
@@ -211,6 +215,32 @@ module tb_mhj_ht_chain #(
   int wr_cap = mhj_mem_port_pkg::wr_credit(BUILD, WR_MATCH);
   int wr_held = 0;
   int held_slot = -1;
+  bit [SLOTS-1:0] held_mask = '0;
+
+  // Floors as the port keeps them, applied when floors_on is set: a request
+  // sent with above_floor clear is counted in the client's floor of one write
+  // a slot while that has room, and any other in its shared count, which is
+  // refused while shared_closed stands for a shared part full of other
+  // clients' writes. Each write remembers its count until its response.
+  bit floors_on = 1'b0;
+  bit shared_closed = 1'b0;
+  int port_floor = SLOTS;
+  int floor_used = 0;
+  int shared_used = 0;
+  int below_of_slot[SLOTS];
+  int held_of_slot[SLOTS];
+  int max_held_of_slot[SLOTS];
+  int withdrawals = 0;
+
+  function automatic bit slot_held(int slot);
+    return slot == held_slot || held_mask[slot];
+  endfunction
+
+  function automatic bit port_takes(mem_req_t request);
+    if (!floors_on) return 1'b1;
+    if (!request.above_floor && floor_used < port_floor) return 1'b1;
+    return !shared_closed && shared_used < wr_cap - port_floor;
+  endfunction
   int res_ready_pct = 70;
   int walk_gap_max = 3;
 
@@ -647,6 +677,32 @@ module tb_mhj_ht_chain #(
   wr_req_rec_t wr_reqs[$];
   wr_resp_t    wr_resps[$];
 
+  function automatic void release_write(int slot, bit above, bit in_floor);
+    wr_held--;
+    held_of_slot[slot]--;
+    if (!above) below_of_slot[slot]--;
+    if (in_floor) floor_used--;
+    else if (floors_on) shared_used--;
+  endfunction
+
+  // A request still offered in the next cycle must be the same request,
+  // unless it was sent above its floor, which the client may withdraw.
+  logic     offered_q = 1'b0;
+  mem_req_t offered_req_q;
+
+  always @(posedge clk) begin
+    if (rst_n && offered_q) begin
+      if (!wr_req_valid) begin
+        if (!offered_req_q.above_floor) fail("a match write below its floor was withdrawn");
+        withdrawals++;
+      end else if (wr_req != offered_req_q) begin
+        fail("a match write request changed before the port took it");
+      end
+    end
+    offered_q     <= rst_n && wr_req_valid && !wr_req_ready;
+    offered_req_q <= wr_req;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_req_ready  <= 1'b0;
@@ -654,13 +710,36 @@ module tb_mhj_ht_chain #(
       wr_resp_valid <= 1'b0;
       wr_reqs.delete();
       wr_resps.delete();
+      wr_held     = 0;
+      floor_used  = 0;
+      shared_used = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        below_of_slot[slot] = 0;
+        held_of_slot[slot]  = 0;
+      end
     end else begin
       if (wr_req_valid && wr_req_ready) begin
+        int  slot;
+        bit  in_floor;
+        slot     = int'(wr_req.tag.slot);
+        in_floor = floors_on && !wr_req.above_floor && floor_used < port_floor;
+        if (floors_on && !wr_req.above_floor && below_of_slot[slot] != 0) begin
+          fail($sformatf("slot %0d sent a second match write below its floor of one", slot));
+        end
+        if (floors_on && wr_req.above_floor && shared_closed) begin
+          fail("a match write above the floor taken while the shared part is full");
+        end
+        if (!wr_req.above_floor) below_of_slot[slot]++;
+        if (in_floor) floor_used++;
+        else if (floors_on) shared_used++;
+        held_of_slot[slot]++;
+        if (held_of_slot[slot] > max_held_of_slot[slot]) max_held_of_slot[slot] = held_of_slot[slot];
         wr_held++;
         match_writes_of[wr_req.tag.slot]++;
         if (!wr_req.scratch || wr_req.host || wr_req.len != 0) fail("match write request fields");
         if (wr_req.ctx != slot_job[wr_req.tag.slot].ctx) fail("match write context");
-        wr_reqs.push_back('{addr: wr_req.addr, tag: wr_req.tag, user: wr_req.user});
+        wr_reqs.push_back('{addr: wr_req.addr, tag: wr_req.tag, user: wr_req.user,
+                            above: wr_req.above_floor, in_floor: in_floor});
       end
       if (wr_data_valid && wr_data_ready) begin
         if (wr_reqs.size() == 0) begin
@@ -697,28 +776,36 @@ module tb_mhj_ht_chain #(
             end
           end
           mem[node] = value;
-          wr_resps.push_back('{tag: request.tag, user: request.user,
+          wr_resps.push_back('{tag: request.tag, user: request.user, above: request.above,
+                             in_floor: request.in_floor,
                              due: cycle + rnd_range(wr_lat_min, wr_lat_max)});
         end
       end
-      // a request taken in this cycle counts before the next ready
+      // A request taken in this cycle counts before the next ready. With
+      // floors on, the port judges only a request it sees, so the ready
+      // after a take or an empty cycle is low.
       wr_req_ready <= chance(wr_ready_pct) &&
-          (!wr_cap_on || wr_held + int'(wr_req_valid && wr_req_ready) < wr_cap);
+          (!wr_cap_on || wr_held + int'(wr_req_valid && wr_req_ready) < wr_cap) &&
+          (!floors_on || (wr_req_valid && !wr_req_ready && port_takes(wr_req)));
       wr_data_ready <= chance(wr_ready_pct);
 
+      // The response of a dead tag is discarded when the memory gives it,
+      // and its write stays held at the port until then.
       for (int index = wr_resps.size() - 1; index >= 0; index--) begin
-        if (!tag_live(wr_resps[index].tag)) begin
+        if (!tag_live(wr_resps[index].tag) && wr_resps[index].due <= cycle &&
+            !slot_held(int'(wr_resps[index].tag.slot))) begin
+          release_write(int'(wr_resps[index].tag.slot), wr_resps[index].above,
+                        wr_resps[index].in_floor);
           wr_resps.delete(index);
-          wr_held--;
         end
       end
       wr_resp_valid <= 1'b0;
       foreach (wr_resps[index]) begin
-        if (wr_resps[index].due <= cycle && int'(wr_resps[index].tag.slot) != held_slot) begin
+        if (wr_resps[index].due <= cycle && !slot_held(int'(wr_resps[index].tag.slot))) begin
           wr_resp_t resp;
           resp = wr_resps[index];
           wr_resps.delete(index);
-          wr_held--;
+          release_write(int'(resp.tag.slot), resp.above, resp.in_floor);
           wr_resp_valid <= 1'b1;
           wr_resp_user  <= resp.user;
           wr_resp_err   <= 1'b0;
@@ -880,10 +967,22 @@ module tb_mhj_ht_chain #(
     if (scan_done_seen[slot] != seen + 1) fail("more than one scan done pulse");
   endtask
 
+  // As the job-end controller does, the slot is cleared only once the memory
+  // port holds none of its writes.
   task automatic end_job(int slot, bit partial);
     epoch_t epoch;
+    longint start;
     epoch = slot_state[slot].epoch;
     wait_cycles(2);
+    start = cycle;
+    while (rst_n && held_of_slot[slot] != 0) begin
+      @(posedge clk);
+      if (cycle - start > 400_000) begin
+        fail($sformatf("slot %0d: the port still holds %0d match writes", slot,
+                       held_of_slot[slot]));
+        break;
+      end
+    end
     check_job(slot, epoch, partial);
     slot_clear[slot]        <= 1'b1;
     slot_state[slot].active <= 1'b0;
@@ -1180,6 +1279,153 @@ module tb_mhj_ht_chain #(
     end_job(0, 1'b0);
   endtask
 
+  // A right outer join whose log runs past the on-chip bits, with walks down
+  // its hot chain, so its matches past node 8,192 write match bytes.
+  task automatic start_far_walks(int slot, int walks);
+    start_job(slot, JT_RIGHT);
+    build_log(slot, ONCHIP_NODES + 96, 40, 2, ONCHIP_NODES - 24, 48);
+    log_acked[slot] <= 1'b1;
+    for (int count = 0; count < walks; count++) begin
+      chain_walk_t item;
+      item           = '0;
+      item.tag       = '{slot: slot_t'(slot), epoch: slot_state[slot].epoch};
+      item.kind      = KIND_PROBE;
+      item.join_type = JT_RIGHT;
+      item.row       = row_t'(row_counter++);
+      item.key       = chance(85) ? bucket_keys[slot][rnd_range(0, 1)] : rnd_key();
+      item.head      = log_ptr(slot, bucket_head[slot][0]);
+      item.matched   = chance(10);
+      model_walk(item, slot, bucket_head[slot][0]);
+      walks_sent[slot]++;
+      walk_queue.push_back('{walk: item, gap: rnd_range(0, 2)});
+    end
+  endtask
+
+  task automatic wait_walks_done(int slot, string what);
+    longint start;
+    start = cycle;
+    while (walks_taken[slot] != walks_sent[slot] || busy[slot]) begin
+      @(posedge clk);
+      if (cycle - start > MATCH_HOLD_BOUND) begin
+        $fatal(1, "slot %0d: %0d of %0d walks taken and %0d match writes in %0d cycles %s",
+               slot, walks_taken[slot], walks_sent[slot], match_writes_of[slot],
+               MATCH_HOLD_BOUND, what);
+      end
+    end
+    $display("- slot %0d done in %0d cycles with %0d match writes %s", slot, cycle - start,
+             match_writes_of[slot], what);
+  endtask
+
+  // The port's shared part is full of other clients' writes, and slot 0's
+  // match byte responses are held. Slot 0 keeps its one floor write at the
+  // port and its writes above the floor wait, while slot 1's match writes
+  // still go out through its own floor and its join completes.
+  task automatic test_match_floors();
+    longint start;
+    res_ready_pct = 90;
+    walk_gap_max  = 1;
+    wr_lat_min    = 50;
+    wr_lat_max    = 200;
+    wr_cap_on     = 1'b1;
+    floors_on     = 1'b1;
+    shared_closed = 1'b1;
+    held_slot     = 0;
+
+    start_far_walks(0, SMALL ? 20 : 40);
+    start = cycle;
+    while (walks_taken[0] != walks_sent[0] || match_writes_of[0] == 0) begin
+      @(posedge clk);
+      if (cycle - start > MATCH_HOLD_BOUND) begin
+        $fatal(1, "slot 0: %0d of %0d walks taken, %0d match writes", walks_taken[0],
+               walks_sent[0], match_writes_of[0]);
+      end
+    end
+    wait_cycles(2000);
+    if (held_of_slot[0] != 1) begin
+      $fatal(1, "slot 0 holds %0d match writes at the port, expected its floor of 1",
+             held_of_slot[0]);
+    end
+
+    start_far_walks(1, 40);
+    wait_walks_done(1, "beside slot 0's floor write, with the shared part full");
+    $display("- match_floors: slot 0 held %0d, %0d withdrawals", held_of_slot[0], withdrawals);
+    if (match_writes_of[1] < 2) $fatal(1, "slot 1 wrote fewer than two match writes");
+    if (match_writes_of[0] != 1) begin
+      $fatal(1, "slot 0 had %0d match writes taken with the shared part full",
+             match_writes_of[0]);
+    end
+    run_scan(1, 1_000_000);
+    wait_idle(1, 10_000);
+    end_job(1, 1'b0);
+
+    shared_closed = 1'b0;
+    held_slot     = -1;
+    wait_idle(0, 400_000);
+    run_scan(0, 1_000_000);
+    wait_idle(0, 10_000);
+    end_job(0, 1'b0);
+  endtask
+
+  // Slot 0's match byte responses are held until it holds its slot cap of
+  // writes, and its job is then killed. The port keeps its writes, and so
+  // does its count, while slot 1 (large build) holds its own writes too.
+  // The last slot's join must still complete through its floor. Every write
+  // is released at the end, and slot 0 is cleared only after that.
+  localparam int MATCH_SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_MATCH) - (SLOTS - 1);
+
+  task automatic test_match_kill_held();
+    longint start;
+    int     last_slot;
+    res_ready_pct = 90;
+    walk_gap_max  = 1;
+    wr_lat_min    = 50;
+    wr_lat_max    = 200;
+    wr_cap_on     = 1'b1;
+    floors_on     = 1'b1;
+    last_slot     = SLOTS - 1;
+    held_mask     = '1;
+    held_mask[last_slot] = 1'b0;
+
+    start_far_walks(0, SMALL ? 20 : 40);
+    start = cycle;
+    while (held_of_slot[0] < MATCH_SLOT_CAP) begin
+      @(posedge clk);
+      if (cycle - start > MATCH_HOLD_BOUND) begin
+        $fatal(1, "slot 0 reached %0d held match writes, not its slot cap of %0d",
+               held_of_slot[0], MATCH_SLOT_CAP);
+      end
+    end
+    slot_state[0].kill       <= 1'b1;
+    slot_state[0].kill_epoch <= slot_state[0].epoch;
+    @(posedge clk);
+    wait_idle(0, 100_000);
+    wait_cycles(200);
+
+    if (SLOTS > 2) start_far_walks(1, 40);
+    start_far_walks(last_slot, 40);
+    wait_walks_done(last_slot, "beside killed slot 0's held match writes");
+    $display("- match_kill_held: killed slot 0 held %0d, slot 1 at most %0d", held_of_slot[0],
+             max_held_of_slot[1]);
+    if (held_of_slot[0] != MATCH_SLOT_CAP) $fatal(1, "slot 0's held writes left the port");
+    if (match_writes_of[last_slot] < 2) $fatal(1, "the last slot wrote fewer than two match writes");
+    if (SLOTS > 2 && max_held_of_slot[1] != 1) begin
+      $fatal(1, "slot 1 held %0d match writes beside slot 0's whole share, expected its floor of 1",
+             max_held_of_slot[1]);
+    end
+    run_scan(last_slot, 1_000_000);
+    wait_idle(last_slot, 10_000);
+    end_job(last_slot, 1'b0);
+
+    held_mask = '0;
+    end_job(0, 1'b1);
+    if (SLOTS > 2) begin
+      wait_idle(1, 400_000);
+      run_scan(1, 1_000_000);
+      wait_idle(1, 10_000);
+      end_job(1, 1'b0);
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1202,6 +1448,9 @@ module tb_mhj_ht_chain #(
       job_on[slot]         = 1'b0;
       ack_due[slot]        = -1;
       match_writes_of[slot] = 0;
+      below_of_slot[slot]  = 0;
+      held_of_slot[slot]   = 0;
+      max_held_of_slot[slot] = 0;
     end
     walk_valid = 1'b0;
     walk       = '0;
@@ -1227,6 +1476,8 @@ module tb_mhj_ht_chain #(
       end
       "match_boundary": test_match_boundary();
       "match_hold":     test_match_hold();
+      "match_floors":   test_match_floors();
+      "match_kill_held": test_match_kill_held();
       "reset":          test_reset();
       "kill": begin
         rd_lat_min = 20;

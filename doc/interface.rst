@@ -1495,7 +1495,7 @@ the clients. A slot has a floor of one write that no other slot uses, and the
 client's port floor is the sum of its slots' floors. A slot's cap is the
 client's cap less the floors of the other slots, which is 8 for the chain log
 and 4 for the match bytes on the large build, and 4 for both on the small
-build. A slot that holds no write of the client sends its next write with
+build. A slot that does not hold its floor write sends its next write with
 ``above_floor`` = 0, and the port counts it in the client's floor. A slot that
 holds its floor write sends its next one with ``above_floor`` = 1, and only
 while the slot holds fewer writes than its cap and the client's writes sent

@@ -728,27 +728,38 @@ instead.
 7 Memory port
 =============
 
-Clients send read and write requests with the job tag, the context and a
-scratch flag. The port arbitrates round robin, checks the window, allocates
-an AXI ID and issues the request. Clients split their requests at 4 KiB
-boundaries.
+Clients send read and write requests with the job tag, the context, a
+scratch flag and the ``above_floor`` bit. The port arbitrates round robin,
+checks the window, allocates an AXI ID and issues the request. Clients split
+their requests at 4 KiB boundaries.
 
-Each arbiter (one for reads, one for writes) counts the requests every client
-holds, from its acceptance to the return of its credit, and keeps one more
-count for the shared part: the requests held above the floors. A client is
-eligible while its count is below its floor, or below its cap with the shared
-count below the shared part. Both counts change by at most one a client a
-cycle, so the shared count is kept as a register updated from the clients'
-takes and returns, and eligibility is registered from the next counts, so an
-accepted request is already counted when the next cycle's eligibility is
-formed. The floors, caps and shared parts are in the interface specification,
-section 14.2. A credit returns only after its ID is freed, and a request
-takes its ID after its credit, so the IDs held never exceed the credits held,
-which the floors and the shared part keep within the IDs. The ID pool
-therefore never runs dry, and a request that reaches the issue stage finds an
-ID. Without floors the chain engine and the merge tree could between them
-hold nearly every read ID for a whole final merge pass or chain walk, and
-starve every other context's column reads.
+Each arbiter (one for reads, one for writes) keeps two counts a client, its
+requests held in the floor and those held in the shared part, and a total of
+the shared counts. A client's floor count and shared count are registered as
+two flags, room in the floor and room in the shared part, formed from the
+next counts, so an accepted request is already counted when the next cycle's
+flags are formed. A request is eligible with room in the floor and
+``above_floor`` at 0, or with room in the shared part. The flags are a
+register each and the request bit selects between them, so the floor adds
+one gate in front of the round robin. A take goes into the floor when the
+request's bit is 0 and the floor has room, and otherwise into the shared
+part. The arbiter's stage carries that choice to the issue stage in the
+request's ``above_floor`` field, and the reorder buffer and the write
+response path keep it with the ID. The credit return of a request then names
+the count it leaves, so a floor is never refilled by a return from the shared
+part and the reverse. The floors, caps and shared parts are in the interface
+specification, section 14.2.
+
+A credit returns only after its ID is freed, and a request takes its ID after
+its credit, so the IDs held never exceed the credits held, which the floors
+and the shared part keep within the IDs. The ID pool therefore never runs
+dry, and a request that reaches the issue stage finds an ID. Without floors
+the chain engine and the merge tree could between them hold nearly every read
+ID for a whole final merge pass or chain walk, and starve every other
+context's column reads. The floors of the result writer, the chain log and
+the match bytes are the sums of their slot floors, so a slot below its own
+floor always finds room in its client's floor, whatever the other slots and
+clients hold.
 
 The port sees one request of each client at a time and keeps no queue of a
 client's requests, so the order in which the writes of a client's slots
@@ -1250,8 +1261,8 @@ or draw of the job.
 
 Spill is limited by the write channel, one beat a cycle, which carries two
 records a cycle on the large build and one on the small build. With its write
-cap of 26 and 200 cycles of latency the memory port allows about one record a
-cycle. Rows aimed at a closed buffer stop the input until its read-out, which
+cap of 18 and 200 cycles of latency the memory port allows about 0.7 records
+a cycle. Rows aimed at a closed buffer stop the input until its read-out, which
 costs most at small fan-outs, where every partition closes every few cycles.
 
 A partition is read back by the partition reader (``mhj_part_reader``),
@@ -2012,8 +2023,8 @@ The targets and the way the design meets them are listed below.
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap
    * - Partition spill
-     - Fixed 256-byte bursts. 26 writes of 256 B, the partitioner's write
-       cap, over about 205 cycles give about 32 B a cycle, one record a
+     - Fixed 256-byte bursts. 18 writes of 256 B, the partitioner's write
+       cap, over about 205 cycles give about 22 B a cycle, 0.7 records a
        cycle. No target is set
    * - Commit or abort stalls another context at most 32 cycles
      - Discard by slot and epoch, with no flush of a shared pipeline. The

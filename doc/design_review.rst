@@ -510,12 +510,18 @@ listed below.
        flight
      - High
      - The chain log, the match bytes and the result writer each get a port
-       floor of at least the sum of their slot floors (4 on the large build,
-       2 on the small build), so a slot's floor is always an ID at the
-       port. The shared part and the caps are recomputed from the larger
-       floors. The result writer's slot cap must still cover the sort's
-       12 writes in flight and the room's 5 bursts
-     - None yet
+       floor of the sum of their slot floors (4 on the large build, 2 on the
+       small build). The port keeps a floor count and a shared count a
+       client and records with each ID which one its request is in. A
+       request marked ``above_floor`` goes only into the shared count, so
+       the writes of slots above their own floors never fill the client's
+       port floor, and a slot's floor write is accepted within 8 cycles
+       (interface, section 14.2). Caps and shared parts are recomputed: 16
+       shared write IDs on the large build and 7 on the small build, with
+       the partitioner's cap at 18 and 8 and the result writer's at 20 and
+       9. The result writer's slot cap of 17 still covers the sort's 12
+       writes in flight and the room's 5 bursts
+     - Memory port unit ``above_floor`` (both builds)
    * - R5-3
      - On the large build slot 0's join holds its chain log cap of 8 writes
        with their responses held, and its context is aborted. The job ends
@@ -557,9 +563,11 @@ listed below.
      - Medium
      - An error on any beat is kept with the read, and the fault is raised
        and SQ_HEAD advanced once, with its last beat. A read refused by the
-       window check advances SQ_HEAD at the refusal, and the assertion
-       allows that case
-     - None yet
+       window check is answered with an error on every beat it names, so its
+       advance also comes with its last beat and ``a_advance_on_data``
+       holds (interface, sections 5.1 and 14.3). The fetch already behaved
+       so, and the fix is to the specification
+     - Host interface unit ``fetch_err_beat`` (both builds)
    * - R5-6
      - On the large build slot 0 runs an inner join of 1,000 equal build
        keys whose probes all walk, with its output write responses held.

@@ -575,8 +575,12 @@ writes SQ_TAIL with the new free-running count. Jobs pending are
 2^RING_LOG2 jobs pending is a ring fault, and SQ_TAIL keeps the written
 value.
 
-SQ_HEAD advances by one when the last beat of a descriptor read returns, or
-for a descriptor read that faults, in the cycle the fault is raised. A read
+SQ_HEAD advances by one with the last beat of a descriptor read, whether the
+read succeeds or faults. An error on any beat is kept with the read, and its
+ring fault is raised with the last beat, so a read advances SQ_HEAD once and
+raises at most one fault. A read that the window check refuses is answered
+with an error on every beat it names (section 14.3), so its fault and its
+advance also come with its last beat. A read
 that is waiting in the memory port or on the AR channel has not advanced
 SQ_HEAD, so a slot that SQ_HEAD has passed is never read again and the host
 can write it at once. A read of a ring that has since been set up again does
@@ -1321,24 +1325,37 @@ outstanding.
 -----------------------
 
 Each read client and each write client of the memory port has a floor and a
-cap on the requests it holds. A request is held from the cycle the port
-accepts it until its last read beat is delivered or discarded, its write
-response is taken or discarded, or its refusal by the window check is
-settled. A kill therefore frees none of the requests it leaves in the port
-(section 15.2). The port accepts a request from a client when either of these
-holds:
+cap on the requests it holds, and the port keeps two counts a client: the
+requests held in its floor and those held in the shared part. A request is
+held from the cycle the port accepts it until its last read beat is delivered
+or discarded, its write response is taken or discarded, or its refusal by the
+window check is settled. A kill therefore frees none of the requests it
+leaves in the port (section 15.2). The shared part of a direction is its ID
+count less the sum of its floors.
 
-* the client holds fewer requests than its floor, or
-* the client holds fewer requests than its cap, and the shared part has room.
+A request carries the ``above_floor`` bit. The result writer, the chain log
+and the match bytes give each slot a floor of their own, and they set the bit
+on a request of a slot that already holds its slot floor. Every other request,
+and every read, is sent with the bit at 0, and the port reads the bit only
+from those three clients. The port accepts a request in one of two ways:
 
-The shared part of a direction is its ID count less the sum of its floors,
-and every request a client holds above its floor counts against it. The
-requests held in one direction therefore never exceed its IDs, so a client
-below its floor never waits for another client to free an ID. While the
-address channel accepts, a write client below its floor is accepted within 8
-cycles of raising its request, whatever the other clients hold. A read client
-below its floor is accepted within the same 8 cycles while the reorder blocks
-its read needs are free and no other read holds the block turn.
+* in the floor, when ``above_floor`` is 0 and the client's floor count is
+  below its floor, or
+* in the shared part, when the client's shared count is below its cap less
+  its floor and the shared count of the direction is below the shared part.
+
+A request that neither rule accepts waits, and the client keeps presenting it
+until it is accepted. Note that a request with ``above_floor`` at 1 can wait
+for as long as other clients hold the shared part, and that the client's later
+requests wait behind it. The port records with each ID which count the request
+was accepted into, and it lowers that count when the request is no longer
+held. The requests held in one direction therefore never exceed its IDs, so
+a request accepted in the floor never waits for another client to free an
+ID. While the address channel accepts, a write request with ``above_floor``
+at 0 from a client below its floor is accepted within 8 cycles of being
+raised, whatever the other clients hold. A read client below its floor is
+accepted within the same 8 cycles while the reorder blocks its read needs
+are free and no other read holds the block turn.
 
 A read of a client that takes its data in request order (host interface,
 scheduler, column reader and partition reader) needs one reorder block for
@@ -1358,11 +1375,12 @@ accepted at the latest once it has seen 4 reservations pass, one turn of
 each other in-order client, and the return of the blocks held by reads
 accepted before its turn.
 
-A floor stays reserved while its client raises no request, for example
-because every job it serves has been killed, and no other client can use it.
-While a set of clients of one direction keep requesting and the others hold
-nothing, the most requests held at once is the sum of their floors plus the
-smaller of the shared part and the sum of their caps less their floors.
+A floor stays reserved while its client raises no request with
+``above_floor`` at 0, for example because every job it serves has been
+killed, and no other client can use it. While a set of clients of one
+direction keep requesting with the bit at 0 and the others hold nothing, the
+most requests held at once is the sum of their floors plus the smaller of the
+shared part and the sum of their caps less their floors.
 
 The floors and caps of the read clients are listed below. The shared part
 holds 53 read IDs on the large build and 23 on the small build.
@@ -1412,8 +1430,10 @@ holds 53 read IDs on the large build and 23 on the small build.
      - 9
      -
 
-The floors and caps of the write clients are listed below. The shared part
-holds 24 write IDs on the large build and 10 on the small build.
+The floors and caps of the write clients are listed below. The floor of the
+result writer, the chain log and the match bytes is the sum of their slot
+floors, one a slot. The shared part holds 16 write IDs on the large build and
+7 on the small build.
 
 .. list-table::
    :header-rows: 1
@@ -1430,19 +1450,19 @@ holds 24 write IDs on the large build and 10 on the small build.
      - 1
      - 4
    * - Result writer
+     - 4
+     - 20
      - 2
-     - 24
-     - 1
-     - 11
+     - 9
    * - Chain log
-     - 1
+     - 4
      - 11
-     - 1
+     - 2
      - 5
    * - Match bytes
-     - 1
+     - 4
      - 7
-     - 1
+     - 2
      - 5
    * - Run writer
      - 1
@@ -1451,13 +1471,13 @@ holds 24 write IDs on the large build and 10 on the small build.
      - 8
    * - Partitioner
      - 2
-     - 26
+     - 18
      - 1
-     - 11
-   * - Sum of floors
      - 8
+   * - Sum of floors
+     - 16
      -
-     - 6
+     - 9
      -
 
 The result writer serves every slot, and it keeps a cap of its own on the
@@ -1535,7 +1555,11 @@ that applies to each request is listed below.
      - Pages of the scratch region that the job holds
 
 A failed check ends the job with ST_WINDOW, or for a descriptor read or
-completion write raises a ring fault.
+completion write raises a ring fault. A refused request still ends at its
+client as an issued one would. A refused read delivers one beat for every beat
+it names, each with the error flag set and zero data, and a refused write
+takes its data and is answered with an error response. Like any response,
+these are discarded once their job has ended (section 14.4).
 
 14.4 Error responses
 --------------------

@@ -307,8 +307,8 @@ following table.
      - The write shares a slot of the result writer, the chain log and the
        match bytes, the walk places, the advance of SQ_HEAD, the output room
        and the window's chained entries were reviewed from the documents
-       (design review, section 5). Its findings R5-1 to R5-7 are open, have
-       no test yet and are listed in section 6.2. The sharing by rows at the
+       (design review, section 5). Its findings other than R5-5 are open
+       and are listed in section 6.2. The sharing by rows at the
        result multiplexer and the hash table's output, the registered
        boundaries of the result multiplexer, run writer, run generator and
        partitioner, the column reader's dead group at the issue stage, the
@@ -539,20 +539,15 @@ The weaknesses of isolation and progress are listed in the following table.
        then waits at the head of the writer's request queue. Neither case
        has a test (design review, R5-1 and R5-6)
    * - Slot floors of the write clients
-     - The chain log, the match bytes and the result writer give every slot
-       a floor of write IDs, but the memory port's floor of each of these
-       clients is smaller than the sum of its slot floors. A slot below its
-       floor can therefore offer a write that the port refuses while other
-       slots' held writes fill the client's share, and its table input then
-       closes until those responses return (design review, R5-2). No test
-       covers it
-   * - SQ_HEAD on a faulted descriptor read
-     - On the small build a descriptor read has two beats. A first beat
-       with SLVERR and a second with OKAY would advance SQ_HEAD once at the
-       fault and once at the last beat, as the interface specification,
-       section 5.1, is written, and a read refused by the window check
-       advances SQ_HEAD with no beat (design review, R5-5). Neither case has
-       a test
+     - The memory port gives the chain log, the match bytes and the result
+       writer a floor of one write a slot and counts a write marked
+       ``above_floor`` in the shared part only, but none of the three
+       clients marks its writes yet. Their writes above the slot floors
+       still fill the client's port floor, so a slot below its floor can
+       offer a write that the port refuses while other slots' held writes
+       fill the client's share, and its table input then closes until those
+       responses return (design review, R5-2). The memory port unit test
+       ``above_floor`` covers the port's side only
    * - Chained entries in the dispatch window
      - A slot that enters a run of equal keys can hold up to 8 chained
        entries (``a_chained_bound``), not the 4 that leave every other slot

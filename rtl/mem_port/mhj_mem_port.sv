@@ -211,6 +211,7 @@ module mhj_mem_port #(
   logic                                rd_free_valid;
   logic              [    RD_ID_W-1:0] rd_free_id;
   logic              [        NRD-1:0] rd_credit_return;
+  logic              [        NRD-1:0] rd_credit_shared;
   logic                                rd_done_valid;
   mhj_pkg::job_tag_t                   rd_done_tag;
   logic                                rd_err_valid;
@@ -250,6 +251,7 @@ module mhj_mem_port #(
       .o_req_ready    (o_rd_req_ready),
       .i_req          (i_rd_req),
       .i_credit_return(rd_credit_return),
+      .i_credit_shared(rd_credit_shared),
       .i_blocks_back  (rd_blocks_back),
       .o_take         (rd_take),
       .o_take_tag     (rd_take_tag),
@@ -325,6 +327,7 @@ module mhj_mem_port #(
       .i_alloc_host   (rd_fw_req.host),
       .i_alloc_tag    (rd_fw_req.tag),
       .i_alloc_user   (rd_fw_req.user),
+      .i_alloc_shared (rd_fw_req.above_floor),
       .o_blocks_avail (rob_blocks_avail),
       .o_blocks_refill(rob_blocks_refill),
       .i_axi_rvalid   (i_axi_rvalid),
@@ -342,6 +345,7 @@ module mhj_mem_port #(
       .o_free_valid   (rd_free_valid),
       .o_free_id      (rd_free_id),
       .o_credit_return(rd_credit_return),
+      .o_credit_shared(rd_credit_shared),
       .o_done_valid   (rd_done_valid),
       .o_done_tag     (rd_done_tag),
       .o_err_valid    (rd_err_valid),
@@ -372,16 +376,22 @@ module mhj_mem_port #(
   logic                                wr_free_valid;
   logic              [    WR_ID_W-1:0] wr_free_id;
   logic              [        NWR-1:0] wr_credit_return;
+  logic              [        NWR-1:0] wr_credit_shared;
   logic                                wr_done_valid;
   mhj_pkg::job_tag_t                   wr_done_tag;
   logic                                wr_err_valid;
   mhj_pkg::job_tag_t                   wr_err_tag;
 
+  localparam bit [NWR-1:0] WR_SLOT_FLOORS = NWR'((1 << mhj_pkg::WR_RESULT)
+                                             | (1 << mhj_pkg::WR_CHAIN)
+                                             | (1 << mhj_pkg::WR_MATCH));
+
   mhj_mem_port_arb #(
-      .N     (NWR),
-      .IDS   (WR_IDS),
-      .FLOORS(WR_FLOORS),
-      .CAPS  (WR_CREDITS)
+      .N          (NWR),
+      .IDS        (WR_IDS),
+      .FLOORS     (WR_FLOORS),
+      .CAPS       (WR_CREDITS),
+      .SLOT_FLOORS(WR_SLOT_FLOORS)
   ) u_wr_arb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -389,6 +399,7 @@ module mhj_mem_port #(
       .o_req_ready    (o_wr_req_ready),
       .i_req          (i_wr_req),
       .i_credit_return(wr_credit_return),
+      .i_credit_shared(wr_credit_shared),
       .i_blocks_back  ('0),
       .o_take         (wr_take),
       .o_take_tag     (wr_take_tag),
@@ -463,6 +474,7 @@ module mhj_mem_port #(
       .i_alloc_host   (wr_fw_req.host),
       .i_alloc_tag    (wr_fw_req.tag),
       .i_alloc_user   (wr_fw_req.user),
+      .i_alloc_shared (wr_fw_req.above_floor),
       .i_wr_data_valid(i_wr_data_valid),
       .o_wr_data_ready(o_wr_data_ready),
       .i_wr_data      (i_wr_data),
@@ -483,6 +495,7 @@ module mhj_mem_port #(
       .o_free_valid   (wr_free_valid),
       .o_free_id      (wr_free_id),
       .o_credit_return(wr_credit_return),
+      .o_credit_shared(wr_credit_shared),
       .o_done_valid   (wr_done_valid),
       .o_done_tag     (wr_done_tag),
       .o_err_valid    (wr_err_valid),

@@ -9,6 +9,8 @@ module mhj_mem_port_arb #(
     parameter  int           CAPS    [N] = '{default: 1},
     // bit c set: client c reserves reorder blocks for each request
     parameter  bit   [N-1:0] ORDERED     = '0,
+    // bit c set: client c gives its slots floors and marks requests above them
+    parameter  bit   [N-1:0] SLOT_FLOORS = '0,
     parameter  int           BLOCK_LOG2  = 1,
     localparam int           CLIENT_W    = (N > 1) ? $clog2(N) : 1,
     localparam int           BUDGET_W    = mhj_mem_port_pkg::BUDGET_W
@@ -20,13 +22,16 @@ module mhj_mem_port_arb #(
     output logic              [       N-1:0] o_req_ready,
     input  mhj_pkg::mem_req_t                i_req          [N],
     input  logic              [       N-1:0] i_credit_return,
+    // set with a return of a request held in the shared part
+    input  logic              [       N-1:0] i_credit_shared,
     // reorder blocks made ready or given back by refused requests
     input  logic              [BUDGET_W-1:0] i_blocks_back,
     // accepted request, in the cycle of the handshake
     output logic                             o_take,
     output mhj_pkg::job_tag_t                o_take_tag,
     output logic                             o_take_host,
-    // registered stage towards the firewall
+    // registered stage towards the firewall, above_floor set for a request
+    // taken into the shared part
     output logic                             o_valid,
     input  logic                             i_ready,
     output mhj_pkg::mem_req_t                o_req,
@@ -52,7 +57,7 @@ module mhj_mem_port_arb #(
   end
 
   credit_t floor_limit[N];
-  credit_t cap_limit  [N];
+  credit_t above_limit[N];
 
   for (genvar client = 0; client < N; client++) begin : g_limit
     if (FLOORS[client] < 1 || CAPS[client] < FLOORS[client] ||
@@ -60,7 +65,7 @@ module mhj_mem_port_arb #(
       $error("mhj_mem_port_arb: floor or cap out of range");
     end
     assign floor_limit[client] = credit_t'(FLOORS[client]);
-    assign cap_limit[client]   = credit_t'(CAPS[client]);
+    assign above_limit[client] = credit_t'(CAPS[client] - FLOORS[client]);
   end
 
   // ===========================================================================
@@ -96,13 +101,23 @@ module mhj_mem_port_arb #(
   // Credits
   // ===========================================================================
 
-  credit_t                used_r      [N];
-  credit_t                used_nxt    [N];
+  credit_t                floor_count_r   [N];
+  credit_t                floor_count_nxt [N];
+  credit_t                shared_count_r  [N];
+  credit_t                shared_count_nxt[N];
   credit_t                shared_r;
   credit_t                shared_nxt;
-  logic    [       N-1:0] shared_up;
-  logic    [       N-1:0] shared_down;
+  credit_t                used_r          [N];
+  logic    [       N-1:0] floor_room_r;
+  logic    [       N-1:0] shared_room_r;
   logic    [       N-1:0] credit_ok_r;
+  logic    [       N-1:0] above;
+  logic    [       N-1:0] to_floor;
+  logic    [       N-1:0] credit_ok;
+  logic    [       N-1:0] take_floor;
+  logic    [       N-1:0] take_shared;
+  logic    [       N-1:0] return_floor;
+  logic    [       N-1:0] return_shared;
   logic    [       N-1:0] eligible;
   logic    [       N-1:0] grant;
   logic    [CLIENT_W-1:0] grant_idx;
@@ -110,7 +125,18 @@ module mhj_mem_port_arb #(
   logic                   stage_ready;
   logic    [       N-1:0] take_vec;
 
-  assign eligible = i_req_valid & credit_ok_r & block_ok;
+  // A request goes into the floor when it may, and into the shared part
+  // otherwise. The room flags are registers, so the request's own bit adds
+  // one multiplexer in front of the round robin.
+  always_comb begin
+    for (int client = 0; client < N; client++) begin
+      above[client]     = SLOT_FLOORS[client] && i_req[client].above_floor;
+      to_floor[client]  = !above[client] && floor_room_r[client];
+      credit_ok[client] = above[client] ? shared_room_r[client] : credit_ok_r[client];
+    end
+  end
+
+  assign eligible = i_req_valid & credit_ok & block_ok;
 
   mhj_rr_arb #(
       .N(N)
@@ -131,35 +157,58 @@ module mhj_mem_port_arb #(
   assign o_take_tag  = i_req[grant_idx].tag;
   assign o_take_host = i_req[grant_idx].host;
 
-  // A take at or above the floor, or a return from above it, moves the shared
-  // count by one. A take and a return of one client in one cycle cancel.
+  assign take_floor    = take_vec & to_floor;
+  assign take_shared   = take_vec & ~to_floor;
+  assign return_floor  = i_credit_return & ~i_credit_shared;
+  assign return_shared = i_credit_return & i_credit_shared;
+
   always_comb begin
     for (int client = 0; client < N; client++) begin
-      used_nxt[client] = used_r[client] + credit_t'(take_vec[client])
-                       - credit_t'(i_credit_return[client]);
-      shared_up[client] = take_vec[client] && !i_credit_return[client] &&
-          used_r[client] >= floor_limit[client];
-      shared_down[client] = i_credit_return[client] && !take_vec[client] &&
-          used_r[client] > floor_limit[client];
+      floor_count_nxt[client] = floor_count_r[client] + credit_t'(take_floor[client])
+                              - credit_t'(return_floor[client]);
+      shared_count_nxt[client] = shared_count_r[client] + credit_t'(take_shared[client])
+                               - credit_t'(return_shared[client]);
     end
-    shared_nxt = shared_r + credit_t'($countones(shared_up)) - credit_t'($countones(shared_down));
+    shared_nxt = shared_r + credit_t'($countones(take_shared))
+               - credit_t'($countones(return_shared));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       // Ready stays low through reset and its first cycle after.
       for (int client = 0; client < N; client++) begin
-        used_r[client]      <= '0;
-        credit_ok_r[client] <= 1'b0;
+        floor_count_r[client]  <= '0;
+        shared_count_r[client] <= '0;
       end
-      shared_r <= '0;
+      floor_room_r  <= '0;
+      shared_room_r <= '0;
+      credit_ok_r   <= '0;
+      shared_r      <= '0;
     end else begin
       for (int client = 0; client < N; client++) begin
-        used_r[client] <= used_nxt[client];
-        credit_ok_r[client] <= (used_nxt[client] < floor_limit[client]) ||
-            (used_nxt[client] < cap_limit[client] && shared_nxt < SHARED_LIMIT);
+        floor_count_r[client]  <= floor_count_nxt[client];
+        shared_count_r[client] <= shared_count_nxt[client];
+        floor_room_r[client]   <= floor_count_nxt[client] < floor_limit[client];
+        shared_room_r[client]  <= shared_count_nxt[client] < above_limit[client]
+                                  && shared_nxt < SHARED_LIMIT;
+        credit_ok_r[client]    <= floor_count_nxt[client] < floor_limit[client]
+                                  || (shared_count_nxt[client] < above_limit[client]
+                                      && shared_nxt < SHARED_LIMIT);
       end
       shared_r <= shared_nxt;
+    end
+  end
+
+  // Requests held by each client in both counts, read by the engine's idle
+  // checks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int client = 0; client < N; client++) used_r[client] <= '0;
+    end else begin
+      for (int client = 0; client < N; client++) begin
+        used_r[client] <= used_r[client] + credit_t'(take_vec[client])
+                        - credit_t'(i_credit_return[client]);
+      end
     end
   end
 
@@ -261,8 +310,9 @@ module mhj_mem_port_arb #(
 
   always_ff @(posedge i_clk) begin
     if (o_take) begin
-      o_req    <= i_req[grant_idx];
-      o_client <= grant_idx;
+      o_req             <= i_req[grant_idx];
+      o_req.above_floor <= !to_floor[grant_idx];
+      o_client          <= grant_idx;
     end
   end
 
@@ -278,7 +328,7 @@ module mhj_mem_port_arb #(
     for (int client = 0; client < N; client++) held_req[client] = i_req[client];
   end
 
-  // shared count recomputed from the client counts
+  // shared total recomputed from the client counts
   int shared_sum;
   int used_sum;
 
@@ -286,10 +336,8 @@ module mhj_mem_port_arb #(
     shared_sum = 0;
     used_sum   = 0;
     for (int client = 0; client < N; client++) begin
+      shared_sum += int'(shared_count_r[client]);
       used_sum += int'(used_r[client]);
-      if (used_r[client] > floor_limit[client]) begin
-        shared_sum += int'(used_r[client]) - int'(floor_limit[client]);
-      end
     end
   end
 
@@ -316,37 +364,55 @@ module mhj_mem_port_arb #(
   a_turn_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !turn_r |-> turn_owner_r == '0);
 
-  // Takes granted to others while a client below its floor waits with its
-  // blocks free. Round robin passes it over at most N-1 times.
+  // Takes granted to others, and cycles of an open stage, while a request
+  // that goes into its client's floor waits with its blocks free. Round robin
+  // passes it over at most N-1 times.
+  localparam int FLOOR_WAIT = 8;
+
   int passed_over_r[N];
+  int floor_wait_r [N];
 
   always_ff @(posedge i_clk) begin
     for (int client = 0; client < N; client++) begin
       if (!i_rst_n || !i_req_valid[client] || take_vec[client] || !block_ok[client] ||
-          used_r[client] >= floor_limit[client]) begin
+          above[client] || floor_count_r[client] >= floor_limit[client]) begin
         passed_over_r[client] <= 0;
-      end else if (o_take) begin
-        passed_over_r[client] <= passed_over_r[client] + 1;
+        floor_wait_r[client]  <= 0;
+      end else begin
+        if (o_take) passed_over_r[client] <= passed_over_r[client] + 1;
+        if (stage_ready) floor_wait_r[client] <= floor_wait_r[client] + 1;
       end
     end
   end
 
   for (genvar client = 0; client < N; client++) begin : g_assert
-    a_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[client] <= cap_limit[client]);
+    a_floor_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        floor_count_r[client] <= floor_limit[client]);
+
+    a_shared_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        shared_count_r[client] <= above_limit[client]);
+
+    a_used_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(used_r[client]) == int'(floor_count_r[client]) + int'(shared_count_r[client]));
 
     // verilog_format: off
     a_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $past(i_rst_n) && used_r[client] < floor_limit[client] |-> credit_ok_r[client]);
+        $past(i_rst_n) && floor_count_r[client] < floor_limit[client] |-> floor_room_r[client]);
 
     a_floor_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        used_r[client] < floor_limit[client] |->
-        IDS - used_sum >= int'(floor_limit[client]) - int'(used_r[client]));
+        floor_count_r[client] < floor_limit[client] |->
+        IDS - used_sum >= int'(floor_limit[client]) - int'(floor_count_r[client]));
 
     a_floor_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[client] < N);
+
+    a_floor_soon :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_wait_r[client] < FLOOR_WAIT);
     // verilog_format: on
 
     a_passed_limit :
@@ -366,7 +432,12 @@ module mhj_mem_port_arb #(
 
     a_return_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_credit_return[client] |-> used_r[client] != '0);
+        i_credit_return[client] |->
+        (i_credit_shared[client] ? shared_count_r[client] : floor_count_r[client]) != '0);
+
+    a_shared_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_credit_shared[client] |-> i_credit_return[client]);
 
     a_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

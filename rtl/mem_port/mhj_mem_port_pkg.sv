@@ -15,9 +15,13 @@ package mhj_mem_port_pkg;
   localparam int RD_CREDIT_COL_LARGE = 48;
   localparam int RD_CREDIT_COL_SMALL = 24;
   localparam int WR_CREDIT_HOST = 4;
-  localparam int WR_CREDIT_RES_LARGE = 24;
-  localparam int WR_CREDIT_RES_SMALL = 11;
   localparam int CREDIT_OTHER = 4;
+
+  // The result writer's cap is its floor plus the shared part. One slot may
+  // then hold 17 (8), which covers a sort's 12 writes in flight and 5 bursts of
+  // output room.
+  localparam int WR_CREDIT_RES_LARGE = 20;
+  localparam int WR_CREDIT_RES_SMALL = 9;
 
   // Node reads run about 0.2 a cycle at the probe target and hold their ID
   // about 234 cycles at 200 cycles of memory latency, so near 47 are in flight.
@@ -50,10 +54,11 @@ package mhj_mem_port_pkg;
   localparam int WR_CREDIT_RUN_LARGE = 16;
   localparam int WR_CREDIT_RUN_SMALL = 8;
 
-  // Partition spill leaves as 256-byte bursts, about one per 6 cycles at the
-  // spill rate. The cap is the partitioner's floor plus the shared part.
-  localparam int WR_CREDIT_PART_LARGE = 26;
-  localparam int WR_CREDIT_PART_SMALL = 11;
+  // Partition spill leaves as 256-byte bursts. The cap is the partitioner's
+  // floor plus the shared part, about one burst per 11 cycles at 200 cycles of
+  // latency, which is below the spill rate and sets the partitioning time.
+  localparam int WR_CREDIT_PART_LARGE = 18;
+  localparam int WR_CREDIT_PART_SMALL = 8;
   // Read-back keeps 16 reads of 1 KiB in flight, the whole reorder buffer, to
   // reach one beat a cycle at 200 cycles of latency.
   localparam int RD_CREDIT_PART_LARGE = 16;
@@ -98,7 +103,7 @@ package mhj_mem_port_pkg;
   localparam int RD_FLOOR_COL_SMALL = 3;
   localparam int RD_FLOOR_CHAIN_LARGE = 3;
   localparam int RD_FLOOR_CHAIN_SMALL = 2;
-  localparam int WR_FLOOR_WIDE_LARGE = 2;
+  localparam int WR_FLOOR_PART_LARGE = 2;
   localparam int FLOOR_OTHER = 1;
 
   function automatic int rd_floor(mhj_pkg::build_e build, int client);
@@ -111,12 +116,19 @@ package mhj_mem_port_pkg;
     endcase
   endfunction
 
-  // result writes and partition spill get two on the large build
+  // The result writer, chain log and match bytes keep one write for each slot.
+  // Their port floor is the sum of those, so a slot below its own floor never
+  // waits for the shared part, whatever the other slots hold.
   function automatic int wr_floor(mhj_pkg::build_e build, int client);
-    logic wide;
-    wide = (build == mhj_pkg::BUILD_LARGE) &&
-        (client == mhj_pkg::WR_RESULT || client == mhj_pkg::WR_PART);
-    return wide ? WR_FLOOR_WIDE_LARGE : FLOOR_OTHER;
+    logic small_build;
+    small_build = (build == mhj_pkg::BUILD_SMALL);
+    case (client)
+      mhj_pkg::WR_RESULT: return mhj_pkg::num_slots(build);
+      mhj_pkg::WR_CHAIN:  return mhj_pkg::num_slots(build);
+      mhj_pkg::WR_MATCH:  return mhj_pkg::num_slots(build);
+      mhj_pkg::WR_PART:   return small_build ? FLOOR_OTHER : WR_FLOOR_PART_LARGE;
+      default:            return FLOOR_OTHER;
+    endcase
   endfunction
 
   // ===========================================================================

@@ -27,6 +27,7 @@ module mhj_mem_port_rob #(
     input  logic                                           i_alloc_host,
     input  mhj_pkg::job_tag_t                              i_alloc_tag,
     input  logic                 [mhj_pkg::MEM_USER_W-1:0] i_alloc_user,
+    input  logic                                           i_alloc_shared,
     // blocks ready for in-order reads, and a block made ready
     output logic                 [             TAKE_W-1:0] o_blocks_avail,
     output logic                                           o_blocks_refill,
@@ -50,6 +51,7 @@ module mhj_mem_port_rob #(
     output logic                                           o_free_valid,
     output logic                 [               ID_W-1:0] o_free_id,
     output logic                 [                NRD-1:0] o_credit_return,
+    output logic                 [                NRD-1:0] o_credit_shared,
     output logic                                           o_done_valid,
     output mhj_pkg::job_tag_t                              o_done_tag,
     // error response on a non-host read
@@ -100,6 +102,7 @@ module mhj_mem_port_rob #(
     logic [LEN_W-1:0]  len;
     logic              refused;
     logic              host;
+    logic              shared;
     mhj_pkg::job_tag_t tag;
     logic [USER_W-1:0] user;
   } order_t;
@@ -128,6 +131,7 @@ module mhj_mem_port_rob #(
     logic [USER_W-1:0] user;
     logic [LEN_W-1:0]  beat;
     logic              finish;
+    logic              shared;
     mhj_pkg::job_tag_t tag;
   } deliver_t;
 
@@ -200,6 +204,7 @@ module mhj_mem_port_rob #(
   mhj_pkg::job_tag_t                id_tag_r         [    RD_IDS];
   logic              [  RD_IDS-1:0] id_host_r;
   logic              [  RD_IDS-1:0] id_arrival_r;
+  logic              [  RD_IDS-1:0] id_shared_r;
   client_t                          id_client_r      [    RD_IDS];
   logic              [  USER_W-1:0] id_user_r        [    RD_IDS];
   logic              [   LEN_W-1:0] id_len_r         [    RD_IDS];
@@ -276,6 +281,7 @@ module mhj_mem_port_rob #(
       id_tag_r[i_alloc_id]     <= i_alloc_tag;
       id_host_r[i_alloc_id]    <= i_alloc_host;
       id_arrival_r[i_alloc_id] <= RD_ARRIVAL[i_alloc_client];
+      id_shared_r[i_alloc_id]  <= i_alloc_shared;
       id_client_r[i_alloc_id]  <= i_alloc_client;
       id_user_r[i_alloc_id]    <= i_alloc_user;
       id_len_r[i_alloc_id]     <= i_alloc_len;
@@ -363,6 +369,7 @@ module mhj_mem_port_rob #(
           len: i_alloc_len,
           refused: i_alloc_refused,
           host: i_alloc_host,
+          shared: i_alloc_shared,
           tag: i_alloc_tag,
           user: i_alloc_user
       };
@@ -473,6 +480,7 @@ module mhj_mem_port_rob #(
           user: id_user_r[ring_id],
           beat: LEN_W'(ring_head.beat),
           finish: LEN_W'(ring_head.beat) == id_len_r[ring_id],
+          shared: id_shared_r[ring_id],
           tag: id_tag_r[ring_id]
       };
     end else begin
@@ -489,6 +497,7 @@ module mhj_mem_port_rob #(
           user: pick_entry.user,
           beat: pick_beat,
           finish: pick_last,
+          shared: pick_entry.shared,
           tag: pick_entry.tag
       };
     end
@@ -589,11 +598,14 @@ module mhj_mem_port_rob #(
     if (!i_rst_n) begin
       o_rd_valid      <= '0;
       o_credit_return <= '0;
+      o_credit_shared <= '0;
       o_done_valid    <= 1'b0;
     end else begin
       for (int client = 0; client < NRD; client++) begin
         o_rd_valid[client] <= q_valid_r && q_r.show && q_live && q_r.client == client_t'(client);
         o_credit_return[client] <= q_valid_r && q_r.finish && q_r.client == client_t'(client);
+        o_credit_shared[client] <= q_valid_r && q_r.finish && q_r.shared
+                                 && q_r.client == client_t'(client);
       end
       o_done_valid <= q_valid_r && q_r.finish;
     end

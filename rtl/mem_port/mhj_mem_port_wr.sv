@@ -23,6 +23,7 @@ module mhj_mem_port_wr #(
     input  logic                                           i_alloc_host,
     input  mhj_pkg::job_tag_t                              i_alloc_tag,
     input  logic                 [mhj_pkg::MEM_USER_W-1:0] i_alloc_user,
+    input  logic                                           i_alloc_shared,
     // client write data
     input  logic                 [                NWR-1:0] i_wr_data_valid,
     output logic                 [                NWR-1:0] o_wr_data_ready,
@@ -49,6 +50,7 @@ module mhj_mem_port_wr #(
     output logic                                           o_free_valid,
     output logic                 [               ID_W-1:0] o_free_id,
     output logic                 [                NWR-1:0] o_credit_return,
+    output logic                 [                NWR-1:0] o_credit_shared,
     output logic                                           o_done_valid,
     output mhj_pkg::job_tag_t                              o_done_tag,
     // error response on a non-host write
@@ -77,6 +79,7 @@ module mhj_mem_port_wr #(
   typedef struct packed {
     client_t           client;
     logic              host;
+    logic              shared;
     mhj_pkg::job_tag_t tag;
     logic [USER_W-1:0] user;
   } owner_t;
@@ -123,6 +126,7 @@ module mhj_mem_port_wr #(
   assign alloc_owner = '{
           client: i_alloc_client,
           host: i_alloc_host,
+          shared: i_alloc_shared,
           tag: i_alloc_tag,
           user: i_alloc_user
       };
@@ -272,6 +276,7 @@ module mhj_mem_port_wr #(
     if (!i_rst_n) begin
       o_wr_resp_valid <= '0;
       o_credit_return <= '0;
+      o_credit_shared <= '0;
       o_done_valid    <= 1'b0;
       o_free_valid    <= 1'b0;
       o_err_valid     <= 1'b0;
@@ -280,6 +285,8 @@ module mhj_mem_port_wr #(
         o_wr_resp_valid[client] <= resp_valid && resp_live
                                  && resp_owner.client == client_t'(client);
         o_credit_return[client] <= resp_valid && resp_owner.client == client_t'(client);
+        o_credit_shared[client] <= resp_valid && resp_owner.shared
+                                 && resp_owner.client == client_t'(client);
       end
       o_done_valid <= resp_valid && !resp_owner.host;
       o_free_valid <= b_valid_r;

@@ -524,6 +524,7 @@ module tb_mhj_host_if;
     mem_req_t     req;
     longint       due;
     logic         err;
+    bit           err_first;
     logic [511:0] data;
     bit           advance;
     int           ring_gen;
@@ -553,6 +554,7 @@ module tb_mhj_host_if;
   int           lat_min = 2;
   int           lat_max = 30;
   int           rd_err_inject = 0;
+  int           rd_err_first_inject = 0;
   bit           rd_last_hold = 0;
   int           wr_err_inject     [MAX_CTXS];
   bit           firewall = 0;
@@ -619,6 +621,13 @@ module tb_mhj_host_if;
 
   always @(negedge clk) rd_req_ready = rst_n && ($urandom_range(99) < rd_ready_pct);
 
+  // ring faults raised by the descriptor fetch
+  int fetch_faults[MAX_CTXS];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CTXS; c++) if (rst_n && dut.fetch_fault[c]) fetch_faults[c]++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && rd_req_valid && rd_req_ready) begin
       rd_job_t job;
@@ -631,8 +640,13 @@ module tb_mhj_host_if;
         job.err = 1'b1;
         rd_err_inject--;
       end
+      job.err_first = 1'b0;
+      if (!job.err && rd_err_first_inject > 0) begin
+        job.err_first = 1'b1;
+        rd_err_first_inject--;
+      end
       job.data = mem.read_block(rd_req.addr);
-      desc_expect[$].err = job.err;
+      desc_expect[$].err = job.err || job.err_first;
       rd_log.push_back(rd_req);
       rd_jobs.push_back(job);
     end
@@ -661,8 +675,8 @@ module tb_mhj_host_if;
     rd_err   = 1'b0;
     if (rst_n && beat_due() && $urandom_range(3) != 0) begin
       rd_valid = 1'b1;
-      rd_err   = rd_jobs[0].err;
-      rd_data  = rd_jobs[0].err ? '0 : rd_jobs[0].data[rd_beat*AXI_DW+:AXI_DW];
+      rd_err   = rd_jobs[0].err || (rd_jobs[0].err_first && rd_beat == 0);
+      rd_data  = rd_err ? '0 : rd_jobs[0].data[rd_beat*AXI_DW+:AXI_DW];
       rd_last  = (rd_beat == int'(rd_jobs[0].req.len));
       rd_user  = rd_jobs[0].req.user;
     end
@@ -955,6 +969,7 @@ module tb_mhj_host_if;
       wr_err_inject[c] = 0;
     end
     rd_err_inject = 0;
+    rd_err_first_inject = 0;
   endtask
 
   task automatic reset_dut(int cycles);
@@ -1917,6 +1932,90 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // A descriptor read answered with an error on its first beat and OKAY on the
+  // rest keeps the error to its last beat, where the fault is raised and SQ_HEAD
+  // advances, once. Round 1 repeats it for a read that the window check
+  // refuses, which the port answers with an error on every beat. After each the
+  // context is enabled again and the next descriptor runs.
+  task automatic test_fetch_err_beat();
+    int c;
+    c          = (CTXS > 2) ? 2 : 1;
+    bready_pct = 100;
+    setup_ring(c, 2, 1);
+    produce(c, 1);
+    fetch_check(c, 1, 0);
+    for (int round = 0; round < 2; round++) begin
+      desc_rec_t    rec;
+      desc_expect_t expect_entry;
+      job_tag_t     tag;
+      bit           lost;
+      int           reads;
+      int           head;
+      int           faults;
+      produce(c, 2);
+      head = int'(model.sq_head[c]);
+      if (round == 0) begin
+        rd_err_first_inject = 1;
+      end else begin
+        firewall = 1;
+        reg_write(ctx_addr(c, CREG_WIN_BASE_HI), 32'h0000_0003);
+        reg_write(ctx_addr(c, CREG_WIN_SIZE_HI), 32'h0000_0001);
+      end
+      grant(c);
+      rd_last_hold = 1;
+      faults       = fetch_faults[c];
+      tag          = job_tag_t'($urandom);
+      reads        = rd_log.size();
+      fork
+        fetch(c, tag, rec, lost);
+        begin
+          // every beat but the last delivered
+          while (rd_log.size() == reads || rd_beat != DESC_BEATS - 1) @(posedge clk);
+          for (int poll = 0; poll < 4; poll++) begin
+            reg_check(ctx_addr(c, CREG_SQ_HEAD));
+            reg_check(ctx_addr(c, CREG_STATUS));
+            check_outputs();
+            settle(10);
+          end
+          if (fetch_faults[c] != faults || desc_queue.size() != 0)
+            $fatal(1, "context %0d: fetch ended or faulted before its last beat", c);
+          rd_last_hold = 0;
+        end
+      join
+      if (lost) $fatal(1, "context %0d: fetch lost", c);
+      expect_entry = desc_expect.pop_front();
+      if (rec.index !== 16'(head)) $fatal(1, "descriptor index %0d, expected %0d", rec.index, head);
+      if (!rec.err || !expect_entry.err) $fatal(1, "context %0d: failed read gave no error", c);
+      reserved[c]--;
+      model.raise_fault(c, cycle - 1);
+      fetches++;
+      settle();
+      if (fetch_faults[c] != faults + 1)
+        $fatal(1, "context %0d: %0d faults for one read", c, fetch_faults[c] - faults);
+      if (int'(model.sq_head[c]) != head + 1)
+        $fatal(1, "context %0d: model SQ_HEAD %0d, expected %0d", c, model.sq_head[c], head + 1);
+      reg_check(ctx_addr(c, CREG_SQ_HEAD));
+      reg_check(ctx_addr(c, CREG_STATUS));
+      reg_check(ctx_addr(c, CREG_IRQ_STATUS));
+      check_outputs();
+
+      // enabled again, the next descriptor runs
+      if (round == 1) begin
+        firewall = 0;
+        open_window(c);
+      end
+      reg_write(ctx_addr(c, CREG_IRQ_STATUS), 32'h4);
+      reg_write(ctx_addr(c, CREG_CTRL), 32'h1);
+      settle();
+      fetch_check(c, 1, 0);
+      if (int'(model.sq_head[c]) != head + 2)
+        $fatal(1, "context %0d: SQ_HEAD %0d after the next descriptor", c, model.sq_head[c]);
+      reg_check(ctx_addr(c, CREG_SQ_HEAD));
+      checks++;
+    end
+    check_all_regs();
+  endtask
+
   // A descriptor fetch that has passed its check when the host sets the ring
   // up again belongs to the old ring. The read still goes out, SQ_HEAD of the
   // new ring stays 0, no fault is raised, and the fetch ends as failed and
@@ -2426,6 +2525,7 @@ module tb_mhj_host_if;
       "ring_rewrite":  test_ring_rewrite();
       "fetch_rewrite": test_fetch_rewrite();
       "fetch_hold":    test_fetch_hold();
+      "fetch_err_beat": test_fetch_err_beat();
       "rewrite_held":  test_rewrite_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();

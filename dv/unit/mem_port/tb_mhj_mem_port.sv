@@ -30,15 +30,19 @@ module tb_mhj_mem_port
   localparam int WR_IDS = num_wr_ids(BUILD);
 
   // Caps add up to more than the ID pools, so ID exhaustion is exercised. The
-  // merge tree and partitioner caps are their floors plus the shared part.
+  // merge tree, result writer and partitioner caps are their floors plus the
+  // shared part.
   localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 26, 16, 24, 8} : '{8, 8, 56, 40, 54, 16};
-  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 11, 4, 4, 8, 11} : '{8, 26, 8, 4, 16, 26};
+  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 9, 5, 5, 8, 8} : '{8, 20, 11, 7, 16, 18};
 
   // ID floors and the acceptance bound of the interface specification
   localparam int RD_FLOORS[NRD] = SMALL ? '{1, 1, 3, 2, 1, 1} : '{1, 1, 4, 3, 1, 1};
-  localparam int WR_FLOORS[NWR] = SMALL ? '{1, 1, 1, 1, 1, 1} : '{1, 2, 1, 1, 1, 2};
+  localparam int WR_FLOORS[NWR] = SMALL ? '{1, 2, 2, 2, 1, 1} : '{1, 4, 4, 4, 1, 2};
   localparam int RD_SHARED = SMALL ? 23 : 53;
-  localparam int WR_SHARED = SMALL ? 10 : 24;
+  localparam int WR_SHARED = SMALL ? 7 : 16;
+
+  // write clients whose above_floor bit the port reads
+  localparam bit [NWR-1:0] SLOT_FLOORS = NWR'((1 << WR_RESULT) | (1 << WR_CHAIN) | (1 << WR_MATCH));
   localparam int FLOOR_WAIT = 8;
   localparam bit [NRD-1:0] ARRIVAL = NRD'((1 << RD_CHAIN) | (1 << RD_MERGE));
   localparam int OWN_OUTSTANDING = mhj_scratch_pkg::OWN_OUTSTANDING;
@@ -269,6 +273,8 @@ module tb_mhj_mem_port
     int       done_beats;
     bit       killed;
     bit       mem_err;
+    bit       in_floor;
+    longint   taken_cycle;
   endclass
 
   // Per-tag error reasons seen by the testbench
@@ -306,6 +312,8 @@ module tb_mhj_mem_port
 
   int rd_issue_pct[NRD];
   int wr_issue_pct[NWR];
+  int above_pct = 30;
+  longint wr_resp_count[NWR] = '{default: 0};
   int rd_len_cap = RD_BEATS;
   int legal_rd_beats = LEGAL_RD_BEATS;
   int rd_beats_of[NRD] = '{default: 0};
@@ -519,7 +527,92 @@ module tb_mhj_mem_port
       rd_seq[client] = (rd_seq[client] + 1) % (1 << SEQ_W);
     end
     item.req.user = {3'(client), SEQ_W'(item.seq)};
+    item.req.above_floor = write && !legal_only && chance(above_pct);
     return item;
+  endfunction
+
+  // ===========================================================================
+  // Floor and shared counts
+  // ===========================================================================
+
+  // The counts of the interface specification, section 14.2, kept from the
+  // handshakes and responses seen here. A killed request's discarded response
+  // is not seen, so the counts stop at the first kill. Releases seen in a cycle
+  // are applied after its handshakes, as the port's registered room does.
+  int rd_floor_held[NRD];
+  int rd_shared_held[NRD];
+  int wr_floor_held[NWR];
+  int wr_shared_held[NWR];
+  int rd_shared_total = 0;
+  int wr_shared_total = 0;
+  bit share_model_on = 1'b1;
+  item_c release_q[$];
+
+  function automatic bit floor_open(int client, bit write);
+    return write ? wr_floor_held[client] < WR_FLOORS[client]
+                 : rd_floor_held[client] < RD_FLOORS[client];
+  endfunction
+
+  function automatic bit marked_above(item_c item);
+    return item.write && item.req.above_floor && SLOT_FLOORS[item.client];
+  endfunction
+
+  function automatic void share_take(item_c item);
+    int client;
+    client = item.client;
+    if (!share_model_on) return;
+    item.in_floor = !marked_above(item) && floor_open(client, item.write);
+    if (item.in_floor) begin
+      if (item.write) wr_floor_held[client]++;
+      else rd_floor_held[client]++;
+      return;
+    end
+    if (item.write) begin
+      if (wr_shared_held[client] >= WR_CREDITS[client] - WR_FLOORS[client] ||
+          wr_shared_total >= WR_SHARED)
+        $fatal(1, "write client %0d accepted above its share: %0d of %0d, part %0d of %0d", client,
+               wr_shared_held[client], WR_CREDITS[client] - WR_FLOORS[client], wr_shared_total,
+               WR_SHARED);
+      wr_shared_held[client]++;
+      wr_shared_total++;
+    end else begin
+      if (rd_shared_held[client] >= RD_CREDITS[client] - RD_FLOORS[client] ||
+          rd_shared_total >= RD_SHARED)
+        $fatal(1, "read client %0d accepted above its share: %0d of %0d, part %0d of %0d", client,
+               rd_shared_held[client], RD_CREDITS[client] - RD_FLOORS[client], rd_shared_total,
+               RD_SHARED);
+      rd_shared_held[client]++;
+      rd_shared_total++;
+    end
+  endfunction
+
+  function automatic void share_release(item_c item);
+    int client;
+    client = item.client;
+    if (!share_model_on) return;
+    if (item.write && item.in_floor) wr_floor_held[client]--;
+    else if (item.write) begin
+      wr_shared_held[client]--;
+      wr_shared_total--;
+    end else if (item.in_floor) rd_floor_held[client]--;
+    else begin
+      rd_shared_held[client]--;
+      rd_shared_total--;
+    end
+  endfunction
+
+  function automatic void share_clear();
+    for (int client = 0; client < NRD; client++) begin
+      rd_floor_held[client]  = 0;
+      rd_shared_held[client] = 0;
+    end
+    for (int client = 0; client < NWR; client++) begin
+      wr_floor_held[client]  = 0;
+      wr_shared_held[client] = 0;
+    end
+    rd_shared_total = 0;
+    wr_shared_total = 0;
+    release_q.delete();
   endfunction
 
   // ===========================================================================
@@ -563,6 +656,8 @@ module tb_mhj_mem_port
   endfunction
 
   function automatic void accept(item_c item);
+    share_take(item);
+    item.taken_cycle  = cycle;
     item.count_before = u_mem.count_of(item.req.addr);
     item.killed = killed_at.exists(tag_key(item.req.tag)) && !item.req.host;
     if (!item.write) begin
@@ -607,6 +702,7 @@ module tb_mhj_mem_port
           item.refuse
       );
     unlock(item);
+    release_q.push_back(item);
     if (counted(item)) busy_count[int'(item.req.tag.slot)][int'(item.req.tag.epoch[0])]--;
     if (item.refuse) refused_seen++;
     if (item.mem_err) mem_err_seen++;
@@ -754,6 +850,7 @@ module tb_mhj_mem_port
       end
     end
     finish(item);
+    wr_resp_count[client]++;
     index = -1;
     foreach (wr_queue[client][position]) if (wr_queue[client][position] == item) index = position;
     wr_queue[client].delete(index);
@@ -892,6 +989,7 @@ module tb_mhj_mem_port
           wr_pending[client] = null;
         end
       end
+      while (release_q.size() > 0) share_release(release_q.pop_front());
 
       // New requests
       for (int client = 0; client < NRD; client++) begin
@@ -943,7 +1041,8 @@ module tb_mhj_mem_port
     for (int client = 0; client < NWR; client++) begin
       if (!rst_n || !wr_req_valid[client] || wr_req_ready[client]) begin
         wr_floor_wait[client] = 0;
-      end else if (wr_outstanding[client] < WR_FLOORS[client]) begin
+      end else if (wr_outstanding[client] < WR_FLOORS[client] &&
+                   !(wr_req[client].above_floor && SLOT_FLOORS[client])) begin
         wr_floor_wait[client]++;
         if (wr_floor_wait[client] > wr_floor_wait_max[client])
           wr_floor_wait_max[client] = wr_floor_wait[client];
@@ -976,6 +1075,7 @@ module tb_mhj_mem_port
       busy_inexact[slot][1] = 1'b0;
     end
     lock.delete();
+    share_clear();
   endtask
 
   task automatic set_window(int slot, int parity, longint base, longint size);
@@ -1078,6 +1178,7 @@ module tb_mhj_mem_port
 
   task automatic kill(int slot, int epoch);
     @(negedge clk);
+    share_model_on = 1'b0;
     slot_state[slot].kill = 1'b1;
     slot_state[slot].kill_epoch = epoch_t'(epoch);
     killed_at[tag_key(make_tag(slot, epoch))] = cycle;
@@ -1340,6 +1441,137 @@ module tb_mhj_mem_port
         "floors reached in %0d (column reads) and %0d (result writes) cycles, longest wait %0d and %0d",
         rd_reached - start, wr_reached - start, rd_floor_wait_max[RD_COL],
         wr_floor_wait_max[WR_RESULT]);
+    drain();
+  endtask
+
+  // Offers one legal write of a client with the given above_floor bit and
+  // returns the cycles until the port takes it, or -1 after the limit.
+  task automatic offer_write(int client, bit above, int limit, output int waited,
+                             output item_c item);
+    longint start;
+    legal_only = 1'b1;
+    item = null;
+    while (item == null) item = make_item(client, 1'b1);
+    legal_only = 1'b0;
+    item.req.above_floor = above;
+    @(negedge clk);
+    wr_pending[client] = item;
+    start  = cycle;
+    waited = -1;
+    while (cycle - start <= longint'(limit) + 1) begin
+      @(negedge clk);
+      if (wr_pending[client] != item) begin
+        waited = int'(item.taken_cycle - start) - 1;
+        break;
+      end
+    end
+  endtask
+
+  // Waits until a pending write of the client is taken.
+  task automatic wait_taken(int client, int limit);
+    longint start;
+    start = cycle;
+    while (wr_pending[client] != null) begin
+      @(posedge clk);
+      if (cycle - start > longint'(limit)) $fatal(1, "write client %0d never taken", client);
+    end
+  endtask
+
+  // The result writer fills its shared limit, which is the whole shared part,
+  // with writes marked above_floor. A further marked write waits, while writes
+  // at 0 below a floor, of the chain log and then of the writer itself, are
+  // taken within the bound. Returns then free the count their write was taken
+  // into: a marked write waits through the return of every floor write and is
+  // taken at the first return from the shared part.
+  task automatic above_floor_shares();
+    localparam int LATENCY = 1500;
+    localparam int HELD_WAIT = 200;
+    int    above_limit;
+    int    waited;
+    int    longest;
+    item_c item;
+    u_mem.lat_min      = LATENCY;
+    u_mem.lat_max      = LATENCY;
+    u_mem.ar_ready_pct = 100;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.b_busy_pct   = 0;
+    u_mem.err_page.delete();
+    rd_issue_pct = '{default: 0};
+    wr_issue_pct = '{default: 0};
+    above_limit  = WR_CREDITS[WR_RESULT] - WR_FLOORS[WR_RESULT];
+    if (above_limit != WR_SHARED) $fatal(1, "the writer's shared limit is not the shared part");
+
+    // marked writes up to the shared limit, then one that waits
+    for (int round = 0; round < 2; round++) begin
+      longest = 0;
+      for (int index = 0; index < above_limit; index++) begin
+        offer_write(WR_RESULT, 1'b1, FLOOR_WAIT, waited, item);
+        if (waited < 0) $fatal(1, "marked write %0d not taken with room in the shared part", index);
+      end
+      if (int'(u_dut.u_wr_arb.shared_r) != WR_SHARED || wr_outstanding[WR_RESULT] != above_limit)
+        $fatal(1, "marked writes hold %0d, shared part %0d", wr_outstanding[WR_RESULT],
+               u_dut.u_wr_arb.shared_r);
+
+      if (round == 0) begin
+        offer_write(WR_RESULT, 1'b1, HELD_WAIT, waited, item);
+        if (waited >= 0)
+          $fatal(1, "marked write taken after %0d cycles beyond the writer's shared limit", waited);
+
+        // the chain log's floor, with the writer's marked write waiting
+        for (int index = 0; index < WR_FLOORS[WR_CHAIN]; index++) begin
+          offer_write(WR_CHAIN, 1'b0, FLOOR_WAIT, waited, item);
+          if (waited < 0) $fatal(1, "chain log write %0d below its floor not taken", index);
+          if (waited > longest) longest = waited;
+        end
+        offer_write(WR_CHAIN, 1'b0, HELD_WAIT, waited, item);
+        if (waited >= 0) $fatal(1, "chain log write above its floor taken with the shared part full");
+        if (wr_req_ready[WR_RESULT] || !wr_req_valid[WR_RESULT])
+          $fatal(1, "the writer's marked write left its client");
+        $display("chain log floor taken with the shared part full, longest wait %0d cycles",
+                 longest);
+      end else begin
+        // the writer's own floor, at its shared limit
+        for (int index = 0; index < WR_FLOORS[WR_RESULT]; index++) begin
+          offer_write(WR_RESULT, 1'b0, FLOOR_WAIT, waited, item);
+          if (waited < 0) $fatal(1, "writer write %0d below its floor not taken", index);
+          if (waited > longest) longest = waited;
+        end
+        offer_write(WR_RESULT, 1'b0, HELD_WAIT, waited, item);
+        if (waited >= 0) $fatal(1, "writer write taken beyond its cap");
+        $display("writer floor taken at its shared limit, longest wait %0d cycles", longest);
+      end
+      wait_taken(WR_RESULT, 4 * LATENCY);
+      wait_taken(WR_CHAIN, 4 * LATENCY);
+      drain();
+    end
+
+    // floor writes first, marked writes 100 cycles later, so the floor
+    // writes return first
+    for (int index = 0; index < WR_FLOORS[WR_RESULT]; index++) begin
+      offer_write(WR_RESULT, 1'b0, FLOOR_WAIT, waited, item);
+      if (waited < 0) $fatal(1, "writer write %0d below its floor not taken", index);
+    end
+    repeat (100) @(posedge clk);
+    for (int index = 0; index < above_limit; index++) begin
+      offer_write(WR_RESULT, 1'b1, FLOOR_WAIT, waited, item);
+      if (waited < 0) $fatal(1, "marked write %0d not taken", index);
+    end
+    begin
+      longint responses;
+      responses = wr_resp_count[WR_RESULT];
+      offer_write(WR_RESULT, 1'b1, 2 * LATENCY, waited, item);
+      if (waited < 0) $fatal(1, "marked write never taken after the returns");
+      if (wr_resp_count[WR_RESULT] - responses < WR_FLOORS[WR_RESULT] + 1)
+        $fatal(1, "marked write taken after %0d returns, before the first shared one",
+               wr_resp_count[WR_RESULT] - responses);
+      $display("marked write taken after %0d cycles, with the return of the first shared write",
+               waited);
+
+      // the floor is empty again, so a write at 0 is taken at once
+      offer_write(WR_RESULT, 1'b0, FLOOR_WAIT, waited, item);
+      if (waited < 0) $fatal(1, "writer floor not freed by the floor writes' returns");
+    end
     drain();
   endtask
 
@@ -1643,6 +1875,9 @@ module tb_mhj_mem_port
       end
       "floor_blocks": begin
         floor_blocks();
+      end
+      "above_floor": begin
+        above_floor_shares();
       end
       "tput": begin
         measure_throughput(LEGAL_RD_BEATS, 1'b0, 0.95);

@@ -735,20 +735,20 @@ their requests at 4 KiB boundaries.
 
 Each arbiter (one for reads, one for writes) keeps two counts a client, its
 requests held in the floor and those held in the shared part, and a total of
-the shared counts. A client's floor count and shared count are registered as
-two flags, room in the floor and room in the shared part, formed from the
-next counts, so an accepted request is already counted when the next cycle's
-flags are formed. A request is eligible with room in the floor and
-``above_floor`` at 0, or with room in the shared part. The flags are a
-register each and the request bit selects between them, so the floor adds
-one gate in front of the round robin. A take goes into the floor when the
-request's bit is 0 and the floor has room, and otherwise into the shared
-part. The arbiter's stage carries that choice to the issue stage in the
-request's ``above_floor`` field, and the reorder buffer and the write
-response path keep it with the ID. The credit return of a request then names
-the count it leaves, so a floor is never refilled by a return from the shared
-part and the reverse. The floors, caps and shared parts are in the interface
-specification, section 14.2.
+the shared counts. Three room flags a client are registered from the next
+counts: room in the floor, room in the shared part, and room for a request
+with ``above_floor`` at 0, which is either of the two. An accepted request
+is therefore already counted when the next cycle's flags are formed. The
+request's bit, masked to the clients that give their slots floors, selects
+between the last two flags, so the rule adds one multiplexer in front of the
+round robin. A take goes into the floor when the request's bit is 0 and the
+floor has room, and otherwise into the shared part. The arbiter's stage
+carries that choice to the issue stage in the request's ``above_floor``
+field, and the reorder buffer and the write response path keep it with the
+ID. The credit return of a request then names the count it leaves, so a
+floor is never refilled by a return from the shared part, nor the shared
+part by a return from a floor. The floors, caps and shared parts are in the
+interface specification, section 14.2.
 
 A credit returns only after its ID is freed, and a request takes its ID after
 its credit, so the IDs held never exceed the credits held, which the floors
@@ -757,9 +757,10 @@ dry, and a request that reaches the issue stage finds an ID. Without floors
 the chain engine and the merge tree could between them hold nearly every read
 ID for a whole final merge pass or chain walk, and starve every other
 context's column reads. The floors of the result writer, the chain log and
-the match bytes are the sums of their slot floors, so a slot below its own
-floor always finds room in its client's floor, whatever the other slots and
-clients hold.
+the match bytes are the sums of their slot floors. Because each of them
+marks the requests of slots that already hold their own floor, a slot below
+its floor always finds room in its client's floor, whatever the other slots
+and clients hold.
 
 The port sees one request of each client at a time and keeps no queue of a
 client's requests, so the order in which the writes of a client's slots

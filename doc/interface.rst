@@ -1460,29 +1460,46 @@ holds 24 write IDs on the large build and 10 on the small build.
      - 6
      -
 
-The result writer serves every slot, and it keeps a cap of its own on the
-requests of each slot: 22 on the large build and 9 on the small build, two
-below its client cap. A request counts against its slot from the cycle the
-writer queues it for the port until its write response reaches the writer,
-and the count of a slot restarts at the slot clear. A slot at its cap queues
-no further burst. The writer queues the bursts of the slots below their caps
-in round-robin order of the slots, and those of one slot in address order.
+The result writer serves every slot and divides its requests among the
+slots as the port divides its IDs among the clients. Each slot has a floor
+of one request that no other slot uses and a slot cap of the client cap less
+the other slots' floors, 17 on the large build and 8 on the small build. A
+slot that holds no floor request queues its next burst as its floor request,
+with ``above_floor`` clear. A slot that holds its floor request queues a burst
+only while the writer's requests above the floors number fewer than 16 on
+the large build and 7 on the small build, and that request carries
+``above_floor`` set. A request counts against its slot from the cycle the
+writer queues it until its write response reaches the writer. The response
+of a killed job is discarded at the port, so its request stays counted until
+the slot clear, which restarts the counts of the slot and comes only once the
+port holds none of the slot's requests (section 15.1). The writer queues the
+bursts of the slots that may take a request in round-robin order of the
+slots, and those of one slot in address order. The burst of a slot that may
+take no request stays in that slot's list, so it never waits at the port
+ahead of a request of another slot.
 
-The writer also gives each slot room for its results. A slot has room while
-its requests counted against the cap, its closed bursts not yet queued and
-its open burst number at most 17 together on the large build and 6 on the
-small build, or while its slot holds no live job. The room is a register
-that follows these counts one cycle later. A slot without room takes no
-further beats into the hash table and no further record beats from the merge
-tree, and the outer scan issues no lookup for it. The results of the slot
-that are already past those points number at most 328 result units on the
-large build and 124 on the small build (two input beats, the dispatch window,
-the result credits of every port and the stages between the table and the
-burst buffer), and the writer takes all of them without waiting for the
-slot's write responses. A closed burst of a live job therefore never waits
-for an ID of its slot, and a job whose output writes wait for their
-responses holds back only its own results and bursts. Pairs of chain walks
-are outside this bound (known issues, section 6.2).
+The writer also gives each slot room for its results. The writer's demand
+above the floors is summed over the slots: for each slot, its requests above
+its floor, its closed bursts not yet queued and its open burst, less one
+while the slot holds no floor request and has a burst to queue. A slot has
+room while that sum is at most 11 on the large build and 4 on the small
+build, which leaves ``ROOM_BURSTS`` (5 and 3) of the writer's requests above
+the floors. A slot also has room while it holds no request and no closed
+burst, or while it holds no live job. The room is a register that follows
+these counts one cycle later. A slot without room takes no further beats
+into the hash table and no further record beats from the merge tree, and the
+outer scan issues no lookup for it. The results of the slot that are already
+past those points number at most 328 result units on the large build and 124
+on the small build (two input beats, the dispatch window, the result credits
+of every port and the stages between the table and the burst buffer), and
+they fill at most ``ROOM_BURSTS`` bursts. While one slot's responses are
+held, every burst it closes therefore finds a request above its floor once
+the requests of the other slots return, and it never waits for a response of
+its own slot. The other slots keep their floors, and a slot that has room
+only because it holds nothing sends its results through its floor request.
+A job whose output writes wait for their responses therefore holds back only
+its own results and bursts. Pairs of chain walks are outside this bound
+(known issues, section 6.2).
 
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine

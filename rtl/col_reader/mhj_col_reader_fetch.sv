@@ -184,6 +184,7 @@ module mhj_col_reader_fetch
       request_r.host    <= 1'b0;
       request_r.scratch <= 1'b0;
       request_r.user    <= MEM_USER_W'(arb_index);
+      request_r.above_floor <= 1'b0;
       if (is_data(int'(arb_index))) begin
         request_r.user[GRANT_W+:BLOCK_W] <= i_free_block[arb_index[STREAM_LOG2-2:0]];
       end

@@ -371,6 +371,7 @@ package mhj_pkg;
     logic                   host;
     logic                   scratch;
     logic [MEM_USER_W-1:0]  user;
+    logic                   above_floor;
   } mem_req_t;
 
   // read clients; chain and merge reads are delivered in arrival order

@@ -342,6 +342,7 @@ module mhj_ht_chain
       req_r.user <= scan_r[pick_idx_r] ? mhj_pkg::MEM_USER_W'({1'b1, burst_gen_r[group_of(
           int'(pick_idx_r)
       )], pick_idx_r}) : mhj_pkg::MEM_USER_W'({1'b0, gen_r[pick_idx_r], pick_idx_r});
+      req_r.above_floor <= 1'b0;
     end
   end
 

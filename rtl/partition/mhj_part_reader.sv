@@ -409,6 +409,7 @@ module mhj_part_reader
       req_r.host    <= 1'b0;
       req_r.scratch <= 1'b1;
       req_r.user    <= MEM_USER_W'(user);
+      req_r.above_floor <= 1'b0;
     end
   end
 

@@ -189,6 +189,7 @@ module mhj_partitioner_wr
       req_r.host    <= 1'b0;
       req_r.scratch <= 1'b1;
       req_r.user    <= MEM_USER_W'(i_tag);
+      req_r.above_floor <= 1'b0;
     end
   end
 

@@ -133,6 +133,7 @@ module mhj_sched_issue #(
       o_rd_req.host      <= 1'b0;
       o_rd_req.scratch   <= 1'b0;
       o_rd_req.user      <= MEM_USER_W'({i_rd_table[rd_arb_idx], slot_t'(rd_arb_idx)});
+      o_rd_req.above_floor <= 1'b0;
     end
   end
 

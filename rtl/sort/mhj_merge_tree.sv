@@ -583,6 +583,7 @@ module mhj_merge_tree
     list_req.host    = 1'b0;
     list_req.scratch = 1'b1;
     list_req.user    = {gen_r, 1'b1, 1'b0, 8'(chunk_r), 3'd0};
+    list_req.above_floor = 1'b0;
   end
 
   assign list_load  = state_r == S_LIST && live && chunk_r != chunks && !rd_req_valid_r;

@@ -464,6 +464,7 @@ module mhj_merge_tree_fetch
     o_req.host = 1'b0;
     o_req.scratch = 1'b1;
     o_req.user = {i_gen, 1'b0, 1'b0, 8'(pick_block_r), pick_first_beat_r};
+    o_req.above_floor = 1'b0;
   end
 
   // The block event leaves in the cycle after the pick, so the feed's list

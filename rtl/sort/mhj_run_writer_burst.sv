@@ -289,6 +289,7 @@ module mhj_run_writer_burst
       read_req_r.host <= 1'b0;
       read_req_r.scratch <= 1'b1;
       read_req_r.user <= MEM_USER_W'(head.tag);
+      read_req_r.above_floor <= 1'b0;
     end
   end
 

@@ -1489,6 +1489,11 @@ once its room is withdrawn. Those units fill at most ``ROOM_BEATS`` beats
 (42 and 32), which touch one 1 KiB window more than they fill, and one burst
 more covers the register's cycle. A slot's above-floor demand can therefore
 grow by ``ROOM_BURSTS`` after its room falls, which the sum leaves free. A
+sort slot's records meet the room at the multiplexer, so only five record
+beats and the packer's three beats follow a falling room, 104 units on the
+large build and 32 on the small build. Its room uses ``SORT_ROOM_BURSTS``
+(3 on both builds) in place of ``ROOM_BURSTS``, which lets a sort keep two
+more writes in flight on the large build. A
 held slot reaches at most the writer's whole above-floor share, its slot cap
 less its floor, so each burst it closes is queued once the other slots'
 requests return, and its segments are only its open burst and bursts on

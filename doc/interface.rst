@@ -1484,7 +1484,8 @@ its floor, its closed bursts not yet queued and its open burst, less one
 while the slot holds no floor request and has a burst to queue. A slot has
 room while that sum is at most 11 on the large build and 4 on the small
 build, which leaves ``ROOM_BURSTS`` (5 and 3) of the writer's requests above
-the floors. A slot also has room while it holds no request and no closed
+the floors. For a slot whose job is a sort the sum may reach 13 on the large
+build, because only 3 bursts of its records can follow a falling room. A slot also has room while it holds no request and no closed
 burst, or while it holds no live job. The room is a register that follows
 these counts one cycle later. A slot without room takes no further beats
 into the hash table and no further record beats from the merge tree, and the
@@ -1492,7 +1493,10 @@ outer scan issues no lookup for it. The results of the slot that are already
 past those points number at most 328 result units on the large build and 124
 on the small build (two input beats, the dispatch window, the result credits
 of every port and the stages between the table and the burst buffer), and
-they fill at most ``ROOM_BURSTS`` bursts. While one slot's responses are
+they fill at most ``ROOM_BURSTS`` bursts. A sort's records past its gate
+number at most 104 result units on the large build and 32 on the small build
+(the multiplexer's record buffer, the packer's input queue and split
+register, and the packer's partial beats). While one slot's responses are
 held, every burst it closes therefore finds a request above its floor once
 the requests of the other slots return, and it never waits for a response of
 its own slot. The other slots keep their floors, and a slot that has room

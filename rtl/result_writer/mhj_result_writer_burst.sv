@@ -98,6 +98,15 @@ module mhj_result_writer_burst
   localparam int ROOM_BEATS = (ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
   localparam int ROOM_BURSTS = (ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
   localparam int ROOM_LIMIT = ABOVE_CAP - ROOM_BURSTS;
+
+  // A sort's record beats meet the room at the result multiplexer, so fewer
+  // units follow a falling room: two beats in its record buffer, two in the
+  // packer's input queue, the split register, and the packer's piece, output
+  // and partial beats.
+  localparam int SORT_ROOM_UNITS = 5 * num_lanes(BUILD) * OUT_UNITS + 3 * BEAT_UNITS;
+  localparam int SORT_ROOM_BEATS = (SORT_ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
+  localparam int SORT_ROOM_BURSTS = (SORT_ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
+  localparam int SORT_ROOM_LIMIT = ABOVE_CAP - SORT_ROOM_BURSTS;
   localparam int DEMAND_W = $clog2(SLOTS * (ABOVE_CAP + SEGMENTS + 1) + 1);
 
   typedef logic [DEMAND_W-1:0] demand_t;
@@ -670,6 +679,7 @@ module mhj_result_writer_burst
   // requests above the floors. A slot that holds nothing also has room,
   // because its results then leave through its own floor.
   demand_t [SLOTS-1:0] pending;
+  demand_t [SLOTS-1:0] room_limit;
   demand_t [SLOTS-1:0] above_demand;
   demand_t             demand_sum;
   logic    [SLOTS-1:0] slot_empty;
@@ -682,6 +692,8 @@ module mhj_result_writer_burst
       above_demand[slot] = demand_t'(above_r[slot]) + pending[slot] -
           demand_t'(!floor_r[slot] && pending[slot] != '0);
       slot_empty[slot] = !floor_r[slot] && above_r[slot] == '0 && list_count[slot] == '0;
+      room_limit[slot] = (i_slot_job[slot].plan.op == OP_SORT) ? demand_t'(SORT_ROOM_LIMIT) :
+          demand_t'(ROOM_LIMIT);
       demand_sum = demand_sum + above_demand[slot];
     end
   end
@@ -691,7 +703,7 @@ module mhj_result_writer_burst
       room_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        room_r[slot] <= (demand_sum <= demand_t'(ROOM_LIMIT)) || slot_empty[slot] ||
+        room_r[slot] <= (demand_sum <= room_limit[slot]) || slot_empty[slot] ||
             !beat_live(i_slot_state[slot], i_slot_state[slot].epoch);
       end
     end
@@ -726,7 +738,7 @@ module mhj_result_writer_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
 
-  if (ROOM_LIMIT < 0) begin : g_room_check
+  if (ROOM_LIMIT < 0 || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
     $error("the room leaves fewer requests than the results past its gates");
   end
 

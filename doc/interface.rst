@@ -1345,9 +1345,10 @@ from those three clients. The port accepts a request in one of two ways:
   its floor and the shared count of the direction is below the shared part.
 
 A request that neither rule accepts waits, and the client keeps presenting it
-until it is accepted. Note that a request with ``above_floor`` at 1 can wait
-for as long as other clients hold the shared part, and that the client's later
-requests wait behind it. The port records with each ID which count the request
+until it is accepted, except that a request with ``above_floor`` at 1 may be
+withdrawn while it waits. Note that such a request can wait for as long as
+other clients hold the shared part, and that the client's later requests
+wait behind it unless it is withdrawn. The port records with each ID which count the request
 was accepted into, and it lowers that count when the request is no longer
 held. The requests held in one direction therefore never exceed its IDs, so
 a request accepted in the floor never waits for another client to free an

@@ -439,9 +439,12 @@ module mhj_mem_port_arb #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_credit_shared[client] |-> i_credit_return[client]);
 
+    // A client with slot floors may withdraw a request above a slot's floor
+    // that waits for the shared part.
     a_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[client] && !o_req_ready[client] |=> i_req_valid[client] && $stable(
+        i_req_valid[client] && !o_req_ready[client] && !above[client] |=>
+        i_req_valid[client] && $stable(
         held_req[client]
     ));
   end

@@ -916,16 +916,20 @@ for a beat within four entries. On the large build a slot with a chained
 entry is closed until it has none. The count and its flag are registered,
 so the issue pick gains no logic.
 
-The upstream picks a beat before the flag shows the last one, so a second
-beat could follow each reopening. A slot that has held chained entries is
-therefore serial until it takes a beat with none, and while a serial slot's
-beat waits at the port the table closes the slot. A serial slot reopens for
-one beat at a time, and its beats never wait at the port for this rule,
-because the port's ready does not check it. Other slots keep at least eight
-entries on the large build, two beats, which a stream of one beat a cycle
-needs when its lookups issue in the cycle after they enter. A slot
-entering a run of equal keys with no chained entry yet can take two beats,
-so it holds at most eight chained entries (``a_chained_bound``).
+The upstream picks its next beat in the cycle the port takes the last one,
+before the flag can show that beat, so a second beat could follow. The table
+therefore closes a slot in the cycle its beat is written with a chained
+lookup, from the window's unregistered count of the cycle's new chained
+entries. A slot that has held chained entries is also serial until it takes
+a beat with none, and while a serial slot's beat waits at the port the table
+closes the slot. A serial slot reopens for one beat at a time. Its beats
+never wait at the port for these rules, because the port's ready does not
+check them. A slot therefore holds at most four chained entries, one beat
+past the flag (``a_chained_bound``), and other slots keep at least eight
+entries, two beats on the large build, which a stream of one beat a cycle
+needs when its lookups issue in the cycle after they enter. The close puts
+the window's same-bucket compare of the new lookups on the path to
+``o_slot_open``, next to the port term of a serial slot.
 
 8.3 Overflow chains
 -------------------
@@ -1114,10 +1118,26 @@ therefore holds at most 40 engine entries and five read IDs (16 and two on
 the small build), well within the chain engine's read cap. The entries, not
 the read IDs, bound the scan to about 40 nodes in flight.
 
-The bucket scan enters the dispatch window LANES buckets at a time and takes
-every other cycle of the window's write port while input beats wait, so a
-busy stream cannot starve it. A group of 16 banks needs 1,024 of these
-cycles. Each slot keeps a flag that the first build beat inserting a row
+Each bank keeps a mark for every group of two buckets, 128 marks a bank in
+flops (2,048 on the large build and 512 on the small build). An insert sets
+the mark of its bucket's group, whether its job is still live or not, and
+the generation bump that clears the bank clears its marks, at the group
+grant and at each partition restart. The bucket scan reads only the marked
+groups of its banks. It takes the group numbers in order and, within a
+group, its two bucket indexes in order. At each index it reads the bucket in
+every bank of the job whose group is marked, LANES banks a take in bank
+order, so no take reads one bank twice and its lookups can all issue in the
+cycle after they enter. A take with fewer marked banks than LANES leaves its
+other lanes empty. For each group number the scan therefore takes the write
+port 2 x ceil(n / LANES) times, where n is the number of the job's banks
+with that group marked, which is never more than twice the number of build
+rows. A full table of 16 banks needs 1,024 takes, a full table of one bank
+256, and a join of 10 build rows on one bank at most 20. The marks are
+registers, so the search for the next marked group is a priority pick over
+128 bits and never reads the banks.
+
+The bucket scan takes every other cycle of the window's write port while
+input beats wait, so a busy stream cannot starve it. Each slot keeps a flag that the first build beat inserting a row
 sets and that the slot clear and each partition restart clear, together with
 the table. A scan of a slot whose flag is clear finishes its bucket part as
 it starts and never uses the write port, because none of the slot's buckets

@@ -1899,11 +1899,22 @@ wait on each other in the hash table's dispatch window of 12 entries and
 enter their bucket about one every three cycles. A lookup that waits on an
 older write of its bucket is chained, and the table takes a slot's next beat
 only while its chained lookups leave room for that beat within 4 entries
-(architecture, section 8.2). A slot holding chained lookups has one beat at
-a time offered to the table, so every other slot keeps at least 8 entries on
-the large build and the table takes the beats of other contexts beside the
-build. The hash table unit test ``iso_window_rate`` and the top-level test
+(architecture, section 8.2). A beat written with a chained lookup closes its
+slot in the same cycle, and a slot holding chained lookups has one beat at a
+time offered to the table. A slot therefore never holds more than 4 chained
+lookups, every other slot keeps at least 8 entries, and the table takes the
+beats of other contexts beside the build. The hash table unit tests
+``iso_window_rate`` and ``chain_bound`` and the top-level test
 ``walk_beat_rate`` measure this.
+
+The bucket scan of a right or full outer join shares the hash table's input
+with the beats of other contexts and takes at most every other cycle of it
+while beats wait. It reads only the groups of two buckets into which the
+job's build inserted a row, in up to four banks a cycle on the large build
+and one on the small build. It therefore takes the input on at most two
+cycles for each build row of the job, and on at most 1,024 cycles for a
+full table of 16 banks (architecture, section 8.4). The hash table unit test
+``scan_marks`` counts these cycles.
 
 The isolation tests raise the events listed below while other contexts
 stream on-chip joins, partitioned joins, sorts and chain walks.

@@ -222,6 +222,7 @@ module mhj_hash_table
   logic    [SLOTS-1:0] log_open;
   logic    [SLOTS-1:0] chain_open;
   logic    [SLOTS-1:0] chain_serial;
+  logic    [SLOTS-1:0] chain_write;
   logic    [SLOTS-1:0] port_slot;
   logic    [SLOTS-1:0] window_open;
 
@@ -230,8 +231,9 @@ module mhj_hash_table
   // result writer, and few enough lookups waiting on older writes of their
   // buckets. A slot whose log or output writes wait therefore keeps its beats
   // upstream, and the results it has inside the table still fit the writer's
-  // room. A serial slot is also closed while its beat waits at the port, so
-  // that the upstream's next pick of it cannot follow before the window counts
+  // room. A serial slot is also closed while its beat waits at the port, and
+  // any slot in the cycle its beat is written with a chained lookup, so that
+  // the upstream's next pick of it cannot follow before the window counts
   // that beat.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -239,7 +241,7 @@ module mhj_hash_table
     end
   end
 
-  assign window_open = chain_open & ~(chain_serial & port_slot);
+  assign window_open = chain_open & ~(chain_serial & port_slot) & ~chain_write;
   assign o_slot_open = walks_open & log_open & window_open & i_out_room;
   drop_count_t probe_drop[SLOTS];
 
@@ -265,6 +267,7 @@ module mhj_hash_table
       .o_slot_busy   (window_busy),
       .o_chain_open  (chain_open),
       .o_chain_serial(chain_serial),
+      .o_chain_write (chain_write),
       .o_dead_held   (dead_held),
       .o_sweep_held  (sweep_held),
       .o_probe_drop  (probe_drop)
@@ -285,6 +288,7 @@ module mhj_hash_table
   mhj_pkg::node_ptr_t             spill_node      [BANKS];
   logic               [BANKS-1:0] bank_walk_valid;
   chain_walk_t                    bank_walk       [BANKS];
+  mark_t                          bank_marks      [BANKS];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     lookup_t request;
@@ -316,6 +320,7 @@ module mhj_hash_table
         .o_out_port    (bank_out_port[bank]),
         .o_walk_valid  (bank_walk_valid[bank]),
         .o_walk        (bank_walk[bank]),
+        .o_marks       (bank_marks[bank]),
         .o_slot_busy   (bank_busy[bank])
     );
   end
@@ -591,6 +596,7 @@ module mhj_hash_table
       .i_bank_group_log2(i_bank_group_log2),
       .i_slot_quiet     (~held),
       .i_slot_filled    (filled_r),
+      .i_marks          (bank_marks),
       .o_alloc_valid    (scan_valid),
       .o_alloc          (scan_lookup),
       .i_take           (scan_take),

@@ -26,6 +26,7 @@ module mhj_ht_bank
     output port_t                          o_out_port,
     output logic                           o_walk_valid,
     output chain_walk_t                    o_walk,
+    output mark_t                          o_marks,
     output logic               [SLOTS-1:0] o_slot_busy
 );
 
@@ -140,6 +141,27 @@ module mhj_ht_bank
   );
 
   assign o_insert_tag = o_spill.tag;
+
+  // ===========================================================================
+  // Bucket marks for the outer scan
+  // ===========================================================================
+
+  // A mark covers MARK_BUCKETS buckets and is set by every insert into them,
+  // live or not. The bump that clears the bank clears the marks, so a scan
+  // reads only the buckets its own job can have filled.
+  mark_t marks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marks_r <= '0;
+    end else if (i_gen_bump) begin
+      marks_r <= '0;
+    end else if (o_insert_valid) begin
+      marks_r[write_addr[mhj_pkg::BUCKET_W-1:MARK_SHIFT]] <= 1'b1;
+    end
+  end
+
+  assign o_marks = marks_r;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin

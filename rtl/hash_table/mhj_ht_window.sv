@@ -29,6 +29,7 @@ module mhj_ht_window
     output logic                 [SLOTS-1:0] o_slot_busy,
     output logic                 [SLOTS-1:0] o_chain_open,
     output logic                 [SLOTS-1:0] o_chain_serial,
+    output logic                 [SLOTS-1:0] o_chain_write,
     output logic                 [SLOTS-1:0] o_dead_held,
     output logic                 [SLOTS-1:0] o_sweep_held,
     output drop_count_t                      o_probe_drop  [SLOTS]
@@ -435,6 +436,13 @@ module mhj_ht_window
     end
   end
 
+  // A beat written with a chained lookup closes its slot in the same cycle,
+  // before the registered flag can, because the upstream picks its next beat
+  // in the cycle it hands this one over.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) o_chain_write[slot] = chained_new[slot] != '0;
+  end
+
   assign o_chain_open   = chain_open_r;
   assign o_chain_serial = serial_r;
 
@@ -583,11 +591,10 @@ module mhj_ht_window
         i_alloc_valid[lane] |-> !valid_r[place[lane]]);
   end
 
-  // One beat past the flag, or two while the slot was not yet serial
+  // One beat past the flag at most
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_chain_check
     a_chained_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(chained_held[slot]) <= CHAIN_CAP + LANES);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(chained_held[slot]) <= CHAIN_CAP);
   end
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_check

@@ -274,6 +274,8 @@ module tb_mhj_hash_table #(
 
   int           stall_pct = 0;
   int           backpressure_pct = 0;
+  bit           pick_ahead = 1'b0;
+  logic         [SLOTS-1:0] open_before = '0;
   bit           abort_all = 1'b0;
   longint       pairs_checked = 0;
 
@@ -347,17 +349,21 @@ module tb_mhj_hash_table #(
       check_idle();
 
       // Next beat, chosen as the table's upstream does: only a beat of a slot
-      // the table is open to, or one whose job was killed.
+      // the table is open to, or one whose job was killed. With pick_ahead the
+      // choice reads the flags of the cycle before, as the engine's registered
+      // pick does in the cycle it hands a beat over.
       if (!beat_valid && urand(100) >= stall_pct) begin
-        int start;
-        start = urand(SLOTS);
+        logic [SLOTS-1:0] open_now;
+        int               start;
+        open_now = pick_ahead ? open_before : slot_open;
+        start    = urand(SLOTS);
         for (int step = 0; step < SLOTS && !beat_valid; step++) begin
           int slot;
           slot = (start + step) % SLOTS;
           if (beat_q[slot].size() != 0 && beat_q[slot][0].gap != '0) begin
             beat_q[slot][0].gap = beat_q[slot][0].gap - 1'b1;
           end else if (beat_q[slot].size() != 0 &&
-                       (slot_open[slot] || killed[slot][beat_q[slot][0].hdr.tag.epoch])) begin
+                       (open_now[slot] || killed[slot][beat_q[slot][0].hdr.tag.epoch])) begin
             beat_slot  = slot;
             beat_valid = 1'b1;
             beat_hdr   = beat_q[slot][0].hdr;
@@ -375,7 +381,8 @@ module tb_mhj_hash_table #(
       // The table's ready follows the offered beat's slot, so it is read once
       // the new beat has settled on the wires.
       #1;
-      beat_fire = beat_valid && beat_ready;
+      beat_fire   = beat_valid && beat_ready;
+      open_before = slot_open;
       if (beat_fire) log_allocation();
       if (beat_valid && !killed[beat_slot][beat_hdr.tag.epoch] && !u_dut.beat_places) begin
         $fatal(1, "a beat of open slot %0d found no walk places", beat_slot);
@@ -1721,6 +1728,94 @@ module tb_mhj_hash_table #(
     if (probe_first_cycle[0] != 0) $fatal(1, "slot 0's build ended before slot 1's join");
   endtask
 
+  // Slot 0 builds groups of twelve rows, four distinct keys and then eight
+  // equal ones, beside slot 1's join. The upstream picks from the flags of the
+  // cycle before, so each beat of equal keys must close slot 0 itself, and
+  // slot 0's chained lookups must leave slot 1 at least BOUND_OTHER_ENTRIES
+  // of the window.
+  localparam int BOUND_GROUPS = 100;
+  localparam int BOUND_WINDOW = 12;
+  localparam int BOUND_OTHER_ENTRIES = 8;
+
+  localparam int BOUND_OVERLAP = 500;
+
+  bit chain_watch = 1'b0;
+  int chain_peak = 0;
+  int chain_cycles = 0;
+  int chain_overlap = 0;
+
+  // counted only while slot 1's join runs beside the build
+  always @(posedge clk) begin
+    if (rst_n && chain_watch && worker_busy[1]) begin
+      int held;
+      held = 0;
+      for (int entry = 0; entry < BOUND_WINDOW; entry++) begin
+        if (u_dut.u_window.valid_r[entry] && u_dut.u_window.chained_r[entry] &&
+            u_dut.u_window.entry_r[entry].tag.slot == '0) begin
+          held++;
+        end
+      end
+      if (held > chain_peak) chain_peak = held;
+      if (BOUND_WINDOW - held < BOUND_OTHER_ENTRIES) chain_cycles++;
+      chain_overlap++;
+    end
+  end
+
+  function automatic void plan_next(int side, key_t key);
+    if (plan_lanes_used(side) == LANES) plan_beat(side, 0);
+    plan_row(side, key);
+  endfunction
+
+  task automatic test_chain_bound();
+    job_cfg_t cfg;
+    key_t     probes[$];
+    int       waited;
+    stall_pct        = 0;
+    backpressure_pct = 0;
+    pick_ahead       = 1'b1;
+    cfg              = directed_cfg(JT_INNER);
+    plan_start(cfg);
+    plan_beat(BUILD_SIDE, 0);
+    for (int group = 0; group < BOUND_GROUPS; group++) begin
+      int   bucket;
+      key_t equal;
+      bucket = urand(256);
+      equal  = placed_key(urand(1 << cfg.log2), bucket);
+      for (int index = 0; index < 4; index++) begin
+        key_t key;
+        key = placed_key(urand(1 << cfg.log2), other_bucket(bucket));
+        plan_next(BUILD_SIDE, key);
+        if (group % 10 == 0) probes.push_back(key);
+      end
+      for (int index = 0; index < 8; index++) plan_next(BUILD_SIDE, equal);
+      if (group % 20 == 0) probes.push_back(equal);
+    end
+    plan_spread(PROBE_SIDE, probes, 0);
+
+    submit(rate_cfg());
+    waited = 0;
+    while (build_first_cycle[1] == 0 && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "slot 1's build did not start");
+    end
+    chain_watch = 1'b1;
+    run_planned(cfg);
+    chain_watch = 1'b0;
+    wait_workers();
+    $display("chain_bound: over %0d cycles beside slot 1's join, slot 0 held at most %0d chained entries, leaving slot 1 %0d of %0d (at least %0d), short on %0d cycles",
+             chain_overlap, chain_peak, BOUND_WINDOW - chain_peak, BOUND_WINDOW,
+             BOUND_OTHER_ENTRIES, chain_cycles);
+    if (chain_overlap < BOUND_OVERLAP) begin
+      $fatal(1, "slot 0's build ran beside slot 1's join on %0d cycles, fewer than %0d",
+             chain_overlap, BOUND_OVERLAP);
+    end
+    if (BOUND_WINDOW - chain_peak < BOUND_OTHER_ENTRIES) begin
+      $fatal(1, "slot 0 held %0d chained entries, leaving slot 1 %0d of %0d entries on %0d cycles",
+             chain_peak, BOUND_WINDOW - chain_peak, BOUND_WINDOW, chain_cycles);
+    end
+  endtask
+
   // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
   // With the wait for the sweep, slot 0's input must keep moving. Without it,
   // slot 1's inserts wait in the window for the sweep, and the measure must
@@ -2241,6 +2336,25 @@ module tb_mhj_hash_table #(
     if (rst_n && u_dut.scan_take) scan_takes++;
   end
 
+  // The scan reads each group of SCAN_MARK_BUCKETS buckets that holds a build
+  // row, at each bucket index in every bank whose group is marked, at most
+  // one bucket of a bank and LANES buckets a take.
+  localparam int SCAN_MARK_BUCKETS = 2;
+
+  function automatic int scan_takes_expected(job_cfg_t cfg, tb_row_t build[$]);
+    bit marked[int][int];
+    int takes;
+    foreach (build[index]) begin
+      int place;
+      if (build[index].never_match) continue;
+      place = bucket_index(cfg, build[index].key);
+      marked[place%256/SCAN_MARK_BUCKETS][place/256] = 1'b1;
+    end
+    takes = 0;
+    foreach (marked[group]) takes += SCAN_MARK_BUCKETS * ((marked[group].num() + LANES - 1) / LANES);
+    return takes;
+  endfunction
+
   // Clears the table between partitions as the partitioned flow does: hold
   // the chain log, wait until it is quiet, restart it, then bump the banks.
   task automatic restart_table(job_cfg_t cfg);
@@ -2297,9 +2411,9 @@ module tb_mhj_hash_table #(
     wait_done(slot, KIND_SCAN);
     check_kind(slot, KIND_SCAN);
     if (has_rows) begin
-      if (scan_takes - takes != (256 << cfg.log2) / LANES) begin
+      if (scan_takes - takes != scan_takes_expected(cfg, build)) begin
         $fatal(1, "slot %0d: scan of %0d banks took %0d lookups, expected %0d", slot,
-               1 << cfg.log2, scan_takes - takes, (256 << cfg.log2) / LANES);
+               1 << cfg.log2, scan_takes - takes, scan_takes_expected(cfg, build));
       end
       full_scans++;
     end else begin
@@ -2312,6 +2426,44 @@ module tb_mhj_hash_table #(
       end
       empty_scans++;
     end
+  endtask
+
+  // ===========================================================================
+  // Scan of a small outer join
+  // ===========================================================================
+
+  // A right or full outer join of 10 build rows by 20 probe rows on every
+  // group size. Its scan must read only the marked groups, so it takes the
+  // write port at most SCAN_MARK_BUCKETS times a build row.
+  localparam int SMALL_BUILD_ROWS = 10;
+  localparam int SMALL_PROBE_ROWS = 20;
+
+  task automatic test_scan_marks();
+    for (int round = 0; round < 2; round++) begin
+      stall_pct = (round == 0) ? 0 : 10;
+      for (int log2 = 0; (1 << log2) <= BANKS; log2++) begin
+        job_cfg_t cfg;
+        int       takes;
+        int       shapes[$];
+        shapes         = {4};
+        cfg            = default_cfg(0, (round == 0) ? JT_FULL : JT_RIGHT);
+        cfg.base       = 0;
+        cfg.log2       = log2;
+        cfg.build_rows = SMALL_BUILD_ROWS;
+        cfg.probe_rows = SMALL_PROBE_ROWS;
+        cfg.never_pct  = 0;
+        takes          = scan_takes;
+        run_scan_job(cfg, shapes);
+        takes = scan_takes - takes;
+        $display("scan_marks: %0d build rows on %0d banks, scan took the write port %0d times",
+                 SMALL_BUILD_ROWS, 1 << log2, takes);
+        if (takes > SCAN_MARK_BUCKETS * SMALL_BUILD_ROWS) begin
+          $fatal(1, "scan of %0d build rows on %0d banks took the write port %0d times, over %0d",
+                 SMALL_BUILD_ROWS, 1 << log2, takes, SCAN_MARK_BUCKETS * SMALL_BUILD_ROWS);
+        end
+      end
+    end
+    if (full_scans == 0) $fatal(1, "no scan of a table with rows");
   endtask
 
   // Part shapes: no build rows, no rows at all, only never-match build rows,
@@ -2443,12 +2595,14 @@ module tb_mhj_hash_table #(
       "iso_sweep":            test_iso_sweep();
       "log_hold":             test_log_hold();
       "out_room":             test_out_room();
+      "scan_marks":           test_scan_marks();
+      "chain_bound":          test_chain_bound();
       default:                $fatal(1, "unknown test %s", test_name);
     endcase
     wait_workers();
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
                           "build_rate", "walk_floors", "iso_walks", "iso_walk_rate",
-                          "iso_window_rate", "log_hold"} &&
+                          "iso_window_rate", "log_hold", "chain_bound"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

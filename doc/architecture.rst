@@ -910,11 +910,12 @@ chained. A run of equal build keys chains every insert, and the bucket then
 takes one insert about every three cycles, so more than one beat of such a
 slot in the window only takes room from the lookups of other slots. Each
 slot's chained entries are therefore counted the way the room is, with the
-new entries of the cycle added and its winners taken as leaving, and the
-table is open to a slot (``o_slot_open``) only while that count leaves room
-for a beat within four entries. On the large build a slot with a chained
-entry is closed until it has none. The count and its flag are registered,
-so the issue pick gains no logic.
+new entries of the cycle added and its granted entries taken as leaving,
+and the table is open to a slot (``o_slot_open``) only while that count
+leaves room for a beat within four entries. A winner beyond the cycle's
+LANES grants stays in the window, so it still counts. On the large build a
+slot with a chained entry is closed until it has none. The count and its
+flag are registered, so the issue pick gains no logic.
 
 The upstream picks its next beat in the cycle the port takes the last one,
 before the flag can show that beat, so a second beat could follow. The table

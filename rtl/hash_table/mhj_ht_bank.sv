@@ -146,7 +146,7 @@ module mhj_ht_bank
   // Bucket marks for the outer scan
   // ===========================================================================
 
-  // A mark covers MARK_BUCKETS buckets and is set by every insert into them,
+  // A mark covers 1 << MARK_SHIFT buckets and is set by every insert into them,
   // live or not. The bump that clears the bank clears the marks, so a scan
   // reads only the buckets its own job can have filled.
   mark_t marks_r;

@@ -14,7 +14,6 @@ package mhj_ht_pkg;
   localparam int SLOT_W = 256;
   localparam int BUCKETS = 256;
   localparam int MARK_SHIFT = 1;
-  localparam int MARK_BUCKETS = 1 << MARK_SHIFT;
   localparam int MARKS = BUCKETS >> MARK_SHIFT;
   localparam int PORT_W = 2;
   localparam int CREDIT_W = $clog2(QUEUE_DEPTH + 1);

@@ -190,8 +190,8 @@ module mhj_ht_scan
   always_comb begin
     start_banks = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      start_banks[bank] = (bank >> i_bank_group_log2[arb_idx]) ==
-          (int'(i_bank_base[arb_idx]) >> i_bank_group_log2[arb_idx]);
+      start_banks[bank] = (bank_t'(bank) >> i_bank_group_log2[arb_idx]) ==
+          (bank_t'(i_bank_base[arb_idx]) >> i_bank_group_log2[arb_idx]);
     end
   end
 

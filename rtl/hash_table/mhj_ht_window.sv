@@ -388,13 +388,15 @@ module mhj_ht_window
   // A chained entry waits on an older write of its bucket, so a run of equal
   // keys takes its bucket's writes one at a time. A slot is open while its
   // chained entries, counted as the room is, leave room for a beat within
-  // CHAIN_CAP. Winners are taken as leaving, which keeps the grant off this
-  // path. A slot that has held chained entries stays serial until it takes
-  // another beat, and the table then closes it while one of its beats waits
-  // at the port, so it reopens for one beat at a time.
+  // CHAIN_CAP. Only granted entries are taken as leaving, because a winner
+  // past the grant count stays and the bound must hold. The count is
+  // registered, so the grant reaches only a flop here. A slot that has held
+  // chained entries stays serial until it takes another beat, and the table
+  // then closes it while one of its beats waits at the port, so it reopens
+  // for one beat at a time.
   entry_mask_t              in_slot        [SLOTS];
   chain_count_t             chained_held   [SLOTS];
-  chain_count_t             chained_won    [SLOTS];
+  chain_count_t             chained_left   [SLOTS];
   chain_count_t             chained_new    [SLOTS];
   chain_count_t             chained_next   [SLOTS];
   logic         [SLOTS-1:0] slot_alloc;
@@ -409,7 +411,7 @@ module mhj_ht_window
         in_slot[slot][entry] = entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot);
       end
       chained_held[slot] = chain_count_t'($countones(valid_r & chained_r & in_slot[slot]));
-      chained_won[slot]  = chain_count_t'($countones(winner & chained_r & in_slot[slot]));
+      chained_left[slot] = chain_count_t'($countones(grant & chained_r & in_slot[slot]));
 
       chained_new[slot]  = '0;
       slot_alloc[slot]   = 1'b0;
@@ -420,7 +422,7 @@ module mhj_ht_window
         end
       end
 
-      chained_next[slot] = chained_held[slot] - chained_won[slot] + chained_new[slot];
+      chained_next[slot] = chained_held[slot] - chained_left[slot] + chained_new[slot];
       chain_open_nxt[slot] = chained_next[slot] + chain_count_t'(LANES) <= chain_count_t'(CHAIN_CAP);
       serial_nxt[slot] = chained_next[slot] != '0 || (serial_r[slot] && !slot_alloc[slot]);
     end

@@ -348,6 +348,10 @@ module tb_mhj_hash_table #(
       check_events();
       check_idle();
 
+      // The table's open flags depend on the beat at its port, so they are
+      // read only once the taken beat has left the wires.
+      if (beat_fire) #1;
+
       // Next beat, chosen as the table's upstream does: only a beat of a slot
       // the table is open to, or one whose job was killed. With pick_ahead the
       // choice reads the flags of the cycle before, as the engine's registered
@@ -1819,7 +1823,9 @@ module tb_mhj_hash_table #(
   // Slot 1 wraps the generation of its one bank while slot 0 streams probes.
   // With the wait for the sweep, slot 0's input must keep moving. Without it,
   // slot 1's inserts wait in the window for the sweep, and the measure must
-  // then see slot 0's input held past the bound.
+  // then see slot 0's input held past the bound. Slot 1's keys are distinct,
+  // because a lookup chained behind another of its bucket would close slot 1
+  // before its inserts fill the window.
   task automatic test_iso_sweep();
     int longest[2];
     stall_pct        = 0;
@@ -1832,6 +1838,8 @@ module tb_mhj_hash_table #(
       owner.log2       = 0;
       owner.build_rows = 300;
       owner.probe_rows = 100;
+      owner.dup_pct    = 0;
+      owner.pool_size  = owner.build_rows;
       mask             = group_mask(owner.base, owner.log2);
       for (int bump = 0; bump < 254; bump++) begin
         bump_banks(mask);

@@ -590,4 +590,4 @@ listed below.
        lookup, through the same unregistered port term that closes a
        serial slot, so no second beat follows and ``a_chained_bound``
        becomes 4
-     - None yet
+     - Hash table unit ``chain_bound`` (both builds)

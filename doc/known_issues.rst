@@ -77,10 +77,12 @@ following table.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff``, ``top/iso_diff_commit``,
        ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 146 cycles on the large
-       build and 290 on the small build, each for the commit of a full
-       outer join of 10 by 20 rows behind a running join
-       (``iso_diff_commit``). In ``iso_diff`` on the large build, 35 cycles
+     - Missed on both builds before the outer scan's bucket marks. 146
+       cycles on the large build and 290 on the small build, each for the
+       commit of a full outer join of 10 by 20 rows behind a running join
+       (``iso_diff_commit``). ``iso_diff_commit`` has not been run to its
+       end with the marks (see the reason). In ``iso_diff`` on the large
+       build, before the marks, 35 cycles
        (commit 3), commit 1 15, commit 5 12, commit 0 9, commit 2 8,
        commit 4 2, both aborts 0. ``iso_diff_abort`` charges all six aborts
        0 on both builds
@@ -106,8 +108,25 @@ following table.
        visits every bucket of its bank group whatever the number of its
        rows. The trace was taken on the RTL before the output room and the
        window's chained entry count, when the charge was 293. The large
-       build's charge, then 155 cycles on beat 2,240 of context 0's probe
-       column, has not been traced. The commit of a sort of
+       build's charge has the same cause. Its trace (``+isodiff_trace``,
+       cycles 19,000 to 21,600 of run A and of the run without the commit)
+       was taken before the marks, when the charge was 146 on beat 2,240 of
+       context 0's probe column (cycle 21,050 against 20,904). Context 0's
+       table input matched the run without the commit until cycle 20,293,
+       where the first of the full outer join's 8 beats entered. From
+       20,574 to 20,825 the join's bucket scan of its one bank claimed every
+       other cycle of the write port, 126 cycles. Each of its 64 takes held
+       four lookups of that one bank, which leave the window one a cycle,
+       so the window had no room on 62 of the claimed cycles. Context 0
+       took 127 beats into the table in those 253 cycles against 245
+       without the commit, and no hold bit of context 0's slot was raised
+       in the traced cycles. The scan now reads only the bucket pairs that
+       the build marked, one lookup a bank a take (architecture, section
+       8.4). The hash table unit test ``scan_marks`` counts 14 takes for the
+       scan of 10 build rows on one bank of the large build, where the RTL
+       before the marks took 64 of four lookups each. The small build's
+       charge also holds the committed join's own 30 beats, one a row, so
+       it cannot fall to 32 through the scan alone. The commit of a sort of
        zero records was charged 0 on both builds.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
@@ -206,11 +225,20 @@ on this revision's RTL.
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 146 cycles on
-       the large build and 290 on the small, over 32, on this revision. On
-       the small build
-       the charge is the committed join's own share of the hash table's
-       write port, mostly its bucket scan, and no stage held a beat of
-       context 0 for the commit (section 2)
+       the large build and 290 on the small, over 32, before the outer
+       scan's bucket marks. On both builds the charge was the committed
+       join's own share of the hash table's write port, mostly its bucket
+       scan, and no stage held a beat of context 0 for the commit (section
+       2). Neither test has been run to its end with the marks
+   * - ``unit-hash_table/iso_sweep``
+     - The planted hold of this test, inserts of slot 1 written into the
+       window while their bank is still being swept, held slot 0's input
+       for 5 cycles, not over the bound, so the test cannot show that its
+       measure sees the hold. It fails on the large build since a beat
+       written with a chained lookup closes its slot and the testbench
+       reads the open flags after the taken beat has left its wires. The
+       small build passes with the owner's keys made distinct. The cause
+       on the large build has not been traced
 
 4 Waived and incomplete checks
 ==============================
@@ -307,8 +335,10 @@ following table.
      - The write shares a slot of the result writer, the chain log and the
        match bytes, the walk places, the advance of SQ_HEAD, the output room
        and the window's chained entries were reviewed from the documents
-       (design review, section 5). Its findings R5-1 to R5-7 are open, have
-       no test yet and are listed in section 6.2. The sharing by rows at the
+       (design review, section 5). Its findings R5-1 to R5-6 are open, have
+       no test yet and are listed in section 6.2. R5-7 is fixed and covered
+       by the hash table unit test ``chain_bound``. The outer scan's bucket
+       marks (architecture, section 8.4), the sharing by rows at the
        result multiplexer and the hash table's output, the registered
        boundaries of the result multiplexer, run writer, run generator and
        partitioner, the column reader's dead group at the issue stage, the
@@ -459,11 +489,13 @@ The weaknesses of isolation and progress are listed in the following table.
        wait is about 117,000 cycles (design review, R5-4). No test covers it
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
-       window's write port, which halves the other slots' lookup rate for
-       about 1,000 cycles on a 16-bank group. The scan visits every bucket
-       of the group, however few rows the join built. In the small build's
-       ``iso_diff_commit`` the scan of a join of 10 build rows on one bank
-       took 256 cycles of the port from context 0's join (section 2)
+       window's write port while beats wait, which halves the other slots'
+       lookup rate for about 2,000 cycles on a full table of 16 banks and
+       about 512 on a full table of one bank. It reads only the bucket
+       pairs that the build marked, at most twice as many takes as build
+       rows (architecture, section 8.4). A full table of one bank now needs
+       256 takes of one lookup where it needed 64 of four, because no take
+       reads one bank twice
    * - Completion ring faults
      - With the sweep wait and walk limits, ``ring_fault`` on the large
        build once took a completion that no job wrote (cookie 0, status OK,
@@ -553,12 +585,6 @@ The weaknesses of isolation and progress are listed in the following table.
        section 5.1, is written, and a read refused by the window check
        advances SQ_HEAD with no beat (design review, R5-5). Neither case has
        a test
-   * - Chained entries in the dispatch window
-     - A slot that enters a run of equal keys can hold up to 8 chained
-       entries (``a_chained_bound``), not the 4 that leave every other slot
-       8 of the 12 entries. With build keys in groups of 4 distinct and 8
-       equal, the other slot keeps 5 entries or fewer for about 10 of every
-       26 cycles (design review, R5-7). No test covers it
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

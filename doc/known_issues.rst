@@ -68,8 +68,10 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.93 as a full outer
-       join, on this revision
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.92 (0.917) as a
+       full outer join, on this revision. The full outer join measured 0.93
+       before the outer scan's bucket marks and the chained-write close,
+       and the drop has not been traced
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
@@ -81,8 +83,11 @@ following table.
        cycles on the large build and 290 on the small build, each for the
        commit of a full outer join of 10 by 20 rows behind a running join
        (``iso_diff_commit``). ``iso_diff_commit`` has not been run to its
-       end with the marks (see the reason). In ``iso_diff`` on the large
-       build, before the marks, 35 cycles
+       end with the marks on the large build. On the small build with the
+       marks it charges 43 cycles, on beat 1,284 of the join output (cycle
+       23,779 against 23,736), and the small build's ``iso_diff`` charges
+       2 cycles at most. In ``iso_diff`` on the large build, before the
+       marks, 35 cycles
        (commit 3), commit 1 15, commit 5 12, commit 0 9, commit 2 8,
        commit 4 2, both aborts 0. ``iso_diff_abort`` charges all six aborts
        0 on both builds
@@ -216,7 +221,7 @@ on this revision's RTL.
        (2.436 to 2.600), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff``
      - The differential measure charged commit 3 with 35 cycles against the
@@ -229,7 +234,8 @@ on this revision's RTL.
        scan's bucket marks. On both builds the charge was the committed
        join's own share of the hash table's write port, mostly its bucket
        scan, and no stage held a beat of context 0 for the commit (section
-       2). Neither test has been run to its end with the marks
+       2). With the marks the small build charges 43 cycles. The large
+       build has not been run to its end with them
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input

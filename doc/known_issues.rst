@@ -55,8 +55,8 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.436 to 2.600 over five key sets on this revision (2.594 on the
-       default key set)
+     - 2.577 on the default key set on this revision. 2.436 to 2.600 on
+       the four other key sets, before the outer scan's bucket marks
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -77,20 +77,16 @@ following table.
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
    * - Stall of at most 32 cycles, differential measure, both builds
-     - ``top/iso_diff``, ``top/iso_diff_commit``,
-       ``top_small/iso_diff_commit``
-     - Missed on both builds before the outer scan's bucket marks. 146
-       cycles on the large build and 290 on the small build, each for the
-       commit of a full outer join of 10 by 20 rows behind a running join
-       (``iso_diff_commit``). ``iso_diff_commit`` has not been run to its
-       end with the marks on the large build. On the small build with the
-       marks it charges 43 cycles, on beat 1,284 of the join output (cycle
-       23,779 against 23,736), and the small build's ``iso_diff`` charges
-       2 cycles at most. In ``iso_diff`` on the large build, before the
-       marks, 35 cycles
-       (commit 3), commit 1 15, commit 5 12, commit 0 9, commit 2 8,
-       commit 4 2, both aborts 0. ``iso_diff_abort`` charges all six aborts
-       0 on both builds
+     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
+     - Missed on both builds, on this revision. 33 cycles on the large
+       build, on beat 2,216 of context 0's probe column (cycle 20,776
+       against 20,743), and 43 on the small build, on beat 1,284 of the
+       join output (cycle 23,779 against 23,736), each for the commit of a
+       full outer join of 10 by 20 rows behind a running join. Before the
+       outer scan's bucket marks the charges were 146 and 290.
+       ``iso_diff`` passes on both builds, with 29 cycles at most on the
+       large build (commit 0) and 2 on the small build, and
+       ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
        section 3.3). In ``iso_diff_commit`` on the small build, the
@@ -137,25 +133,7 @@ following table.
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
        build, eight on the large). With its present abort points the small
-       build and the large build charge all six aborts 0 on this revision. The rest of this entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
-       The trace of commit 3 below was taken when its charge was 46 cycles.
-       In it, the partitioned join of context 3 asked for
-       its probe column block at 0x40_0310_CE00 46 cycles later than in the
-       run without the commit (cycle 11,507 against 11,461), and the memory
-       port took the request in its first cycle in both runs. The block
-       waited for room in the stream's column pool, which frees as the pick
-       takes the stream's rows, and the pick takes them only while the
-       partitioner holds a credit. The partitioner's credit was open on 45
-       of the 100 cycles from 11,400 against 55. Its spill bursts share a
-       write channel that has data waiting on about three cycles in four.
-       The commit's completion write (AW at cycle 11,231, one beat) and its
-       reads from cycle 10,509 on changed the order of the scratch write
-       bursts, so scratch bursts went out up to 20 cycles later (AW of
-       0x60_0008_F200 at 11,476 against 11,456). No stage held a beat of
-       context 3 for the commit beyond that one write. The charge is
-       therefore changed sharing of the write channel and of the column
-       reader's fetch order, carried through the partitioner's credits.
-       The small build's ``iso_diff`` passes, with 2 cycles at most
+       build and the large build charge all six aborts 0 on this revision.
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -215,27 +193,22 @@ on this revision's RTL.
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
      - Probe target missed with 12-byte keys (2.75 a cycle), 16-byte keys
-       (2.40) and as a full outer join (2.59), on this revision (section 2)
+       (2.40) and as a full outer join (2.58), on this revision (section 2)
    * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
      - Probe target missed as a full outer join on the four added key sets
-       (2.436 to 2.600), on this revision (section 2)
+       (2.436 to 2.600), before the outer scan's bucket marks (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
        as a full outer join, on this revision (section 2)
-   * - ``top/iso_diff``
-     - The differential measure charged commit 3 with 35 cycles against the
-       run without it, while the hold checker counted at most 1 in run A,
-       on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 146 cycles on
-       the large build and 290 on the small, over 32, before the outer
-       scan's bucket marks. On both builds the charge was the committed
-       join's own share of the hash table's write port, mostly its bucket
-       scan, and no stage held a beat of context 0 for the commit (section
-       2). With the marks the small build charges 43 cycles. The large
-       build has not been run to its end with them
+       10 by 20 rows behind a running join of context 1 with 33 cycles on
+       the large build and 43 on the small, over 32, on this revision. The
+       charges were 146 and 290 before the outer scan's bucket marks, and
+       on both builds they were the committed join's own share of the hash
+       table's write port, mostly its bucket scan. No stage held a beat of
+       context 0 for the commit (section 2)
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input

@@ -55,8 +55,8 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.436 to 2.600 over five key sets on this revision (2.594 on the
-       default key set)
+     - 2.577 on the default key set on this revision. 2.436 to 2.600 on
+       the four other key sets, before the outer scan's bucket marks
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -68,22 +68,25 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.93 as a full outer
-       join, on this revision
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.92 (0.917) as a
+       full outer join, on this revision. The full outer join measured 0.93
+       before the outer scan's bucket marks and the chained-write close,
+       and the drop has not been traced
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan
    * - Stall of at most 32 cycles, differential measure, both builds
-     - ``top/iso_diff``, ``top/iso_diff_commit``,
-       ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 146 cycles on the large
-       build and 290 on the small build, each for the commit of a full
-       outer join of 10 by 20 rows behind a running join
-       (``iso_diff_commit``). In ``iso_diff`` on the large build, 35 cycles
-       (commit 3), commit 1 15, commit 5 12, commit 0 9, commit 2 8,
-       commit 4 2, both aborts 0. ``iso_diff_abort`` charges all six aborts
-       0 on both builds
+     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
+     - Missed on both builds, on this revision. 33 cycles on the large
+       build, on beat 2,216 of context 0's probe column (cycle 20,776
+       against 20,743), and 43 on the small build, on beat 1,284 of the
+       join output (cycle 23,779 against 23,736), each for the commit of a
+       full outer join of 10 by 20 rows behind a running join. Before the
+       outer scan's bucket marks the charges were 146 and 290.
+       ``iso_diff`` passes on both builds, with 29 cycles at most on the
+       large build (commit 0) and 2 on the small build, and
+       ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
        section 3.3). In ``iso_diff_commit`` on the small build, the
@@ -106,32 +109,31 @@ following table.
        visits every bucket of its bank group whatever the number of its
        rows. The trace was taken on the RTL before the output room and the
        window's chained entry count, when the charge was 293. The large
-       build's charge, then 155 cycles on beat 2,240 of context 0's probe
-       column, has not been traced. The commit of a sort of
+       build's charge has the same cause. Its trace (``+isodiff_trace``,
+       cycles 19,000 to 21,600 of run A and of the run without the commit)
+       was taken before the marks, when the charge was 146 on beat 2,240 of
+       context 0's probe column (cycle 21,050 against 20,904). Context 0's
+       table input matched the run without the commit until cycle 20,293,
+       where the first of the full outer join's 8 beats entered. From
+       20,574 to 20,825 the join's bucket scan of its one bank claimed every
+       other cycle of the write port, 126 cycles. Each of its 64 takes held
+       four lookups of that one bank, which leave the window one a cycle,
+       so the window had no room on 62 of the claimed cycles. Context 0
+       took 127 beats into the table in those 253 cycles against 245
+       without the commit, and no hold bit of context 0's slot was raised
+       in the traced cycles. The scan now reads only the bucket pairs that
+       the build marked, one lookup a bank a take (architecture, section
+       8.4). The hash table unit test ``scan_marks`` counts 14 takes for the
+       scan of 10 build rows on one bank of the large build, where the RTL
+       before the marks took 64 of four lookups each. The small build's
+       charge also holds the committed join's own 30 beats, one a row, so
+       it cannot fall to 32 through the scan alone. The commit of a sort of
        zero records was charged 0 on both builds.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
        build, eight on the large). With its present abort points the small
-       build and the large build charge all six aborts 0 on this revision. The rest of this entry is of ``iso_diff``. The hold checker counted at most one cycle in run A.
-       The trace of commit 3 below was taken when its charge was 46 cycles.
-       In it, the partitioned join of context 3 asked for
-       its probe column block at 0x40_0310_CE00 46 cycles later than in the
-       run without the commit (cycle 11,507 against 11,461), and the memory
-       port took the request in its first cycle in both runs. The block
-       waited for room in the stream's column pool, which frees as the pick
-       takes the stream's rows, and the pick takes them only while the
-       partitioner holds a credit. The partitioner's credit was open on 45
-       of the 100 cycles from 11,400 against 55. Its spill bursts share a
-       write channel that has data waiting on about three cycles in four.
-       The commit's completion write (AW at cycle 11,231, one beat) and its
-       reads from cycle 10,509 on changed the order of the scratch write
-       bursts, so scratch bursts went out up to 20 cycles later (AW of
-       0x60_0008_F200 at 11,476 against 11,456). No stage held a beat of
-       context 3 for the commit beyond that one write. The charge is
-       therefore changed sharing of the write channel and of the column
-       reader's fetch order, carried through the partitioner's credits.
-       The small build's ``iso_diff`` passes, with 2 cycles at most
+       build and the large build charge all six aborts 0 on this revision.
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -196,26 +198,31 @@ on this revision's RTL.
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
      - Probe target missed with 12-byte keys (2.75 a cycle), 16-byte keys
-       (2.40) and as a full outer join (2.59), on this revision (section 2)
+       (2.40) and as a full outer join (2.58), on this revision (section 2)
    * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
      - Probe target missed as a full outer join on the four added key sets
-       (2.436 to 2.600), on this revision (section 2)
+       (2.436 to 2.600), before the outer scan's bucket marks (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
        as a full outer join, on this revision (section 2)
-   * - ``top/iso_diff``
-     - The differential measure charged commit 3 with 35 cycles against the
-       run without it, while the hold checker counted at most 1 in run A,
-       on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 146 cycles on
-       the large build and 290 on the small, over 32, on this revision. On
-       the small build
-       the charge is the committed join's own share of the hash table's
-       write port, mostly its bucket scan, and no stage held a beat of
+       10 by 20 rows behind a running join of context 1 with 33 cycles on
+       the large build and 43 on the small, over 32, on this revision. The
+       charges were 146 and 290 before the outer scan's bucket marks, and
+       on both builds they were the committed join's own share of the hash
+       table's write port, mostly its bucket scan. No stage held a beat of
        context 0 for the commit (section 2)
+   * - ``unit-hash_table/iso_sweep``
+     - The planted hold of this test, inserts of slot 1 written into the
+       window while their bank is still being swept, held slot 0's input
+       for 5 cycles, not over the bound, so the test cannot show that its
+       measure sees the hold. It fails on the large build since a beat
+       written with a chained lookup closes its slot and the testbench
+       reads the open flags after the taken beat has left its wires. The
+       small build passes with the owner's keys made distinct. The cause
+       on the large build has not been traced
 
 4 Waived and incomplete checks
 ==============================
@@ -311,8 +318,9 @@ following table.
      - The write shares a slot of the result writer, the chain log and the
        match bytes, the walk places, the advance of SQ_HEAD, the output room
        and the window's chained entries were reviewed from the documents
-       (design review, section 5). Its findings other than R5-5 are open
-       and are listed in section 6.2. The sharing by rows at the
+       (design review, section 5). Its open findings are listed in section
+       6.2. The outer scan's bucket marks (architecture, section 8.4), the
+       sharing by rows at the
        result multiplexer and the hash table's output, the registered
        boundaries of the result multiplexer, run writer, run generator and
        partitioner, the column reader's dead group at the issue stage, the
@@ -452,11 +460,13 @@ The weaknesses of isolation and progress are listed in the following table.
        wait is about 117,000 cycles (design review, R5-4). No test covers it
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
-       window's write port, which halves the other slots' lookup rate for
-       about 1,000 cycles on a 16-bank group. The scan visits every bucket
-       of the group, however few rows the join built. In the small build's
-       ``iso_diff_commit`` the scan of a join of 10 build rows on one bank
-       took 256 cycles of the port from context 0's join (section 2)
+       window's write port while beats wait, which halves the other slots'
+       lookup rate for about 2,000 cycles on a full table of 16 banks and
+       about 512 on a full table of one bank. It reads only the bucket
+       pairs that the build marked, at most twice as many takes as build
+       rows (architecture, section 8.4). A full table of one bank now needs
+       256 takes of one lookup where it needed 64 of four, because no take
+       reads one bank twice
    * - Completion ring faults
      - With the sweep wait and walk limits, ``ring_fault`` on the large
        build once took a completion that no job wrote (cookie 0, status OK,
@@ -534,19 +544,15 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked
-       ``above_floor`` in the shared part only, but none of the three
-       clients marks its writes yet. Their writes above the slot floors
-       still fill the client's port floor, so a slot below its floor can
-       offer a write that the port refuses while other slots' held writes
-       fill the client's share, and its table input then closes until those
-       responses return (design review, R5-2). The memory port unit test
-       ``above_floor`` covers the port's side only
-   * - Chained entries in the dispatch window
-     - A slot that enters a run of equal keys can hold up to 8 chained
-       entries (``a_chained_bound``), not the 4 that leave every other slot
-       8 of the 12 entries. With build keys in groups of 4 distinct and 8
-       equal, the other slot keeps 5 entries or fewer for about 10 of every
-       26 cycles (design review, R5-7). No test covers it
+       ``above_floor`` in the shared part only, and the three clients mark
+       the writes of a slot past its floor (design review, R5-2). A marked
+       write can wait at the port while other clients hold the shared part.
+       The chain log and the match bytes withdraw such a write when another
+       slot waits below its floor. The result writer fixes the order of its
+       write data when it queues a request, so it cannot withdraw one, and
+       a marked request that waits for the shared part holds back the
+       writer's later requests, other slots' floor requests included, until
+       a shared ID returns. No test covers that case
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

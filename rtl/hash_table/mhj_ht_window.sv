@@ -29,6 +29,7 @@ module mhj_ht_window
     output logic                 [SLOTS-1:0] o_slot_busy,
     output logic                 [SLOTS-1:0] o_chain_open,
     output logic                 [SLOTS-1:0] o_chain_serial,
+    output logic                 [SLOTS-1:0] o_chain_write,
     output logic                 [SLOTS-1:0] o_dead_held,
     output logic                 [SLOTS-1:0] o_sweep_held,
     output drop_count_t                      o_probe_drop  [SLOTS]
@@ -387,13 +388,15 @@ module mhj_ht_window
   // A chained entry waits on an older write of its bucket, so a run of equal
   // keys takes its bucket's writes one at a time. A slot is open while its
   // chained entries, counted as the room is, leave room for a beat within
-  // CHAIN_CAP. Winners are taken as leaving, which keeps the grant off this
-  // path. A slot that has held chained entries stays serial until it takes
-  // another beat, and the table then closes it while one of its beats waits
-  // at the port, so it reopens for one beat at a time.
+  // CHAIN_CAP. Only granted entries are taken as leaving, because a winner
+  // past the grant count stays and the bound must hold. The count is
+  // registered, so the grant reaches only a flop here. A slot that has held
+  // chained entries stays serial until it takes another beat, and the table
+  // then closes it while one of its beats waits at the port, so it reopens
+  // for one beat at a time.
   entry_mask_t              in_slot        [SLOTS];
   chain_count_t             chained_held   [SLOTS];
-  chain_count_t             chained_won    [SLOTS];
+  chain_count_t             chained_left   [SLOTS];
   chain_count_t             chained_new    [SLOTS];
   chain_count_t             chained_next   [SLOTS];
   logic         [SLOTS-1:0] slot_alloc;
@@ -408,7 +411,7 @@ module mhj_ht_window
         in_slot[slot][entry] = entry_r[entry].tag.slot == mhj_pkg::slot_t'(slot);
       end
       chained_held[slot] = chain_count_t'($countones(valid_r & chained_r & in_slot[slot]));
-      chained_won[slot]  = chain_count_t'($countones(winner & chained_r & in_slot[slot]));
+      chained_left[slot] = chain_count_t'($countones(grant & chained_r & in_slot[slot]));
 
       chained_new[slot]  = '0;
       slot_alloc[slot]   = 1'b0;
@@ -419,7 +422,7 @@ module mhj_ht_window
         end
       end
 
-      chained_next[slot] = chained_held[slot] - chained_won[slot] + chained_new[slot];
+      chained_next[slot] = chained_held[slot] - chained_left[slot] + chained_new[slot];
       chain_open_nxt[slot] = chained_next[slot] + chain_count_t'(LANES) <= chain_count_t'(CHAIN_CAP);
       serial_nxt[slot] = chained_next[slot] != '0 || (serial_r[slot] && !slot_alloc[slot]);
     end
@@ -433,6 +436,13 @@ module mhj_ht_window
       chain_open_r <= chain_open_nxt;
       serial_r     <= serial_nxt;
     end
+  end
+
+  // A beat written with a chained lookup closes its slot in the same cycle,
+  // before the registered flag can, because the upstream picks its next beat
+  // in the cycle it hands this one over.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) o_chain_write[slot] = chained_new[slot] != '0;
   end
 
   assign o_chain_open   = chain_open_r;
@@ -583,11 +593,10 @@ module mhj_ht_window
         i_alloc_valid[lane] |-> !valid_r[place[lane]]);
   end
 
-  // One beat past the flag, or two while the slot was not yet serial
+  // One beat past the flag at most
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_chain_check
     a_chained_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(chained_held[slot]) <= CHAIN_CAP + LANES);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(chained_held[slot]) <= CHAIN_CAP);
   end
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_check

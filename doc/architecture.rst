@@ -997,7 +997,11 @@ find its slot's queue full is not stepped. Its walk returns to wait on the
 same node, emits nothing, and is read again once the queue has room, one
 such walk of a slot at a time. The node pipeline therefore never waits for
 match byte room, and a slot whose match writes wait for their responses
-holds only its own walks. Semi joins
+holds only its own walks. A node that would emit a pair of a slot without
+output room (section 8.5) is not stepped either, whether it belongs to a
+walk or to a log scan. It returns to wait in the same way, and every such
+node of the slot is read again as soon as the room is back. A scan node
+read again is read alone, not with its burst. Semi joins
 stop at the first match, and anti joins decide after the whole chain. The
 scan of section 8.4 reads the log through the same engine.
 
@@ -1021,8 +1025,12 @@ its floor, or fewer than its cap while the shared part has room. The table
 takes a beat of slot s only while s may take LANES more places, and it sets
 ``o_slot_open[s]`` while s may take twice as many (section 6). The chain
 engine takes a walk only while its slot may take one more entry. A log scan
-burst counts its nodes against its slot and is granted only while the slot
-may take eight more. The floors and caps are listed below.
+burst counts its nodes against its slot. Its size is the largest of 8, 4, 2
+and 1 nodes that the slot may take, that a free aligned group of entries
+allows and to which the burst's place in the log is aligned. A slot held to
+its floor therefore scans 2 nodes a burst on the large build and 4 on the
+small build, and a scan whose free entries hold no aligned pair reads one
+node a burst. The floors and caps are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1103,16 +1111,20 @@ the chain log from its start to its write pointer. Every node in the log was
 written whole, so the scan never meets stale bytes. The scan starts after
 every match-bit write of the probe phase has retired.
 
-The log scan reads the log in bursts of up to 1 KiB, eight nodes aligned to
-eight within a page, so no burst crosses a page. A burst takes one read ID
-and an aligned group of eight engine entries, one for each of its nodes, and
-its beats go to the entry of their node. Walks take the lowest free entry and
-the scan takes the highest free group, so walks reach the scan's groups last.
-The scan holds at most five groups (two on the small build), and a group
-counts against it until the last of its nodes has been processed. It
-therefore holds at most 40 engine entries and five read IDs (16 and two on
-the small build), well within the chain engine's read cap. The entries, not
-the read IDs, bound the scan to about 40 nodes in flight.
+The log scan reads the log in bursts of 1, 2, 4 or 8 nodes, up to 1 KiB,
+each aligned to its size within a page, so no burst crosses a page. The
+last burst of the log can hold fewer nodes than its size. A burst takes one
+read ID and an aligned group of engine entries of its size, one entry for
+each of its nodes, and its beats go to the entry of their node. Walks take
+the lowest free entry and the scan takes the highest free group, so walks
+reach the scan's groups last. The size is chosen at the grant (section
+8.3), so a scan with entries to spare reads eight nodes a burst. The scan's
+entries lie in at most five aligned groups of eight (two on the small
+build), and a group counts against the scan until the last of its scan
+nodes has been processed. The scan therefore holds at most 40 engine
+entries (16 on the small build) and one read ID for each burst, within the
+chain engine's read cap, and the entries bound it to about 40 nodes in
+flight.
 
 The bucket scan enters the dispatch window LANES buckets at a time and takes
 every other cycle of the window's write port while input beats wait, so a
@@ -1164,9 +1176,14 @@ entries of the dispatch window and, for each port, the 8 lookups its result
 credits allow, and each of these produces at most one result of four pairs.
 The writer's ``ROOM_UNITS`` covers them together with the output register,
 so no result of a slot without room ever waits in a shared queue head or in
-the output register. The chain engine's pairs are not admitted by slot. A
-walk that is already under way can emit more pairs than the room covers,
-and the output then waits for that slot's responses as before.
+the output register. The chain engine is held at its node step instead. A
+node that would emit a pair of a slot without room is not stepped, and no
+log scan burst is granted to that slot (section 8.3). Once the room is
+withdrawn, the slot can still have 33 chain pairs past the step: the node
+stepped in the cycle the room falls, the four nodes queued at the serializer
+and its current node, four pairs each, the serializer's output pair and the
+eight pairs of the chain queue above. ``ROOM_UNITS`` covers them as well
+(``ROOM_PAIRS`` in ``mhj_ht_chain_pkg``).
 
 9 Partitioning
 ==============
@@ -1468,11 +1485,11 @@ therefore reports a room flag a slot (``o_slot_room``), registered, that the
 hash table and the result multiplexer use to admit that slot's results. A
 slot's demand (``demand``) is its requests counted against the cap plus its
 closed bursts in the list plus its open burst. Its room is set while the
-demand is at most the cap less ``ROOM_BURSTS`` (5 on the large build, 3 on
+demand is at most the cap less ``ROOM_BURSTS`` (5 on the large build, 4 on
 the small build), or while the slot's job is not live. ``ROOM_BURSTS``
 follows from ``ROOM_UNITS``, the result units of a slot that can still reach
 the buffer once its room is withdrawn. Those units fill at most
-``ROOM_BEATS`` beats (42 and 32), which touch one 1 KiB window more than
+``ROOM_BEATS`` beats (47 and 41), which touch one 1 KiB window more than
 they fill, and one burst more covers the register's cycle. Every burst a
 slot closes then finds a request below its cap at once, so the segments of
 the buffer are only ever held by open bursts, at most one a slot, and by
@@ -1768,9 +1785,10 @@ Walk places and chain engine entries are shared in the same way, and a walk
 is not an event. The floors of section 8.3 keep places and entries for every
 slot, so the long walks of one slot stop only its own lookups, and the count
 of places leaves another slot its cap, so its lookups keep one beat a cycle. A log scan
-burst needs an aligned group of eight free entries, which the floors do not
-keep free. While another slot's long walks hold the engine, an outer join's
-log scan can therefore wait for a free group, though its bucket scan goes on.
+burst reads only as many nodes as its slot may take entries and the free
+entries allow. Beside another slot's long walks an outer join's log scan
+therefore goes on at its floor, 2 nodes a burst on the large build and 4 on
+the small build.
 
 13.5 Faults of the RTL as built
 -------------------------------

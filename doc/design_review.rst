@@ -541,11 +541,13 @@ listed below.
        unmatched build row in that time. The small build's floor of 4 fails
        in the same way
      - Medium
-     - A scan burst reads as many nodes, from one to eight, as its slot may
-       take entries, in an aligned group of that size. A slot held to its
-       floor then scans 2 nodes a burst on the large build and 4 on the
+     - A scan burst reads 8, 4, 2 or 1 nodes, the most that its slot may
+       take entries for, that a free aligned group of entries of that size
+       allows and to which its place in the log is aligned. A slot held to
+       its floor scans 2 nodes a burst on the large build and 4 on the
        small build
-     - None yet
+     - ht_chain unit test ``scan_floor``, top-level test
+       ``scan_beside_walk``
    * - R5-5
      - On the small build a descriptor read has two beats. The memory
        answers the first with SLVERR and the second with OKAY. The fault is
@@ -570,12 +572,14 @@ listed below.
        0's responses return. The log scan of an outer join is not held by
        the room either
      - High
-     - The chain engine steps a node of a slot, and grants a log scan
-       burst, only while the slot has room. A walk that meets a slot
-       without room returns to wait on its node, as it does for match byte
-       room. ``ROOM_UNITS`` adds the pairs of the engine's node pipeline
-       and of its pair queue
-     - None yet
+     - The chain engine steps no node that would emit a pair of a slot
+       without room and grants that slot no log scan burst. The walk or
+       scan node returns to wait on its node, as for match byte room, and
+       is read again once the room is back. ``ROOM_UNITS`` adds 33 chain
+       pairs, which gives 361 result units on the large build and 157 on
+       the small build and raises the small build's ``ROOM_BURSTS`` to 4
+     - ht_chain unit test ``room_hold``, result writer unit test
+       ``held_room``, top-level test ``held_walk_pairs``
    * - R5-7
      - On the large build slot 0's build keys come in groups of twelve rows,
        four distinct keys and then eight equal ones. After each beat of

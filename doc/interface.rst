@@ -1470,19 +1470,23 @@ in round-robin order of the slots, and those of one slot in address order.
 
 The writer also gives each slot room for its results. A slot has room while
 its requests counted against the cap, its closed bursts not yet queued and
-its open burst number at most 17 together on the large build and 6 on the
+its open burst number at most 17 together on the large build and 5 on the
 small build, or while its slot holds no live job. The room is a register
 that follows these counts one cycle later. A slot without room takes no
 further beats into the hash table and no further record beats from the merge
-tree, and the outer scan issues no lookup for it. The results of the slot
-that are already past those points number at most 328 result units on the
-large build and 124 on the small build (two input beats, the dispatch window,
-the result credits of every port and the stages between the table and the
-burst buffer), and the writer takes all of them without waiting for the
-slot's write responses. A closed burst of a live job therefore never waits
-for an ID of its slot, and a job whose output writes wait for their
-responses holds back only its own results and bursts. Pairs of chain walks
-are outside this bound (known issues, section 6.2).
+tree, and the outer scan issues no lookup for it. The chain engine steps no
+chain node that would emit a pair of a slot without room, and it grants such
+a slot no log scan burst. The node is read again once the room returns, and
+a node that emits nothing is stepped as usual. The results of the slot that
+are already past those points number at most 361 result units on the large
+build and 157 on the small build. These are two input beats, the dispatch
+window, the result credits of every port, the stages between the table and
+the burst buffer, and 33 chain pairs (the node stepped as the room falls,
+five nodes and one pair in the chain engine's serializer, and the table's
+queue of eight chain pairs). The writer takes all of them without waiting
+for the slot's write responses. A closed burst of a live job therefore never
+waits for an ID of its slot, and a job whose output writes wait for their
+responses holds back only its own results and bursts.
 
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine

@@ -267,8 +267,9 @@ following table.
        were drawn with the unit name ``sort``, and their suite was set by
        hand to the merge tree's suite
    * - Design review of the log scan bursts
-     - The outer log scan's reads of the chain log in 1 KiB bursts, at most
-       five outstanding (two on the small build), have had no design review
+     - The outer log scan's reads of the chain log in bursts of 1 to 8
+       nodes, sized by the chain engine entries its slot may take, have had
+       no design review beyond R5-4
    * - Layout (``make pnr``)
      - Not complete (*Sign-off*, section 7). Of the 47 rows of the run table,
        seven have a finished and passing run whose RTL and parameters are
@@ -452,11 +453,11 @@ The weaknesses of isolation and progress are listed in the following table.
        ``hold_sort``. On the small build the join's step from build to probe
        reads takes 538 cycles beside the held writes and 538 alone
    * - Outer log scan beside long walks
-     - A log scan burst needs an aligned group of eight free chain engine
-       entries, which the floors do not keep free, so an outer join's log
-       scan can wait while another slot's walks hold the engine
-       (architecture, section 13.4). Beside a walk that holds 58 entries the
-       wait is about 117,000 cycles (design review, R5-4). No test covers it
+     - A log scan held to its slot's floor of chain engine entries reads 2
+       nodes a burst on the large build and 4 on the small build, about
+       one burst for each node read latency (design review, R5-4). The
+       ht_chain unit test ``scan_floor`` covers it. The top-level test
+       ``scan_beside_walk`` is not yet written
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port, which halves the other slots' lookup rate for
@@ -527,17 +528,14 @@ The weaknesses of isolation and progress are listed in the following table.
        32,077 cycles and the partition reader 53,445 short of blocks or
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
-   * - Chain pairs and client IDs beside held output writes
-     - A slot's output room (interface specification, section 14.2) bounds
-       its table lookups, outer scan lookups and record beats, but not the
-       pairs of chain walks already under way or of the chain engine's scan
-       for outer joins. A held join whose walks emit more pairs than the
-       room covers closes bursts that wait for its own IDs, and once they
-       fill the burst buffer the writer takes no result beat of any slot.
-       On the large build two slots held at once can also take all 24 of
-       the writer's client IDs (22 and 2), and the request of a third slot
-       then waits at the head of the writer's request queue. Neither case
-       has a test (design review, R5-1 and R5-6)
+   * - Client IDs beside held output writes
+     - On the large build two slots held at once can take all 24 of the
+       result writer's client IDs (22 and 2), and the request of a third
+       slot then waits at the head of the writer's request queue. The case
+       has no test (design review, R5-1). The chain pairs of a held join
+       are bounded by its output room (design review, R5-6), which the
+       ht_chain unit test ``room_hold`` covers. The top-level test
+       ``held_walk_pairs`` is not yet written
    * - Slot floors of the write clients
      - The chain log, the match bytes and the result writer give every slot
        a floor of write IDs, but the memory port's floor of each of these

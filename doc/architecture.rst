@@ -1028,9 +1028,9 @@ engine takes a walk only while its slot may take one more entry. A log scan
 burst counts its nodes against its slot. Its size is the largest of 8, 4, 2
 and 1 nodes that the slot may take, that a free aligned group of entries
 allows and to which the burst's place in the log is aligned. A slot held to
-its floor therefore scans 2 nodes a burst on the large build and 4 on the
-small build, and a scan whose free entries hold no aligned pair reads one
-node a burst. The floors and caps are listed below.
+its floor therefore keeps 2 scan nodes in flight on the large build and 4 on
+the small build. Each processed node frees its entry at once, so such a scan
+mostly reads one node a burst, as soon as an entry is free. The floors and caps are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1787,8 +1787,8 @@ slot, so the long walks of one slot stop only its own lookups, and the count
 of places leaves another slot its cap, so its lookups keep one beat a cycle. A log scan
 burst reads only as many nodes as its slot may take entries and the free
 entries allow. Beside another slot's long walks an outer join's log scan
-therefore goes on at its floor, 2 nodes a burst on the large build and 4 on
-the small build.
+therefore goes on with its floor of entries, 2 nodes in flight on the large
+build and 4 on the small build.
 
 13.5 Faults of the RTL as built
 -------------------------------

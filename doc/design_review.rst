@@ -544,8 +544,8 @@ listed below.
      - A scan burst reads 8, 4, 2 or 1 nodes, the most that its slot may
        take entries for, that a free aligned group of entries of that size
        allows and to which its place in the log is aligned. A slot held to
-       its floor scans 2 nodes a burst on the large build and 4 on the
-       small build
+       its floor keeps 2 scan nodes in flight on the large build and 4 on
+       the small build
      - ht_chain unit test ``scan_floor``, top-level test
        ``scan_beside_walk``
    * - R5-5

@@ -453,10 +453,11 @@ The weaknesses of isolation and progress are listed in the following table.
        ``hold_sort``. On the small build the join's step from build to probe
        reads takes 538 cycles beside the held writes and 538 alone
    * - Outer log scan beside long walks
-     - A log scan held to its slot's floor of chain engine entries reads 2
-       nodes a burst on the large build and 4 on the small build, about
-       one burst for each node read latency (design review, R5-4). The
-       ht_chain unit test ``scan_floor`` covers it. The top-level test
+     - A log scan held to its slot's floor of chain engine entries keeps 2
+       nodes in flight on the large build and 4 on the small build, mostly
+       in bursts of one node (design review, R5-4). In the ht_chain unit
+       test ``scan_floor`` such a scan read 64 nodes in 5,707 cycles on the
+       large build and 2,770 on the small build. The top-level test
        ``scan_beside_walk`` is not yet written
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the

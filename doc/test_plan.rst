@@ -762,6 +762,23 @@ finds no walk places for a live beat it offers. The tests are listed below.
        Slot 1's walks must all be taken and its engine work end within
        50,000 cycles. Slot 0's responses are then released, and both
        joins, with slot 0's outer scan, are checked against the model
+   * - ``room_hold`` (chain engine)
+     - Slot 0 runs a full outer join whose walks follow a chain of 200
+       nodes of equal keys, and its output room is withdrawn after its
+       first 200 pairs and again after the first 40 pairs of its log scan.
+       The testbench's output takes at most 25 pairs of a slot after its
+       room fell, the node stepped in that cycle, the serializer's five
+       nodes and its output pair, and then no pair of any slot until the
+       room is back, as the result writer would. Each time slot 1 runs an
+       inner join of 100 walks, which must end within 50,000 cycles while
+       slot 0's walks or scan are still under way. Both joins and the scan
+       are checked against the model
+   * - ``scan_floor`` (chain engine)
+     - Slot 0 walks a chain of 600 nodes with keys that match nothing
+       until it holds its cap of chain engine entries (58 on the large
+       build, 28 on the small). Slot 1 then runs a right outer join of 64
+       nodes, and its log scan must end within 30,000 cycles while slot 0
+       still holds its cap, in bursts of at most its floor of entries
 
 3.7 Sizes
 ---------

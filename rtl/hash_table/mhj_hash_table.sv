@@ -534,6 +534,7 @@ module mhj_hash_table
       .i_slot_state     (i_slot_state),
       .i_slot_job       (i_slot_job),
       .i_slot_clear     (i_slot_clear),
+      .i_out_room       (i_out_room),
       .i_scratch_base   (i_scratch_base),
       .o_rd_req_valid   (o_chain_rd_req_valid),
       .i_rd_req_ready   (i_chain_rd_req_ready),

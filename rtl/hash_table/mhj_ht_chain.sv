@@ -33,6 +33,7 @@ module mhj_ht_chain
     input  mhj_pkg::slot_state_t                             i_slot_state     [SLOTS],
     input  mhj_pkg::slot_job_t                               i_slot_job       [SLOTS],
     input  logic                    [             SLOTS-1:0] i_slot_clear,
+    input  logic                    [             SLOTS-1:0] i_out_room,
     input  mhj_pkg::page_t                                   i_scratch_base,
     // read client RD_CHAIN
     output logic                                             o_rd_req_valid,
@@ -68,7 +69,6 @@ module mhj_ht_chain
   localparam int BEATS = mhj_pkg::NODE_BYTES / (AXI_DW / 8);
   localparam int BEAT_W = $clog2(BEATS);
   localparam int GROUPS = ENTRIES / SCAN_BURST_NODES;
-  localparam int GROUP_W = $clog2(GROUPS);
   localparam int BURST_BIT = ENTRY_W + GEN_W;
   localparam int SCAN_GROUPS = scan_entries(BUILD) / SCAN_BURST_NODES;
   localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS + 2);
@@ -76,16 +76,8 @@ module mhj_ht_chain
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [BEAT_W-1:0] beat_t;
-  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [SCAN_BURST_W-1:0] member_t;
-
-  function automatic group_t group_of(int entry);
-    return group_t'(entry / SCAN_BURST_NODES);
-  endfunction
-
-  function automatic member_t member_of(int entry);
-    return member_t'(entry % SCAN_BURST_NODES);
-  endfunction
+  typedef logic [$clog2(SCAN_SIZES)-1:0] size_t;
 
   function automatic logic [mhj_pkg::MEM_LEN_W-1:0] burst_len(burst_nodes_t nodes);
     return mhj_pkg::MEM_LEN_W'({nodes - 1'b1, {BEAT_W{1'b1}}});
@@ -102,19 +94,22 @@ module mhj_ht_chain
   // Entry state
   // ===========================================================================
 
-  entry_state_e                     state_r    [ENTRIES];
-  slot_idx_t                        slot_r     [ENTRIES];
-  mhj_pkg::epoch_t                  epoch_r    [ENTRIES];
-  mhj_pkg::node_ptr_t               ptr_r      [ENTRIES];
-  gen_t                             gen_r      [ENTRIES];
-  beat_t                            beats_r    [ENTRIES];
+  entry_state_e                     state_r      [ENTRIES];
+  slot_idx_t                        slot_r       [ENTRIES];
+  mhj_pkg::epoch_t                  epoch_r      [ENTRIES];
+  mhj_pkg::node_ptr_t               ptr_r        [ENTRIES];
+  gen_t                             gen_r        [ENTRIES];
+  beat_t                            beats_r      [ENTRIES];
   logic               [ENTRIES-1:0] matched_r;
   logic               [ENTRIES-1:0] scan_r;
   logic               [ENTRIES-1:0] killed_r;
   logic               [ENTRIES-1:0] err_r;
   logic               [ENTRIES-1:0] entry_live;
   logic               [ENTRIES-1:0] parked_r;
+  logic               [ENTRIES-1:0] room_park_r;
   logic               [ENTRIES-1:0] waking_r;
+  gen_t                             burst_gen_r  [ENTRIES];
+  burst_nodes_t                     burst_nodes_r[ENTRIES];
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -142,17 +137,20 @@ module mhj_ht_chain
   logic               [     ENTRIES-1:0] free_vec;
   logic                                  free_any;
   entry_t                                free_idx;
-  logic                                  group_avail_r;
-  group_t                                group_idx_r;
-  logic               [      GROUPS-1:0] group_free;
-  group_t                                group_pick;
-  gen_t                                  burst_gen_r      [GROUPS];
-  burst_nodes_t                          burst_nodes_r    [GROUPS];
+  logic               [  SCAN_SIZES-1:0] span_free;
+  entry_t                                span_base        [SCAN_SIZES];
+  logic               [  SCAN_SIZES-1:0] span_avail_r;
+  entry_t                                span_base_r      [SCAN_SIZES];
+  gen_t                                  scan_gen_r;
   logic               [SCAN_GROUP_W-1:0] scan_held;
   logic                                  scan_room_r;
   logic                                  scan_ask;
+  logic                                  scan_fit;
+  size_t                                 scan_size;
+  entry_t                                scan_base;
+  burst_nodes_t                          scan_grant_nodes;
   logic               [       SLOTS-1:0] walk_fits;
-  logic               [       SLOTS-1:0] scan_fits;
+  logic               [       SLOTS-1:0] scan_fits        [SCAN_SIZES];
 
   function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
     logic result;
@@ -164,23 +162,45 @@ module mhj_ht_chain
   endfunction
 
   assign walk_live = slot_set#(SLOTS)::tag_live(i_slot_state, i_slot_clear, i_walk.tag);
-  assign scan_ask = scan_alloc_req && slot_flag(scan_fits, scan_alloc_tag.slot);
+
+  // Burst size: the largest of 8, 4, 2 and 1 nodes that the slot may take,
+  // that a free aligned group of entries holds and to which the burst's
+  // place in the log is aligned.
+  logic [SCAN_SIZES-1:0] size_ok;
+
+  always_comb begin
+    scan_fit  = 1'b0;
+    scan_size = '0;
+    for (int size = 0; size < SCAN_SIZES; size++) begin
+      size_ok[size] = (scan_alloc_ptr & mhj_pkg::node_ptr_t'((1 << size) - 1)) == '0 &&
+          span_avail_r[size] && slot_flag(scan_fits[size], scan_alloc_tag.slot);
+      if (size_ok[size]) begin
+        scan_fit  = 1'b1;
+        scan_size = size_t'(size);
+      end
+    end
+    scan_base = span_base_r[scan_size];
+    scan_grant_nodes = (int'(scan_alloc_nodes) < (1 << scan_size)) ? scan_alloc_nodes :
+        burst_nodes_t'(1 << scan_size);
+  end
+
+  assign scan_ask = scan_alloc_req && scan_fit && slot_flag(i_out_room, scan_alloc_tag.slot);
 
   // Semi and anti walks are only needed when the bucket gave no match.
-  // Walks wait for the scan's turn only while a group is free to take.
+  // Walks wait for the scan's turn only while it may take a group.
   assign o_walk_ready = i_rst_n && alloc_avail_r && slot_flag(
       walk_fits, i_walk.tag.slot
-  ) && !(scan_ask && group_avail_r && scan_room_r && scan_turn_r);
+  ) && !(scan_ask && scan_room_r && scan_turn_r);
   assign walk_take = i_walk_valid && o_walk_ready;
   assign walk_keep = walk_take && walk_live &&
       !(i_walk.matched && i_walk.join_type inside {mhj_pkg::JT_SEMI, mhj_pkg::JT_ANTI});
-  assign scan_alloc_grant = scan_ask && group_avail_r && scan_room_r && !walk_take;
+  assign scan_alloc_grant = scan_ask && scan_room_r && !walk_take;
 
   // A burst takes the first entries of its group, one a node.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      group_take[entry] = scan_alloc_grant && group_idx_r == group_of(entry) &&
-          int'(member_of(entry)) < int'(scan_alloc_nodes);
+      group_take[entry] = scan_alloc_grant && entry >= int'(scan_base) &&
+          entry < int'(scan_base) + int'(scan_grant_nodes);
       free_vec[entry] = (state_r[entry] == E_FREE) &&
           !(walk_keep && alloc_idx_r == entry_t'(entry)) && !group_take[entry];
     end
@@ -191,17 +211,38 @@ module mhj_ht_chain
     end
   end
 
-  // Walks take the lowest free entry and the scan the highest free group.
-  // A group counts against the scan until its last node is processed, so the
-  // scan never holds more read IDs than groups.
+  // Walks take the lowest free entry and the scan the highest free aligned
+  // group of its size. Groups of two, four and eight entries are formed
+  // from the free groups of half their size.
+  logic [ENTRIES-1:0] free_span[SCAN_SIZES];
+
   always_comb begin
-    group_pick = '0;
-    scan_held  = '0;
+    free_span[0] = free_vec;
+    for (int size = 1; size < SCAN_SIZES; size++) begin
+      free_span[size] = '0;
+      for (int group = 0; group < (ENTRIES >> size); group++) begin
+        free_span[size][group] = free_span[size-1][2*group] && free_span[size-1][2*group+1];
+      end
+    end
+    for (int size = 0; size < SCAN_SIZES; size++) begin
+      span_free[size] = 1'b0;
+      span_base[size] = '0;
+      for (int group = 0; group < (ENTRIES >> size); group++) begin
+        if (free_span[size][group]) begin
+          span_free[size] = 1'b1;
+          span_base[size] = entry_t'(group << size);
+        end
+      end
+    end
+  end
+
+  // A group of eight counts against the scan until the last of its scan
+  // nodes is processed.
+  always_comb begin
+    scan_held = '0;
     for (int group = 0; group < GROUPS; group++) begin
       logic held;
       held = 1'b0;
-      group_free[group] = &free_vec[group*SCAN_BURST_NODES+:SCAN_BURST_NODES];
-      if (group_free[group]) group_pick = group_t'(group);
       for (int member = 0; member < SCAN_BURST_NODES; member++) begin
         if (scan_r[group*SCAN_BURST_NODES+member] &&
             state_r[group*SCAN_BURST_NODES+member] != E_FREE)
@@ -216,25 +257,34 @@ module mhj_ht_chain
     if (!i_rst_n) begin
       alloc_avail_r <= 1'b1;
       alloc_idx_r   <= '0;
-      group_avail_r <= 1'b1;
-      group_idx_r   <= group_t'(GROUPS - 1);
-      scan_room_r   <= 1'b1;
-      scan_turn_r   <= 1'b0;
-      for (int group = 0; group < GROUPS; group++) burst_gen_r[group] <= '0;
+      span_avail_r  <= '1;
+      for (int size = 0; size < SCAN_SIZES; size++) begin
+        span_base_r[size] <= entry_t'(ENTRIES - (1 << size));
+      end
+      scan_room_r <= 1'b1;
+      scan_turn_r <= 1'b0;
+      scan_gen_r  <= '0;
     end else begin
       alloc_avail_r <= free_any;
       alloc_idx_r   <= free_idx;
-      group_avail_r <= |group_free;
-      group_idx_r   <= group_pick;
+      span_avail_r  <= span_free;
+      span_base_r   <= span_base;
       scan_room_r   <= int'(scan_held) + int'(scan_alloc_grant) < SCAN_GROUPS;
       if (walk_take) scan_turn_r <= 1'b1;
       else if (scan_alloc_grant) scan_turn_r <= 1'b0;
-      if (scan_alloc_grant) burst_gen_r[group_idx_r] <= burst_gen_r[group_idx_r] + 1'b1;
+      if (scan_alloc_grant) scan_gen_r <= scan_gen_r + 1'b1;
     end
   end
 
+  // A burst's generation is kept by every entry of it and its size by its
+  // first entry.
   always_ff @(posedge i_clk) begin
-    if (scan_alloc_grant) burst_nodes_r[group_idx_r] <= scan_alloc_nodes;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (group_take[entry]) begin
+        burst_gen_r[entry]   <= scan_gen_r;
+        burst_nodes_r[entry] <= scan_grant_nodes;
+      end
+    end
   end
 
   // ===========================================================================
@@ -260,13 +310,21 @@ module mhj_ht_chain
   // A walk parked for match byte room is read again once its slot's queue
   // has room, one parked walk of a slot at a time, so that the room a write
   // response frees costs one node read and not one for every parked walk.
+  // Nodes parked for output room are all read again once the room is back.
   logic              [  SLOTS-1:0] byte_room;
   logic              [  SLOTS-1:0] byte_room_r;
+  logic              [  SLOTS-1:0] out_room_r;
   logic              [  SLOTS-1:0] waking_slot;
+  logic              [ENTRIES-1:0] wake_ok;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) byte_room_r <= '0;
-    else byte_room_r <= byte_room;
+    if (!i_rst_n) begin
+      byte_room_r <= '0;
+      out_room_r  <= '0;
+    end else begin
+      byte_room_r <= byte_room;
+      out_room_r  <= i_out_room;
+    end
   end
 
   always_comb begin
@@ -275,9 +333,10 @@ module mhj_ht_chain
       if (waking_r[entry]) waking_slot[slot_r[entry]] = 1'b1;
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
+      wake_ok[entry] = room_park_r[entry] ? out_room_r[slot_r[entry]] :
+          byte_room_r[slot_r[entry]] && !waking_slot[slot_r[entry]];
       eligible[entry] = (state_r[entry] == E_WAIT) && i_log_acked[slot_r[entry]] &&
-          !killed_r[entry] &&
-          !(parked_r[entry] && !(byte_room_r[slot_r[entry]] && !waking_slot[slot_r[entry]]));
+          !killed_r[entry] && (!parked_r[entry] || wake_ok[entry]);
     end
   end
 
@@ -325,23 +384,29 @@ module mhj_ht_chain
     end
   end
 
-  // A scan entry waiting for issue leads its group, and its request reads the
-  // whole burst.
+  // A scan entry waiting for issue leads its burst, and its request reads
+  // the whole burst. A parked scan node is read again alone.
+  logic pick_burst;
+
+  assign pick_burst = scan_r[pick_idx_r] && !parked_r[pick_idx_r];
+
   always_ff @(posedge i_clk) begin
     if (pick_move) begin
       req_entry_r <= pick_idx_r;
       req_r.addr <= mhj_pkg::node_addr(i_scratch_base, ptr_r[pick_idx_r]);
-      req_r.len <= scan_r[pick_idx_r] ? burst_len(
-          burst_nodes_r[group_of(int'(pick_idx_r))]
+      req_r.len <= pick_burst ? burst_len(
+          burst_nodes_r[pick_idx_r]
       ) : mhj_pkg::MEM_LEN_W'(BEATS - 1);
       req_r.tag.slot <= mhj_pkg::slot_t'(slot_r[pick_idx_r]);
       req_r.tag.epoch <= epoch_r[pick_idx_r];
       req_r.ctx <= i_slot_job[slot_r[pick_idx_r]].ctx;
       req_r.host <= 1'b0;
       req_r.scratch <= 1'b1;
-      req_r.user <= scan_r[pick_idx_r] ? mhj_pkg::MEM_USER_W'({1'b1, burst_gen_r[group_of(
-          int'(pick_idx_r)
-      )], pick_idx_r}) : mhj_pkg::MEM_USER_W'({1'b0, gen_r[pick_idx_r], pick_idx_r});
+      req_r.user <= pick_burst ? mhj_pkg::MEM_USER_W'({
+        1'b1, burst_gen_r[pick_idx_r], pick_idx_r
+      }) : mhj_pkg::MEM_USER_W'({
+        1'b0, gen_r[pick_idx_r], pick_idx_r
+      });
     end
   end
 
@@ -352,20 +417,22 @@ module mhj_ht_chain
   entry_t  beat_entry;
   gen_t    beat_gen;
   logic    beat_burst;
-  group_t  beat_group;
+  entry_t  beat_lead;
   member_t beat_member;
   logic    beat_gen_ok;
   logic    beat_ok;
   logic    beat_last;
 
-  // A burst beat goes to the entry of its node within the group.
+  // A burst beat goes to the entry of its node. The burst's first entry is
+  // aligned to its size, so the node's place in the burst is ORed into it.
   assign beat_burst = i_rd_user[BURST_BIT];
-  assign beat_group = i_rd_user[ENTRY_W-1-:GROUP_W];
+  assign beat_lead = i_rd_user[ENTRY_W-1:0];
   assign beat_member = i_rd_beat[BEAT_W+:SCAN_BURST_W];
-  assign beat_entry = beat_burst ? {beat_group, beat_member} : i_rd_user[ENTRY_W-1:0];
+  assign beat_entry = beat_burst ? beat_lead | entry_t'(beat_member) : beat_lead;
   assign beat_gen = i_rd_user[ENTRY_W+:GEN_W];
-  assign beat_gen_ok = (scan_r[beat_entry] == beat_burst) &&
-      (beat_burst ? burst_gen_r[beat_group] == beat_gen : gen_r[beat_entry] == beat_gen);
+  assign beat_gen_ok = beat_burst ?
+      scan_r[beat_entry] && !parked_r[beat_entry] && burst_gen_r[beat_entry] == beat_gen :
+      (!scan_r[beat_entry] || parked_r[beat_entry]) && gen_r[beat_entry] == beat_gen;
   assign beat_ok = i_rd_valid && state_r[beat_entry] == E_ISSUED && beat_gen_ok &&
       !killed_r[beat_entry];
   assign beat_last = (beats_r[beat_entry] == beat_t'(BEATS - 1));
@@ -380,6 +447,7 @@ module mhj_ht_chain
   mhj_pkg::node_ptr_t               upd_ptr;
   logic                             upd_matched;
   logic                             upd_park;
+  logic                             upd_park_room;
   logic                             scan_node_done;
   mhj_pkg::job_tag_t                scan_node_tag;
   logic                             emit_valid;
@@ -437,6 +505,7 @@ module mhj_ht_chain
       .o_upd_ptr        (upd_ptr),
       .o_upd_matched    (upd_matched),
       .o_upd_park       (upd_park),
+      .o_upd_park_room  (upd_park_room),
       .o_scan_node_done (scan_node_done),
       .o_scan_node_tag  (scan_node_tag),
       .o_emit_valid     (emit_valid),
@@ -448,6 +517,7 @@ module mhj_ht_chain
       .o_byte_valid     (byte_valid),
       .i_byte_room      (byte_room),
       .o_byte           (byte_write),
+      .i_out_room       (i_out_room),
       .o_bits_read_valid(bits_read_valid),
       .o_bits_read      (bits_read),
       .i_bits_read_grant(bits_read_grant),
@@ -493,7 +563,7 @@ module mhj_ht_chain
             killed_r[entry] <= 1'b0;
           end else if (group_take[entry]) begin
             // the other nodes of a burst are issued with its first
-            state_r[entry]  <= (member_of(entry) == '0) ? E_WAIT : E_ISSUED;
+            state_r[entry]  <= (entry_t'(entry) == scan_base) ? E_WAIT : E_ISSUED;
             killed_r[entry] <= 1'b0;
             beats_r[entry]  <= '0;
             err_r[entry]    <= 1'b0;
@@ -536,7 +606,7 @@ module mhj_ht_chain
       end else if (state_r[entry] == E_FREE && group_take[entry]) begin
         slot_r[entry]    <= slot_idx_t'(scan_alloc_tag.slot);
         epoch_r[entry]   <= scan_alloc_tag.epoch;
-        ptr_r[entry]     <= scan_alloc_ptr + mhj_pkg::node_ptr_t'(member_of(entry));
+        ptr_r[entry]     <= scan_alloc_ptr + mhj_pkg::node_ptr_t'(entry - int'(scan_base));
         matched_r[entry] <= 1'b0;
         scan_r[entry]    <= 1'b1;
       end else if (state_r[entry] == E_DONE && upd_valid && upd_entry == entry_t'(entry) &&
@@ -551,12 +621,15 @@ module mhj_ht_chain
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!i_rst_n || state_r[entry] == E_FREE) begin
-        parked_r[entry] <= 1'b0;
-        waking_r[entry] <= 1'b0;
+        parked_r[entry]    <= 1'b0;
+        room_park_r[entry] <= 1'b0;
+        waking_r[entry]    <= 1'b0;
       end else if (upd_valid && upd_entry == entry_t'(entry)) begin
-        parked_r[entry] <= upd_continue && upd_park;
-        waking_r[entry] <= 1'b0;
-      end else if (pick_take && arb_idx == entry_t'(entry) && parked_r[entry]) begin
+        parked_r[entry]    <= upd_continue && upd_park;
+        room_park_r[entry] <= upd_continue && upd_park_room;
+        waking_r[entry]    <= 1'b0;
+      end else if (pick_take && arb_idx == entry_t'(entry) && parked_r[entry] &&
+                   !room_park_r[entry]) begin
         waking_r[entry] <= 1'b1;
       end
     end
@@ -569,7 +642,8 @@ module mhj_ht_chain
   logic [SLOTS-1:0] emit_busy;
 
   mhj_ht_chain_emit #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .DEPTH(EMIT_NODES)
   ) u_emit (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -666,7 +740,7 @@ module mhj_ht_chain
 
   assign take_valid = walk_keep || scan_alloc_grant;
   assign take_slot  = walk_keep ? i_walk.tag.slot : scan_alloc_tag.slot;
-  assign take_count = walk_keep ? burst_nodes_t'(1) : scan_alloc_nodes;
+  assign take_count = walk_keep ? burst_nodes_t'(1) : scan_grant_nodes;
 
   mhj_ht_share #(
       .TOTAL      (ENTRIES),
@@ -685,9 +759,33 @@ module mhj_ht_chain
       .i_return     (slot_frees),
       .o_held       (slot_held),
       .o_fits_narrow(walk_fits),
-      .o_fits_wide  (scan_fits)
+      .o_fits_wide  (scan_fits[SCAN_SIZES-1])
   );
 
+  // The same counts again, for the flags of bursts of two and four nodes
+  logic [HELD_W-1:0] slot_held_mid[SLOTS];
+
+  mhj_ht_share #(
+      .TOTAL      (ENTRIES),
+      .SLOTS      (SLOTS),
+      .FLOOR      (entry_floor(BUILD)),
+      .CAP        (entry_cap(BUILD)),
+      .TAKE_W     ($bits(burst_nodes_t)),
+      .NEED_NARROW(2),
+      .NEED_WIDE  (4)
+  ) u_share_mid (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_take_valid (take_valid),
+      .i_take_slot  (take_slot),
+      .i_take_count (take_count),
+      .i_return     (slot_frees),
+      .o_held       (slot_held_mid),
+      .o_fits_narrow(scan_fits[1]),
+      .o_fits_wide  (scan_fits[2])
+  );
+
+  assign scan_fits[0]  = walk_fits;
   assign o_walk_accept = walk_fits;
 
   always_ff @(posedge i_clk) begin
@@ -741,6 +839,7 @@ module mhj_ht_chain
       .o_alloc_nodes    (scan_alloc_nodes),
       .o_alloc_tag      (scan_alloc_tag),
       .i_alloc_grant    (scan_alloc_grant),
+      .i_alloc_nodes    (scan_grant_nodes),
       .i_node_done      (scan_node_done),
       .i_node_tag       (scan_node_tag),
       .o_next_valid     (o_next_valid),
@@ -825,13 +924,23 @@ module mhj_ht_chain
   a_walk_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready);
 
-  a_park_walks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((parked_r | waking_r) & scan_r) == '0);
+  a_park_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (((parked_r & ~room_park_r) | waking_r) & scan_r) == '0);
+
+  a_scan_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_alloc_grant |-> slot_flag(i_out_room, scan_alloc_tag.slot));
+
+  a_burst_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_alloc_grant |-> (int'(scan_base) % (1 << scan_size)) == 0 &&
+      int'(scan_grant_nodes) <= (1 << scan_size) && scan_grant_nodes != '0);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_held_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(slot_held[slot]) == held_count[slot]);
+        int'(slot_held[slot]) == held_count[slot] && slot_held_mid[slot] == slot_held[slot]);
 
     logic [ENTRIES-1:0] slot_waking;
 

@@ -46,6 +46,7 @@ module mhj_ht_chain_node
     output mhj_pkg::node_ptr_t                    o_upd_ptr,
     output logic                                  o_upd_matched,
     output logic                                  o_upd_park,
+    output logic                                  o_upd_park_room,
     output logic                                  o_scan_node_done,
     output mhj_pkg::job_tag_t                     o_scan_node_tag,
     // results
@@ -59,6 +60,8 @@ module mhj_ht_chain_node
     output logic                                  o_byte_valid,
     input  logic                 [     SLOTS-1:0] i_byte_room,
     output byte_write_t                           o_byte,
+    // output room of each slot
+    input  logic                 [     SLOTS-1:0] i_out_room,
     output logic                                  o_bits_read_valid,
     output bits_set_t                             o_bits_read,
     input  logic                                  i_bits_read_grant,
@@ -354,6 +357,7 @@ module mhj_ht_chain_node
   logic                             need_bits;
   logic                             need_byte;
   logic                             park;
+  logic                             park_room;
   node_emit_t                       step_emit;
   row_mask_t                        byte_mask;
   mhj_pkg::ctx_t                    dec_ctx;
@@ -408,17 +412,20 @@ module mhj_ht_chain_node
     end
     need_emit = (step_emit.mask != '0) || step_emit.none;
 
-    // A node whose match bytes find its slot's queue full is not stepped.
-    // Its walk goes back to wait on the same node, which is read again once
-    // the queue has room, so a slot whose match writes wait for their
+    // A node that would emit a pair of a slot without output room, or whose
+    // match bytes find its slot's queue full, is not stepped. Its walk or
+    // scan node goes back to wait on the same node, which is read again
+    // later, so a slot whose output or match writes wait for their
     // responses never stops the node pipeline.
-    park = need_byte && !i_byte_room[dec_tag_r.slot[SLOT_IDX_W-1:0]];
+    park_room = need_emit && !i_out_room[dec_tag_r.slot[SLOT_IDX_W-1:0]];
+    park = park_room || (need_byte && !i_byte_room[dec_tag_r.slot[SLOT_IDX_W-1:0]]);
     if (park) begin
       step_emit.mask = '0;
       step_emit.none = 1'b0;
       step_continue  = 1'b1;
       step_matched   = dec_matched_r;
       need_emit      = 1'b0;
+      need_bits      = 1'b0;
       need_byte      = 1'b0;
     end
   end
@@ -474,7 +481,8 @@ module mhj_ht_chain_node
   assign o_upd_ptr = park ? i_entry_ptr[dec_entry_r] : dec_next_r.ptr;
   assign o_upd_matched = step_matched;
   assign o_upd_park = park;
-  assign o_scan_node_done = dec_fire && dec_scan_r;
+  assign o_upd_park_room = park_room;
+  assign o_scan_node_done = dec_fire && dec_scan_r && !park;
   assign o_scan_node_tag = dec_tag_r;
 
   assign o_emit_valid = dec_fire && need_emit;
@@ -509,6 +517,10 @@ module mhj_ht_chain_node
 
   a_one_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_bits_valid && o_byte_valid));
+
+  a_emit_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_emit_valid |-> i_out_room[dec_tag_r.slot[SLOT_IDX_W-1:0]]);
 
   a_park_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

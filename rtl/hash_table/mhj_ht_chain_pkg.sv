@@ -45,10 +45,19 @@ package mhj_ht_chain_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 16 : 40;
   endfunction
 
-  // Log scan bursts: 1 KiB, eight nodes on an aligned group of eight entries
+  // Log scan bursts: 1, 2, 4 or 8 nodes on an aligned group of entries
   localparam int SCAN_BURST_NODES = 8;
   localparam int SCAN_BURST_W = $clog2(SCAN_BURST_NODES);
+  localparam int SCAN_SIZES = SCAN_BURST_W + 1;
   typedef logic [SCAN_BURST_W:0] burst_nodes_t;
+
+  // Nodes queued at the result serializer
+  localparam int EMIT_NODES = 4;
+
+  // Pairs of a slot past the node step once its output room falls: the node
+  // stepped in that cycle, the serializer's queue, current node and output
+  // pair, and the table's chain pair queue of two result units.
+  localparam int ROOM_PAIRS = (EMIT_NODES + 2) * mhj_pkg::NODE_ROWS + 1 + 2 * mhj_pkg::OUT_UNITS;
 
   // ===========================================================================
   // Walk fields kept in the entry RAM

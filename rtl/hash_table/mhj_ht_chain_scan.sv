@@ -25,6 +25,7 @@ module mhj_ht_chain_scan
     output burst_nodes_t                     o_alloc_nodes,
     output mhj_pkg::job_tag_t                o_alloc_tag,
     input  logic                             i_alloc_grant,
+    input  burst_nodes_t                     i_alloc_nodes,
     input  logic                             i_node_done,
     input  mhj_pkg::job_tag_t                i_node_tag,
     // next page lookups
@@ -131,7 +132,7 @@ module mhj_ht_chain_scan
   logic                      kill;
   logic               [ 6:0] page_left;
   burst_nodes_t              burst;
-  logic                      burst_ends_page;
+  logic                      grant_ends_page;
 
   assign act_live = mhj_pkg::beat_live(
       i_slot_state[slot_idx_t'(tag_r.slot)], tag_r.epoch
@@ -143,13 +144,15 @@ module mhj_ht_chain_scan
   assign look_need = act_r && act_live && !next_have_r && !look_req_r && !look_wait_r &&
       (left_r > 32'(page_left));
 
-  // Bursts start at node 0 of a page and step by eight, so none crosses a page.
+  // The chain engine grants up to burst nodes, aligned to their size, so no
+  // burst crosses a page. A grant that can end the page waits for the next
+  // page unless the log ends in this one.
   assign burst = (left_r < BURST_LEFT) ? burst_nodes_t'(left_r) : BURST;
-  assign burst_ends_page = (7'(node_r) + 7'(burst)) == PAGE_COUNT;
+  assign grant_ends_page = (7'(node_r) + 7'(i_alloc_nodes)) == PAGE_COUNT;
 
   assign o_alloc_req = act_r && act_live && left_r != '0 &&
       (int'(inflight_r) + int'(burst) <= LIMIT) &&
-      (!burst_ends_page || left_r == 32'(burst) || next_have_r);
+      (page_left > 7'(burst) || left_r <= 32'(page_left) || next_have_r);
   assign o_alloc_ptr = {page_r, node_r};
   assign o_alloc_nodes = burst;
   assign o_alloc_tag = tag_r;
@@ -173,9 +176,9 @@ module mhj_ht_chain_scan
       end else if (finish || kill) begin
         act_r <= 1'b0;
       end else begin
-        inflight_r <= inflight_r + (i_alloc_grant ? inflight_t'(burst) : '0) -
+        inflight_r <= inflight_r + (i_alloc_grant ? inflight_t'(i_alloc_nodes) : '0) -
             inflight_t'(node_back);
-        if (i_alloc_grant && burst_ends_page) next_have_r <= 1'b0;
+        if (i_alloc_grant && grant_ends_page) next_have_r <= 1'b0;
         else if (i_next_resp_valid && look_wait_r && !look_stale_r) next_have_r <= 1'b1;
       end
 
@@ -195,9 +198,9 @@ module mhj_ht_chain_scan
       node_r <= '0;
       left_r <= pend_nodes_r[arb_idx];
     end else if (i_alloc_grant) begin
-      left_r <= left_r - 32'(burst);
-      node_r <= node_r + page_node_t'(burst);
-      if (burst_ends_page) page_r <= next_page_r;
+      left_r <= left_r - 32'(i_alloc_nodes);
+      node_r <= node_r + page_node_t'(i_alloc_nodes);
+      if (grant_ends_page) page_r <= next_page_r;
     end
     if (look_need) look_page_r <= page_r;
     if (i_next_resp_valid && look_wait_r) next_page_r <= i_next_resp_page;
@@ -228,7 +231,12 @@ module mhj_ht_chain_scan
 
   a_burst_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_req |-> (int'(node_r) % SCAN_BURST_NODES) == 0 && burst != '0);
+      i_alloc_grant |-> i_alloc_nodes != '0 && i_alloc_nodes <= burst &&
+      (int'(node_r) % (1 << $clog2(int'(i_alloc_nodes)))) == 0);
+
+  a_grant_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_grant && grant_ends_page && left_r != 32'(i_alloc_nodes) |-> next_have_r);
 
   a_node_back_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_back |-> inflight_r != '0);

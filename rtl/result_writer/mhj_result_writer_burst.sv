@@ -79,13 +79,13 @@ module mhj_result_writer_burst
   // Result units of a slot that can still reach the buffer once its room is
   // withdrawn: two input beats ahead of the hash table, its dispatch window,
   // the lookups its result credits allow, six beats between the table's output
-  // register and the packer's split register, and the packer's piece, output
-  // and partial beats.
+  // register and the packer's split register, the packer's piece, output
+  // and partial beats, and the chain engine's pairs past its node step.
   localparam int ADMIT_LOOKUPS = 2 * num_lanes(BUILD) + mhj_ht_pkg::WINDOW_ENTRIES +
       num_lanes(BUILD) * mhj_ht_pkg::QUEUE_DEPTH;
   localparam int PATH_BEATS = 6;
   localparam int ROOM_UNITS = (ADMIT_LOOKUPS + PATH_BEATS * num_lanes(BUILD)) * OUT_UNITS +
-      3 * BEAT_UNITS;
+      3 * BEAT_UNITS + mhj_ht_chain_pkg::ROOM_PAIRS;
 
   // Those units fill at most ROOM_BEATS beats, which can open one burst more
   // than they fill, and the room register adds the burst of one cycle.

@@ -19,7 +19,14 @@ module tb_mhj_ht_chain #(
   localparam int POOL_PAGES = 2048;
   localparam page_t SCRATCH_BASE = 52'h0_0000_0004_2000;
   localparam int BURST_NODES = 8;
-  localparam int SCAN_READS = SMALL ? 2 : 5;
+  localparam int SCAN_NODES = SMALL ? 16 : 40;
+  localparam int ENTRY_CAP = SMALL ? 28 : 58;
+  localparam int ENTRY_FLOOR = SMALL ? 4 : 2;
+
+  // Pairs of a slot that may still leave the engine once its output room
+  // falls: the node stepped in that cycle, four queued nodes and the current
+  // node of the serializer, four pairs each, and its output register.
+  localparam int ROOM_ALLOWANCE = 6 * ROWS + 1;
 
   // {slot, epoch, kind, unit}
   typedef logic [SLOT_W+EPOCH_W+3+OUT_UNIT_W-1:0] pair_key_t;
@@ -120,6 +127,7 @@ module tb_mhj_ht_chain #(
   slot_state_t                 slot_state      [SLOTS];
   slot_job_t                   slot_job        [SLOTS];
   logic        [    SLOTS-1:0] slot_clear;
+  logic        [    SLOTS-1:0] out_room;
   logic                        rd_req_valid;
   logic                        rd_req_ready;
   mem_req_t                    rd_req;
@@ -166,6 +174,7 @@ module tb_mhj_ht_chain #(
       .i_slot_state     (slot_state),
       .i_slot_job       (slot_job),
       .i_slot_clear     (slot_clear),
+      .i_out_room       (out_room),
       .i_scratch_base   (SCRATCH_BASE),
       .o_rd_req_valid   (rd_req_valid),
       .i_rd_req_ready   (rd_req_ready),
@@ -511,19 +520,41 @@ module tb_mhj_ht_chain #(
   // Results
   // ===========================================================================
 
+  // The output takes at most ROOM_ALLOWANCE pairs of a slot after its room
+  // fell, as the result writer's buffer does, and then no pair of any slot
+  // until that room is back.
+  int pairs_of    [SLOTS];
+  int scan_pairs_of[SLOTS];
+  int past_room   [SLOTS];
+  int past_room_peak = 0;
+  bit out_stuck = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       res_ready <= 1'b0;
     end else begin
       if (res_valid && res_ready) begin
         pair_key_t key;
+        int slot;
         results_seen++;
+        slot = int'(res.tag.slot);
         if (res.lane.mask != 4'b0001) fail($sformatf("result mask %b", res.lane.mask));
         key = {res.tag.slot, res.tag.epoch, res.kind, res.lane.unit[0]};
         if (obs_count.exists(key)) obs_count[key]++;
         else obs_count[key] = 1;
+        pairs_of[slot]++;
+        if (res.kind == KIND_SCAN) scan_pairs_of[slot]++;
+        if (!out_room[slot]) begin
+          past_room[slot]++;
+          if (past_room[slot] > past_room_peak) past_room_peak = past_room[slot];
+          if (past_room[slot] > ROOM_ALLOWANCE && !out_stuck) begin
+            fail($sformatf("slot %0d: %0d pairs after its output room fell, more than %0d", slot,
+                           past_room[slot], ROOM_ALLOWANCE));
+            out_stuck = 1'b1;
+          end
+        end
       end
-      res_ready <= chance(res_ready_pct);
+      res_ready <= chance(res_ready_pct) && !out_stuck;
     end
   end
 
@@ -537,6 +568,8 @@ module tb_mhj_ht_chain #(
   longint scan_reads = 0;
   longint scan_nodes = 0;
   int     scan_reads_peak = 0;
+  int     scan_pend_nodes;
+  int     scan_burst_peak[SLOTS];
   bit     scanning [SLOTS];
 
   always @(posedge clk) begin
@@ -589,13 +622,18 @@ module tb_mhj_ht_chain #(
           end
         end
 
-        // a scan burst is short only at the end of the log
+        // A scan burst of 1, 2, 4 or 8 nodes is aligned to its size in the
+        // log, and only the log's last burst may be shorter than its size.
         if (scanning[slot]) begin
+          int size;
+          size = 1;
+          while (size < nodes) size = size * 2;
           scan_reads++;
           scan_nodes += nodes;
-          if (index % BURST_NODES != 0)
-            fail($sformatf("scan burst at log node %0d not aligned to %0d", index, BURST_NODES));
-          if (nodes < BURST_NODES && index + nodes != log_count[slot])
+          if (nodes > scan_burst_peak[slot]) scan_burst_peak[slot] = nodes;
+          if (index % size != 0)
+            fail($sformatf("scan burst of %0d nodes at log node %0d not aligned", nodes, index));
+          if (nodes != size && index + nodes != log_count[slot])
             fail($sformatf("scan burst of %0d nodes at log node %0d of %0d", nodes, index,
                            log_count[slot]));
         end
@@ -603,10 +641,16 @@ module tb_mhj_ht_chain #(
                           beats: nodes * BEATS, beat: 0, scan: scanning[slot],
                           due: cycle + rnd_range(rd_lat_min, rd_lat_max)});
         outstanding = 0;
-        foreach (rd_pend[pend]) if (rd_pend[pend].scan) outstanding++;
+        scan_pend_nodes = 0;
+        foreach (rd_pend[pend]) begin
+          if (rd_pend[pend].scan) begin
+            outstanding++;
+            scan_pend_nodes += rd_pend[pend].beats / BEATS;
+          end
+        end
         if (outstanding > scan_reads_peak) scan_reads_peak = outstanding;
-        if (outstanding > SCAN_READS)
-          fail($sformatf("%0d scan reads outstanding, more than %0d", outstanding, SCAN_READS));
+        if (scan_pend_nodes > SCAN_NODES)
+          fail($sformatf("%0d scan nodes outstanding, more than %0d", scan_pend_nodes, SCAN_NODES));
       end
       rd_req_ready <= chance(rd_ready_pct);
 
@@ -1181,6 +1225,154 @@ module tb_mhj_ht_chain #(
   endtask
 
   // ===========================================================================
+  // Output room
+  // ===========================================================================
+
+  localparam int ROOM_HOLD_BOUND = 50_000;
+
+  task automatic withdraw_room(int slot);
+    out_room[slot] <= 1'b0;
+    past_room[slot] = 0;
+    @(posedge clk);
+  endtask
+
+  task automatic restore_room(int slot);
+    out_room[slot] <= 1'b1;
+    out_stuck = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Slot 1 runs an inner join of 100 walks, which must end within the bound.
+  task automatic side_join(string phase);
+    longint start;
+    start_job(1, JT_INNER);
+    build_log(1, 100, 8, 2, 0, 0);
+    log_acked[1] <= 1'b1;
+    for (int count = 0; count < 100; count++) queue_walk(1, 60, 20);
+    start = cycle;
+    while (walks_taken[1] != walks_sent[1] || busy[1]) begin
+      @(posedge clk);
+      if (cycle - start > ROOM_HOLD_BOUND) begin
+        $fatal(1, "%s: slot 1 has %0d of %0d walks taken and is busy after %0d cycles", phase,
+               walks_taken[1], walks_sent[1], ROOM_HOLD_BOUND);
+      end
+    end
+    $display("- %s: slot 1 done in %0d cycles beside slot 0 without room", phase, cycle - start);
+    end_job(1, 1'b0);
+  endtask
+
+  // Slot 0 runs a full outer join whose walks follow a chain of 200 nodes of
+  // equal keys, four pairs a node. Its output room is withdrawn once it has
+  // written 200 pairs, and again once its log scan has written 40. Both
+  // times slot 1's join must end while slot 0 is without room, and slot 0
+  // may write no more pairs than are past the engine's node step.
+  task automatic test_room_hold();
+    int walks;
+    res_ready_pct = 90;
+    walk_gap_max  = 1;
+    walks         = SMALL ? 20 : 40;
+    start_job(0, JT_FULL);
+    build_log(0, 400, 8, 1, 0, 200);
+    log_acked[0] <= 1'b1;
+    for (int count = 0; count < walks; count++) begin
+      chain_walk_t item;
+      item           = '0;
+      item.tag       = '{slot: slot_t'(0), epoch: slot_state[0].epoch};
+      item.kind      = KIND_PROBE;
+      item.join_type = JT_FULL;
+      item.row       = row_t'(row_counter++);
+      item.key       = bucket_keys[0][0];
+      item.head      = log_ptr(0, bucket_head[0][0]);
+      model_walk(item, 0, bucket_head[0][0]);
+      walks_sent[0]++;
+      walk_queue.push_back('{walk: item, gap: rnd_range(0, 1)});
+    end
+    while (pairs_of[0] < 200) @(posedge clk);
+    withdraw_room(0);
+    side_join("walks");
+    wait_cycles(200);
+    $display("- walks: slot 0 wrote %0d pairs after its room fell", past_room[0]);
+    if (walks_taken[0] != walks_sent[0] || !busy[0]) fail("slot 0's walks ended without room");
+    restore_room(0);
+    wait_idle(0, 400_000);
+
+    fork
+      run_scan(0, 1_000_000);
+      begin
+        while (scan_pairs_of[0] < 40) @(posedge clk);
+        withdraw_room(0);
+        side_join("scan");
+        wait_cycles(200);
+        $display("- scan: slot 0 wrote %0d pairs after its room fell", past_room[0]);
+        if (scan_done_seen[0] != 0) fail("slot 0's scan ended without room");
+        restore_room(0);
+      end
+    join
+    wait_idle(0, 10_000);
+    end_job(0, 1'b0);
+    $display("- room_hold: at most %0d pairs of a slot after its room fell, %0d allowed",
+             past_room_peak, ROOM_ALLOWANCE);
+  endtask
+
+  // ===========================================================================
+  // Log scan beside walks that hold the entries
+  // ===========================================================================
+
+  localparam int SCAN_FLOOR_BOUND = 30_000;
+
+  // Slot 0's walks probe a chain of 600 nodes with keys that match nothing,
+  // until slot 0 holds its cap of chain engine entries. Slot 1 then runs a
+  // right outer join, and its log scan must end within the bound while slot
+  // 0 still walks, in bursts of at most its floor of entries.
+  task automatic test_scan_floor();
+    longint start;
+    rd_lat_min   = 20;
+    rd_lat_max   = 60;
+    walk_gap_max = 0;
+    start_job(0, JT_INNER);
+    build_log(0, 600, 1, 1, 0, 0);
+    log_acked[0] <= 1'b1;
+    for (int count = 0; count < ENTRY_CAP; count++) begin
+      chain_walk_t item;
+      item           = '0;
+      item.tag       = '{slot: slot_t'(0), epoch: slot_state[0].epoch};
+      item.kind      = KIND_PROBE;
+      item.join_type = JT_INNER;
+      item.row       = row_t'(row_counter++);
+      item.key       = rnd_key();
+      item.head      = log_ptr(0, bucket_head[0][0]);
+      model_walk(item, 0, bucket_head[0][0]);
+      walks_sent[0]++;
+      walk_queue.push_back('{walk: item, gap: 0});
+    end
+    start = cycle;
+    while (walks_taken[0] != ENTRY_CAP) begin
+      @(posedge clk);
+      if (cycle - start > 10_000) $fatal(1, "slot 0's walks not taken");
+    end
+    wait_cycles(4);
+    if (walk_accept[0]) fail("slot 0 may take an entry past its cap");
+
+    start_job(1, JT_RIGHT);
+    build_log(1, 64, 16, 2, 0, 0);
+    log_acked[1] <= 1'b1;
+    for (int count = 0; count < 20; count++) queue_walk(1, 60, 20);
+    wait_idle(1, SCAN_FLOOR_BOUND);
+    scan_burst_peak[1] = 0;
+    start = cycle;
+    run_scan(1, SCAN_FLOOR_BOUND);
+    $display("- scan_floor: slot 1 scanned %0d nodes in %0d cycles, bursts of at most %0d nodes",
+             log_count[1], cycle - start, scan_burst_peak[1]);
+    if (scan_burst_peak[1] > ENTRY_FLOOR)
+      fail($sformatf("scan bursts of %0d nodes beside a slot at its cap", scan_burst_peak[1]));
+    if (!busy[0] || walk_accept[0]) fail("slot 0 no longer held its cap when the scan ended");
+    wait_idle(1, 10_000);
+    end_job(1, 1'b0);
+    wait_idle(0, 1_000_000);
+    end_job(0, 1'b0);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1199,6 +1391,10 @@ module tb_mhj_ht_chain #(
       walks_taken[slot]    = 0;
       scan_done_seen[slot] = 0;
       scanning[slot]       = 1'b0;
+      scan_burst_peak[slot] = 0;
+      pairs_of[slot]       = 0;
+      scan_pairs_of[slot]  = 0;
+      past_room[slot]      = 0;
       job_on[slot]         = 1'b0;
       ack_due[slot]        = -1;
       match_writes_of[slot] = 0;
@@ -1208,6 +1404,7 @@ module tb_mhj_ht_chain #(
     log_acked  = '0;
     scan_start = '0;
     slot_clear = '0;
+    out_room   = '1;
 
     repeat (5) @(posedge clk);
     if (walk_ready) fail("walk ready in reset");
@@ -1227,6 +1424,8 @@ module tb_mhj_ht_chain #(
       end
       "match_boundary": test_match_boundary();
       "match_hold":     test_match_hold();
+      "room_hold":      test_room_hold();
+      "scan_floor":     test_scan_floor();
       "reset":          test_reset();
       "kill": begin
         rd_lat_min = 20;

@@ -1,6 +1,7 @@
 rtl/common/mhj_pkg.sv
 rtl/mem_port/mhj_mem_port_pkg.sv
 rtl/hash_table/mhj_ht_pkg.sv
+rtl/hash_table/mhj_ht_chain_pkg.sv
 rtl/common/mhj_fifo.sv
 rtl/common/mhj_rr_arb.sv
 rtl/common/mhj_spram.sv

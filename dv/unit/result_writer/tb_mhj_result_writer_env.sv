@@ -462,7 +462,7 @@ module tb_mhj_result_writer_env
   // beats are offered while it has room, and after the room is withdrawn at
   // most the units the interface specification, section 14.2, lets still
   // arrive.
-  localparam int ROOM_UNITS = (BUILD == BUILD_SMALL) ? 124 : 328;
+  localparam int ROOM_UNITS = (BUILD == BUILD_SMALL) ? 157 : 361;
 
   int room_slack[SLOTS];
 

@@ -68,12 +68,17 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.93 as a full outer
-       join, on this revision
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.919 as a full
+       outer join, on this revision (0.93 before the chain engine was held
+       by the output room)
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
-       a full outer join the build also waits for its log scan
+       a full outer join the build also waits for its log scan. The drop of
+       the full outer join to 0.919 was not traced. This revision also
+       lowers the small build's room limit from 6 to 5 (interface
+       specification, section 14.2), and its run made no chain node read
+       beyond the model's, so no walk or scan node was read again
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff``, ``top/iso_diff_commit``,
        ``top_small/iso_diff_commit``
@@ -197,7 +202,7 @@ on this revision's RTL.
        (2.436 to 2.600), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.93
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.919
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff``
      - The differential measure charged commit 3 with 35 cycles against the

@@ -55,8 +55,9 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.436 to 2.600 over five key sets on this revision (2.594 on the
-       default key set)
+     - 2.577 on the default key set on this revision, 2.594 before the
+       chain engine was held by the output room. The other four key sets
+       gave 2.436 to 2.600 before and were not run again
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230

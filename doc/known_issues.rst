@@ -55,8 +55,10 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.577 on the default key set on this revision. 2.436 to 2.600 on
-       the four other key sets, before the outer scan's bucket marks
+     - 2.577 on the default key set on this revision, 2.594 before the
+       chain engine was held by the output room. The other four key sets
+       gave 2.436 to 2.600 before the outer scan's bucket marks and were not
+       run again
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -68,14 +70,18 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.92 (0.917) as a
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.917 to 0.919 as a
        full outer join, on this revision. The full outer join measured 0.93
-       before the outer scan's bucket marks and the chained-write close,
-       and the drop has not been traced
+       before the outer scan's bucket marks, the chained-write close and the
+       chain engine held by the output room, and the drop has not been traced
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
-       a full outer join the build also waits for its log scan
+       a full outer join the build also waits for its log scan. The drop of
+       the full outer join to 0.919 was not traced. This revision also
+       lowers the small build's room limit from 6 to 5 (interface
+       specification, section 14.2), and its run made no chain node read
+       beyond the model's, so no walk or scan node was read again
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
@@ -279,8 +285,9 @@ following table.
        were drawn with the unit name ``sort``, and their suite was set by
        hand to the merge tree's suite
    * - Design review of the log scan bursts
-     - The outer log scan's reads of the chain log in 1 KiB bursts, at most
-       five outstanding (two on the small build), have had no design review
+     - The outer log scan's reads of the chain log in bursts of 1 to 8
+       nodes, sized by the chain engine entries its slot may take, have had
+       no design review beyond R5-4
    * - Layout (``make pnr``)
      - Not complete (*Sign-off*, section 7). Of the 47 rows of the run table,
        seven have a finished and passing run whose RTL and parameters are
@@ -453,11 +460,12 @@ The weaknesses of isolation and progress are listed in the following table.
        ``hold_sort``. On the small build the join's step from build to probe
        reads takes 538 cycles beside the held writes and 538 alone
    * - Outer log scan beside long walks
-     - A log scan burst needs an aligned group of eight free chain engine
-       entries, which the floors do not keep free, so an outer join's log
-       scan can wait while another slot's walks hold the engine
-       (architecture, section 13.4). Beside a walk that holds 58 entries the
-       wait is about 117,000 cycles (design review, R5-4). No test covers it
+     - A log scan held to its slot's floor of chain engine entries keeps 2
+       nodes in flight on the large build and 4 on the small build, mostly
+       in bursts of one node (design review, R5-4). In the ht_chain unit
+       test ``scan_floor`` such a scan read 64 nodes in 5,707 cycles on the
+       large build and 2,770 on the small build. The top-level test
+       ``scan_beside_walk`` is not yet written
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port while beats wait, which halves the other slots'
@@ -530,17 +538,14 @@ The weaknesses of isolation and progress are listed in the following table.
        32,077 cycles and the partition reader 53,445 short of blocks or
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
-   * - Chain pairs and client IDs beside held output writes
-     - A slot's output room (interface specification, section 14.2) bounds
-       its table lookups, outer scan lookups and record beats, but not the
-       pairs of chain walks already under way or of the chain engine's scan
-       for outer joins. A held join whose walks emit more pairs than the
-       room covers closes bursts that wait for its own IDs, and once they
-       fill the burst buffer the writer takes no result beat of any slot.
-       On the large build two slots held at once can also take all 24 of
-       the writer's client IDs (22 and 2), and the request of a third slot
-       then waits at the head of the writer's request queue. Neither case
-       has a test (design review, R5-1 and R5-6)
+   * - Client IDs beside held output writes
+     - On the large build two slots held at once can take all 24 of the
+       result writer's client IDs (22 and 2), and the request of a third
+       slot then waits at the head of the writer's request queue. The case
+       has no test (design review, R5-1). The chain pairs of a held join
+       are bounded by its output room (design review, R5-6), which the
+       ht_chain unit test ``room_hold`` covers. The top-level test
+       ``held_walk_pairs`` is not yet written
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked

@@ -53,6 +53,17 @@ if [ ${#variants[@]} -eq 0 ]; then
   echo "no test suites found"; echo "0 passed, 1 failed"; exit 1
 fi
 
+# A top-level variant that builds the whole engine (no --top-module of its own)
+# holds the longest build, so both builds of the engine start ahead of the bus
+# model self-test and the unit suites.
+engine_build() {
+  [[ ${1##*:} == top* ]] && ! sed -n '1p' "${1%%:*}" | grep -q -- '--top-module'
+}
+ordered=()
+for entry in "${variants[@]}"; do engine_build "$entry" && ordered+=("$entry"); done
+for entry in "${variants[@]}"; do engine_build "$entry" || ordered+=("$entry"); done
+variants=("${ordered[@]}")
+
 # the tests of a list this run takes, as name and arguments
 selected() {
   grep -v '^\s*#' "$1" | grep -v '^\s*$' | while read -r name args; do
@@ -111,7 +122,7 @@ build_one() {
   # the files into one a job is turned off because a group is too large to
   # compile in parallel or in a few GB.
   local threads=2 groups=() priority=(nice -n 10)
-  if [ "$(basename "$suite_dir")" = top ]; then
+  if engine_build "$1"; then
     threads=$jobs groups=(--output-groups 0) priority=()
   fi
 

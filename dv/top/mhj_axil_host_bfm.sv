@@ -122,8 +122,13 @@ module mhj_axil_host_bfm (
   // Register tasks
   // ===========================================================================
 
+  // The register tasks are not inlined into the callers' code. Only this
+  // model's clocked blocks read the queues and counters they write.
+  /* verilator lint_off IMPURE */
+
   task automatic write_resp(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb,
                             output bit [1:0] resp);
+    /* verilator no_inline_task */
     int unsigned ticket;
     int unsigned my_epoch;
     request_t request;
@@ -143,6 +148,7 @@ module mhj_axil_host_bfm (
   endtask
 
   task automatic read_resp(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    /* verilator no_inline_task */
     int unsigned ticket;
     int unsigned my_epoch;
     request_t request;
@@ -166,6 +172,7 @@ module mhj_axil_host_bfm (
 
   task automatic write(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb = 4'hF,
                        input bit [1:0] expect_resp = RESP_OKAY);
+    /* verilator no_inline_task */
     bit [1:0] resp;
     write_resp(addr, data, strb, resp);
     if (resp != expect_resp)
@@ -174,6 +181,7 @@ module mhj_axil_host_bfm (
 
   task automatic read(input bit [15:0] addr, output bit [31:0] data,
                       input bit [1:0] expect_resp = RESP_OKAY);
+    /* verilator no_inline_task */
     bit [1:0] resp;
     read_resp(addr, data, resp);
     if (resp != expect_resp)
@@ -182,12 +190,15 @@ module mhj_axil_host_bfm (
 
   task automatic read_expect(input bit [15:0] addr, input bit [31:0] expect_data,
                              input bit [31:0] mask = '1, input bit [1:0] expect_resp = RESP_OKAY);
+    /* verilator no_inline_task */
     bit [31:0] data;
     read(addr, data, expect_resp);
     if ((data & mask) != (expect_data & mask))
       $fatal(1, "axil: read %04h = %08h, expected %08h (mask %08h)", addr, data, expect_data,
              mask);
   endtask
+
+  /* verilator lint_on IMPURE */
 
   // ===========================================================================
   // Sampling on the rising edge

@@ -324,6 +324,12 @@ module tb_mhj_top;
   int         outside_watch;
   job_expect  exp_q[CTXS][$];
 
+  // Tasks marked no_inline_task become C++ functions of their own, which keeps
+  // the code of every test small enough to compile quickly. The scheduler does
+  // not see the writes inside them. That is safe because no continuous logic
+  // reads a variable they write, and the tasks that drive rst_n stay inlined.
+  /* verilator lint_off IMPURE */
+
   function automatic bit [15:0] creg(int c, bit [15:0] offset);
     return 16'h1000 + 16'(c) * 16'h100 + offset;
   endfunction
@@ -337,14 +343,17 @@ module tb_mhj_top;
   // ===========================================================================
 
   task automatic reg_write(bit [15:0] addr, bit [31:0] data);
+    /* verilator no_inline_task */
     u_host.write(addr, data);
   endtask
 
   task automatic reg_read(bit [15:0] addr, output bit [31:0] data);
+    /* verilator no_inline_task */
     u_host.read(addr, data);
   endtask
 
   task automatic set_window(int c, u64_t base, u64_t size);
+    /* verilator no_inline_task */
     reg_write(creg(c, CTX_WIN_BASE_LO), base[31:0]);
     reg_write(creg(c, CTX_WIN_BASE_HI), base[63:32]);
     reg_write(creg(c, CTX_WIN_SIZE_LO), size[31:0]);
@@ -354,10 +363,12 @@ module tb_mhj_top;
   endtask
 
   task automatic wait_cycles(int count);
+    /* verilator no_inline_task */
     repeat (count) @(posedge clk);
   endtask
 
   task automatic poll_until(bit [15:0] addr, bit [31:0] mask, bit [31:0] value, int gap = 20);
+    /* verilator no_inline_task */
     bit [31:0] data;
     forever begin
       reg_read(addr, data);
@@ -373,6 +384,7 @@ module tb_mhj_top;
   // Every join reserves chain-log pages, so tests start with a scratch region
   // of the build's full size and contexts with the largest quota.
   task automatic scratch_default();
+    /* verilator no_inline_task */
     reg_write(REG_SCRATCH_BASE_LO, SCRATCH_BASE[31:0]);
     reg_write(REG_SCRATCH_BASE_HI, SCRATCH_BASE[63:32]);
     reg_write(REG_SCRATCH_PAGES, 32'(SCRATCH_PAGES));
@@ -384,6 +396,7 @@ module tb_mhj_top;
 
   // Rings sit at the start of the region and job data from HEAP_OFFSET on.
   task automatic ctx_open(int c, int log2 = 4, int weight = 1, bit use_irq = 1'b1);
+    /* verilator no_inline_task */
     ring_log2[c] = log2;
     sq_base[c] = region_of(c);
     cq_base[c] = region_of(c) + CQ_OFFSET;
@@ -424,6 +437,7 @@ module tb_mhj_top;
   // A size given moves both rings to the offsets given in the region.
   task automatic ctx_restart(int c, int log2 = -1, u64_t sq_offset = 0,
                              u64_t cq_offset = CQ_OFFSET);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_write(creg(c, CTX_CTRL), 32'h0);
     poll_until(creg(c, CTX_STATUS), STATUS_BUSY | STATUS_CPL_WAIT, 0);
@@ -454,6 +468,7 @@ module tb_mhj_top;
   endtask
 
   task automatic check_completion(int c, bit [15:0] tail);
+    /* verilator no_inline_task */
     u64_t      addr;
     cpl_t      cpl;
     job_expect e;
@@ -517,6 +532,7 @@ module tb_mhj_top;
   // read can show either ring until the bookkeeping follows. A read that
   // overlaps the write in any way is made again once the write is counted.
   task automatic read_cq_tail(int c, output bit [15:0] tail);
+    /* verilator no_inline_task */
     bit [31:0] data;
     int        resets;
     bit        overlap;
@@ -531,6 +547,7 @@ module tb_mhj_top;
 
   // One per open context; consumes completions as CQ_TAIL moves
   task automatic collector(int c);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit [15:0] tail;
     collectors_running++;
@@ -559,6 +576,7 @@ module tb_mhj_top;
   endtask
 
   task automatic stop_collectors();
+    /* verilator no_inline_task */
     collectors_stop = 1'b1;
     while (collectors_running != 0) @(posedge clk);
     while (!u_host.idle()) @(posedge clk);
@@ -568,6 +586,7 @@ module tb_mhj_top;
   // Put one descriptor on the ring; the doorbell is optional so a test can batch
   task automatic enqueue(int c, desc_t desc, bit ring = 1'b1, bit wait_space = 1'b1,
                          output job_expect e);
+    /* verilator no_inline_task */
     u64_t addr;
     if (wait_space) while (16'(sw_tail[c] - cq_seen[c]) >= 16'(ring_size(c))) @(posedge clk);
     addr = sq_base[c] + u64_t'(DESC_BYTES) * u64_t'(sw_tail[c] & 16'(ring_size(c) - 1));
@@ -583,11 +602,13 @@ module tb_mhj_top;
   endtask
 
   task automatic submit(int c, desc_t desc);
+    /* verilator no_inline_task */
     job_expect e;
     enqueue(c, desc, 1'b1, 1'b1, e);
   endtask
 
   task automatic wait_all_done();
+    /* verilator no_inline_task */
     bit busy;
     do begin
       busy = 1'b0;
@@ -598,6 +619,7 @@ module tb_mhj_top;
 
   // Quiet period, then no stray completion, no job left and no bus traffic
   task automatic end_checks();
+    /* verilator no_inline_task */
     bit [31:0] data;
     wait_all_done();
     wait_cycles(3000);
@@ -623,6 +645,7 @@ module tb_mhj_top;
   endtask
 
   task automatic finish_test();
+    /* verilator no_inline_task */
     end_checks();
     if (missed_target != "") $fatal(1, "%s", missed_target);
     $display("TEST PASSED");
@@ -669,10 +692,12 @@ module tb_mhj_top;
 
 
   task automatic open_all(bit use_irq = 1'b1);
+    /* verilator no_inline_task */
     for (int c = 0; c < CTXS; c++) ctx_open(c, 4, $urandom_range(15, 1), use_irq);
   endtask
 
   task automatic test_smoke();
+    /* verilator no_inline_task */
     gen_t g;
     ctx_open(0);
     g = gen_default(join_plan(JT_INNER, CT_UNSIGNED, 4, 1'b0), 100, 200);
@@ -682,6 +707,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_join_types();
+    /* verilator no_inline_task */
     int n = 0;
     open_all();
     for (int jt = 0; jt <= 5; jt++) begin
@@ -701,6 +727,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_multi_key();
+    /* verilator no_inline_task */
     open_all();
     for (int n = 0; n < 48; n++) begin
       gen_t g;
@@ -714,6 +741,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_dup_keys();
+    /* verilator no_inline_task */
     open_all();
     for (int n = 0; n < 36; n++) begin
       gen_t g;
@@ -729,6 +757,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_random_sizes();
+    /* verilator no_inline_task */
     int sizes[] = '{0, 1, 2, 3, 4, 5, 7, 8, 15, 16, 17, 63, 64, 65, 255, 256, 257, 511, 512, 513,
                     1023, 1024, 1025, 2047, 2048, 2049};
     open_all();
@@ -747,6 +776,7 @@ module tb_mhj_top;
 
   // Integer and float keys, null, NaN and both zeros on both sides
   task automatic test_null_nan();
+    /* verilator no_inline_task */
     int n = 0;
     open_all();
     for (int jt = 0; jt <= 5; jt++) begin
@@ -789,6 +819,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_null_key();
+    /* verilator no_inline_task */
     gen_t g;
     ctx_open(0);
     ctx_open(1);
@@ -812,6 +843,7 @@ module tb_mhj_top;
   } bucket_case_t;
 
   task automatic test_bucket_full();
+    /* verilator no_inline_task */
     bucket_case_t cases[] = '{'{5, 5, 1'b1}, '{5, 5, 1'b0}, '{5, 4, 1'b0}, '{3000, 5, 1'b0},
                        '{3000, 4, 1'b0}};
     ctx_open(0);
@@ -887,6 +919,7 @@ module tb_mhj_top;
   // ===========================================================================
 
   task automatic test_multi_ctx();
+    /* verilator no_inline_task */
     for (int c = 0; c < CTXS; c++) ctx_open(c, 3, c % 16, c % 2 == 0);
     for (int n = 0; n < 6 * CTXS; n++) begin
       gen_t g;
@@ -901,6 +934,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_back_to_back();
+    /* verilator no_inline_task */
     ctx_open(0, 2, 1, 1'b0);
     for (int n = 0; n < 24; n++) begin
       gen_t g;
@@ -914,6 +948,7 @@ module tb_mhj_top;
 
   // Background stream on one context until told to stop
   task automatic stream(int c, int count);
+    /* verilator no_inline_task */
     streams_running++;
     for (int n = 0; n < count && !streams_stop; n++) begin
       gen_t g;
@@ -926,6 +961,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_commit_race();
+    /* verilator no_inline_task */
     for (int c = 0; c < CTXS; c++) ctx_open(c, 3, $urandom_range(4, 1));
     fork
       for (int c = 1; c < CTXS; c++) begin
@@ -947,6 +983,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_window_change();
+    /* verilator no_inline_task */
     localparam int C = 1;
     gen_t      g;
     desc_t     desc;
@@ -1028,6 +1065,7 @@ module tb_mhj_top;
 
   // Each case moves one piece of an inner join where no window reaches
   task automatic test_window_violation();
+    /* verilator no_inline_task */
     localparam int V = CTXS - 1;
     localparam int CASES = 10;
     int          watches[CASES];
@@ -1132,6 +1170,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_plan_invalid();
+    /* verilator no_inline_task */
     localparam int CASES = 16;
     int watches[$];
     ctx_open(0);
@@ -1217,6 +1256,7 @@ module tb_mhj_top;
   // ===========================================================================
 
   task automatic test_slverr_col();
+    /* verilator no_inline_task */
     ctx_open(0);
     ctx_open(1);
     fork
@@ -1262,6 +1302,7 @@ module tb_mhj_top;
   endtask
 
   task automatic expect_fault(int c, string what);
+    /* verilator no_inline_task */
     bit [31:0] data;
     poll_until(creg(c, CTX_STATUS), STATUS_FAULT, STATUS_FAULT);
     u_host.read_expect(creg(c, CTX_CTRL), 0, CTRL_ENABLE);
@@ -1278,12 +1319,14 @@ module tb_mhj_top;
   endtask
 
   task automatic recover(int c);
+    /* verilator no_inline_task */
     ctx_restart(c);
     u_host.read_expect(creg(c, CTX_STATUS), 0, STATUS_FAULT);
     set_window(c, region_of(c), REGION_SIZE);
   endtask
 
   task automatic test_ring_fault();
+    /* verilator no_inline_task */
     gen_t      g;
     desc_t     desc;
     job_expect e;
@@ -1353,6 +1396,7 @@ module tb_mhj_top;
   int rewrites_running = 0;
 
   task automatic rewrite_loop(int c, int rounds);
+    /* verilator no_inline_task */
     rewrites_running++;
     for (int round = 0; round < rounds; round++) begin
       job_expect e;
@@ -1372,6 +1416,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_ring_rewrite();
+    /* verilator no_inline_task */
     int active;
     active = (CTXS < 4) ? CTXS : 4;
     for (int c = 0; c < active; c++) ctx_open(c, 3, $urandom_range(3, 1), c % 2 == 0);
@@ -1391,6 +1436,7 @@ module tb_mhj_top;
 
   // Abort with an active job and a shadow job, then run the job behind them
   task automatic test_abort();
+    /* verilator no_inline_task */
     ctx_open(0, 4, 1, 1'b0);
     u_mem.set_latency(200, 400);
     u_mem.set_ready(60);
@@ -1441,6 +1487,7 @@ module tb_mhj_top;
 
   // The aborted contexts fill every slot; the last context waits in a shadow
   task automatic test_abort_dr1();
+    /* verilator no_inline_task */
     localparam int B = SLOTS;
     bit [31:0] data;
     for (int c = 0; c <= B; c++) ctx_open(c);
@@ -1475,6 +1522,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_out_overflow();
+    /* verilator no_inline_task */
     ctx_open(0);
     ctx_open(1);
     u_mem.wready_pct = 30;
@@ -1494,6 +1542,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_cq_full();
+    /* verilator no_inline_task */
     gen_t      g;
     bit [31:0] data;
     job_expect e;
@@ -1590,6 +1639,7 @@ module tb_mhj_top;
   // ===========================================================================
 
   task automatic test_regs();
+    /* verilator no_inline_task */
     bit [15:0] unmapped[$];
     bit [31:0] data;
     u_host.skew_max = 3;
@@ -1688,6 +1738,7 @@ module tb_mhj_top;
   endtask
 
   task automatic test_irq();
+    /* verilator no_inline_task */
     gen_t g;
     plan_t plan;
     ctx_open(0, 4, 1, 1'b0);
@@ -1736,6 +1787,7 @@ module tb_mhj_top;
   // ===========================================================================
 
   task automatic test_probe_rate();
+    /* verilator no_inline_task */
     int         build_rows = 12288;
     int         probe_rows = 65536;
     real        min_rate = 0.0;
@@ -1856,6 +1908,8 @@ module tb_mhj_top;
 `include "tb_mhj_top_order.svh"
 `include "tb_mhj_top_stream.svh"
 `include "tb_mhj_top_held.svh"
+
+  /* verilator lint_on IMPURE */
 
   // ===========================================================================
   // Test selection

@@ -38,6 +38,7 @@
 
   // Every context is disabled for the write and enabled again after it
   task automatic chain_scratch(int pages);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit        was_on[CTXS];
     int        usable;
@@ -65,17 +66,20 @@
   endtask
 
   task automatic chain_set_quota(int c, int pages);
+    /* verilator no_inline_task */
     reg_write(creg(c, CTX_QUOTA), 32'(pages));
     chain_quota[c] = pages;
   endtask
 
   task automatic chain_open(int c, int log2 = 4);
+    /* verilator no_inline_task */
     ctx_open(c, log2, 1, 1'b1);
     chain_set_quota(c, 16'hFFFF);
   endtask
 
   // Idle engine: every page back in the pool and no context holding any
   task automatic chain_pool_check(string when);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_read(CHAIN_REG_POOL_FREE, data);
     if (int'(data[14:0]) != chain_pages)
@@ -92,12 +96,14 @@
 
   // The model applies the commit checks with the context's quota
   task automatic chain_submit(int c, desc_t desc, output job_expect e);
+    /* verilator no_inline_task */
     enqueue(c, desc, 1'b0, 1'b1, e);
     e.result = job_model::run_job(image, desc, fence[c], BANKS, PARTS, chain_pages, chain_quota[c]);
     reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));
   endtask
 
   task automatic chain_pages_of(int c, output int reserved, output int drawn);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_read(creg(c, CHAIN_CTX_PAGES), data);
     reserved = int'(data[14:0]);
@@ -287,6 +293,7 @@
   // ===========================================================================
 
   task automatic chain_probe_rate(int width0, int width1, bit [7:0] join_type);
+    /* verilator no_inline_task */
     int       build_rows = 12288;
     int       probe_rows = 65536;
     real      min_rate = 0.0;
@@ -398,6 +405,7 @@
 
   // One equal key a job, every join type, output writes held back
   task automatic test_equal_keys();
+    /* verilator no_inline_task */
     int rows[6] = '{3000, 3000, 4100, 3000, 3000, 3200};
     chain_scratch(CHAIN_BUILD_PAGES);
     for (int c = 0; c < CTXS && c < 6; c++) chain_open(c);
@@ -468,6 +476,7 @@
 
   // DR-2: chain reads wait for the chain log's write responses
   task automatic test_chain_dr2();
+    /* verilator no_inline_task */
     chain_scratch(CHAIN_BUILD_PAGES);
     for (int c = 0; c < CTXS && c < 6; c++) chain_open(c);
     u_mem.set_latency_rw(10, 30, 1500, 2500);
@@ -493,6 +502,7 @@
 
   // DR-4: outer scans over pages that hold old bytes
   task automatic test_chain_dr4();
+    /* verilator no_inline_task */
     localparam int PAGES = 64;
     plan_t     plan;
     tuple_t    build[$];
@@ -563,6 +573,7 @@
 
   // R3-2: right and full outer joins whose chain log passes 8,192 nodes
   task automatic test_chain_match_bytes();
+    /* verilator no_inline_task */
     int        build_rows = 48000;
     plan_t     plan;
     tuple_t    build[$];
@@ -603,6 +614,7 @@
 
   // R3-1: an equal-key join of B rows needs B / 128 + 1 pages
   task automatic test_chain_quota();
+    /* verilator no_inline_task */
     localparam int ROWS = 3000;
     int        bound;
     int        watches[$];
@@ -693,6 +705,7 @@
 
   // R2-3 and DR-7: bounds that exceed the pool together, served oldest first
   task automatic test_chain_pages();
+    /* verilator no_inline_task */
     localparam int POOL = 40;
     job_expect e;
     bit        b_seen = 1'b0;
@@ -745,6 +758,7 @@
   int chain_stream_count[2];
 
   task automatic chain_small_stream(int c, int limit);
+    /* verilator no_inline_task */
     chain_stream_count[c] = 0;
     while (chain_big_waiting && chain_stream_count[c] < limit) begin
       gen_t      g;
@@ -758,6 +772,7 @@
   endtask
 
   task automatic test_chain_starve();
+    /* verilator no_inline_task */
     localparam int POOL = 40;
     localparam int LIMIT = 60;
     job_expect e;
@@ -787,6 +802,7 @@
 
   // R2-4: absent keys of chained buckets seldom read a node
   task automatic test_chain_filter();
+    /* verilator no_inline_task */
     int        build_rows = 12288;
     int        probes = 8192;
     plan_t     plan;
@@ -834,6 +850,7 @@
   // ===========================================================================
 
   task automatic test_chain_slverr();
+    /* verilator no_inline_task */
     job_expect e;
     chain_scratch(CHAIN_BUILD_PAGES);
     chain_open(0);
@@ -873,6 +890,7 @@
 
   // Abort in mid-walk with another context streaming output
   task automatic test_chain_abort();
+    /* verilator no_inline_task */
     localparam int WINDOW = 3000;
 `ifdef MHJ_SMALL
     // Both joins fit two of the four banks, so the other join runs beside the

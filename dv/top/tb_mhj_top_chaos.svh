@@ -133,6 +133,7 @@
   // ===========================================================================
 
   task automatic chaos_stall_report(int c);
+    /* verilator no_inline_task */
     bit [31:0] status;
     bit [31:0] ctrl;
     bit [31:0] sq_head;
@@ -170,6 +171,7 @@
   // The clock of a context runs only while it has rung jobs pending, is
   // enabled and its host consumes completions.
   task automatic chaos_watchdog();
+    /* verilator no_inline_task */
     while (!chaos_end) begin
       wait_cycles(1000);
       for (int c = 0; c < CTXS; c++) begin
@@ -229,6 +231,7 @@
   endfunction
 
   task automatic chaos_check(int c, bit [15:0] tail);
+    /* verilator no_inline_task */
     chaos_job j;
     cpl_t     cpl;
     u64_t     addr;
@@ -260,6 +263,7 @@
 
   // A released hold kicks the collector, because no interrupt may follow it
   task automatic chaos_collector(int c);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit [15:0] tail;
     collectors_running++;
@@ -293,6 +297,7 @@
   // ===========================================================================
 
   task automatic chaos_ring(int c);
+    /* verilator no_inline_task */
     if (chaos_rung[c] != sw_tail[c]) begin
       reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));
       chaos_rung[c] = sw_tail[c];
@@ -301,12 +306,14 @@
 
   // Jobs not yet rung may fill the ring, so they are rung before waiting
   task automatic chaos_room(int c);
+    /* verilator no_inline_task */
     if (16'(sw_tail[c] - cq_seen[c]) < 16'(ring_size(c))) return;
     chaos_ring(c);
     while (16'(sw_tail[c] - cq_seen[c]) >= 16'(ring_size(c))) @(posedge clk);
   endtask
 
   task automatic chaos_put_join(int c, int kind, desc_t desc, string label, output chaos_job j);
+    /* verilator no_inline_task */
     job_expect e;
     enqueue(c, desc, 1'b0, 1'b0, e);
     e.result = job_model::run_job(image, desc, fence[c], BANKS, PARTS, chain_pages, chain_quota[c]);
@@ -327,6 +334,7 @@
   endfunction
 
   task automatic chaos_chip(int c);
+    /* verilator no_inline_task */
     gen_t     g;
     chaos_job j;
     int       rows_b;
@@ -366,6 +374,7 @@
   endtask
 
   task automatic chaos_part(int c);
+    /* verilator no_inline_task */
     part_gen_t   g;
     part_stats_t st;
     desc_t       desc;
@@ -385,6 +394,7 @@
   endtask
 
   task automatic chaos_window(int c);
+    /* verilator no_inline_task */
     gen_t        g;
     desc_t       desc;
     column_ref_t entry;
@@ -434,6 +444,7 @@
   endtask
 
   task automatic chaos_sort(int c, bit multi_pass);
+    /* verilator no_inline_task */
     sort_gen_t  g;
     sort_expect e;
     tuple_t     rows[$];
@@ -480,6 +491,7 @@
   // the context is idle, tells which were, and the others must run normally
   // after ENABLE.
   task automatic chaos_abort(int c);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit [15:0] head;
     int        group;
@@ -535,6 +547,7 @@
 
   // Latency, ready and interleave patterns of the memory model
   task automatic chaos_memory();
+    /* verilator no_inline_task */
     int ready[4] = '{100, 90, 60, 30};
     while (!chaos_end) begin
       case ($urandom_range(4))
@@ -562,6 +575,7 @@
   // ===========================================================================
 
   task automatic chaos_driver(int c);
+    /* verilator no_inline_task */
     for (int n = 0; n < CHAOS_JOBS; n++) begin
       int kind;
       int pick;
@@ -596,6 +610,7 @@
   // ===========================================================================
 
   task automatic test_chaos();
+    /* verilator no_inline_task */
     int seed = 0;
     void'($value$plusargs("seed=%d", seed));
     // Runs of other seeds share the build folder, so sort files are numbered apart

@@ -181,6 +181,7 @@
   int cpl_sorts_running = 0;
 
   task automatic cpl_sort_stream(int c, int count);
+    /* verilator no_inline_task */
     cpl_sorts_running++;
     for (int n = 0; n < count; n++)
       sort_random_job(c, sort_gen_default(random_sort_plan(), $urandom_range(CPL_FAULT_SORT_ROWS, 100)));
@@ -189,6 +190,7 @@
 
   // Joins on contexts 1 and 2 and sorts on context 3
   task automatic cpl_streams(int count);
+    /* verilator no_inline_task */
     fork
       stream(1, count);
       stream(2, count);
@@ -198,12 +200,14 @@
   endtask
 
   task automatic cpl_streams_wait();
+    /* verilator no_inline_task */
     while (streams_running != 0 || cpl_sorts_running != 0) wait_cycles(50);
     while (exp_q[1].size() != 0 || exp_q[2].size() != 0 || sort_q[3].size() != 0) wait_cycles(50);
   endtask
 
   // No completion write at all and no ring pointer moved while nothing runs
   task automatic cpl_idle(string what, int cycles);
+    /* verilator no_inline_task */
     int        hits  [CTXS];
     bit [31:0] data;
     foreach (hits[c]) hits[c] = cpl_area_hits[c];
@@ -229,6 +233,7 @@
   // The other contexts are idle until the shadow is granted, so that it
   // takes the shadow of the active job's slot, and stream from then on.
   task automatic cpl_fault_pair(int c, bit by_error);
+    /* verilator no_inline_task */
     desc_t     desc_a;
     desc_t     desc_b;
     job_expect e;
@@ -293,6 +298,7 @@
   endtask
 
   task automatic test_ring_fault_cq();
+    /* verilator no_inline_task */
     localparam int F = 0;
     gen_t      g;
     job_expect e;

@@ -185,6 +185,7 @@
   // has no scratch traffic, and each of its phases is judged against the
   // same phase of its run alone.
   task automatic test_hold(bit sort_held);
+    /* verilator no_inline_task */
     localparam int H = 1;
     localparam int J = 2;
     desc_t       held;
@@ -284,6 +285,7 @@
   // Starts a job and returns watches on its first and last column streams
   // and its output
   task automatic kill_start(int kind, desc_t desc, output int watch[3]);
+    /* verilator no_inline_task */
     watch[0] = column_watch(desc, 1'b0);
     watch[1] = kind == KIND_SORT ? watch[0] : column_watch(desc, 1'b1);
     watch[2] = u_mem.add_watch(desc.out_addr, desc.out_addr + desc.out_size - 1);
@@ -314,11 +316,13 @@
   endfunction
 
   task automatic kill_wait(int kind);
+    /* verilator no_inline_task */
     if (kind == KIND_SORT) while (sort_q[1].size() != 0) wait_cycles(20);
     else while (exp_q[0].size() != 0) wait_cycles(20);
   endtask
 
   task automatic test_kill_then_each();
+    /* verilator no_inline_task */
     real    base_rate[3];
     longint base_span[3];
     int     watch[3];
@@ -620,6 +624,7 @@
   end
 
   task automatic floor_join_stream(int c);
+    /* verilator no_inline_task */
     floor_running++;
     while (!floor_stop) begin
       submit(c, flat_join_job(c, FLOOR_JOIN_BUILD, FLOOR_JOIN_PROBE));
@@ -629,6 +634,7 @@
   endtask
 
   task automatic floor_part_stream(int c);
+    /* verilator no_inline_task */
     floor_running++;
     while (!floor_stop) begin
       submit(c, iso_part_job(c, 3000, 8000, 16));
@@ -639,6 +645,7 @@
 
   // A stream of count sorts, or of sorts until told to stop when count is 0
   task automatic floor_sort_stream(int c, int count);
+    /* verilator no_inline_task */
     floor_running++;
     floor_sorting = 1'b1;
     for (int n = 0; (count == 0 || n < count) && !(count == 0 && floor_stop); n++) begin
@@ -666,6 +673,7 @@
   // until every job has ended.
   task automatic floor_round(string name, int walk_ctx, int sort_ctx, int join_ctx, int part_ctx,
                              int sorts);
+    /* verilator no_inline_task */
     bit     rd_used[FLOOR_RD];
     bit     wr_used[FLOOR_WR];
     int     failures = 0;
@@ -754,6 +762,7 @@
   endtask
 
   task automatic test_id_floors();
+    /* verilator no_inline_task */
     iso_scratch();
 `ifdef MHJ_SMALL
     ctx_open(1);

@@ -36,6 +36,7 @@
   endfunction
 
   task automatic credit_meter_clear();
+    /* verilator no_inline_task */
     for (int c = 0; c < CTXS; c++) begin
       credit_beats[c] = 0;
       credit_beats_dry[c] = 0;
@@ -122,6 +123,7 @@
   // Waits until the destination has had no credit for a while, so its queue
   // is full and the normalizer holds nothing for it.
   task automatic credit_wait_dry(int dest, string what);
+    /* verilator no_inline_task */
     int dry = 0;
     int waited = 0;
     while (dry < 200) begin
@@ -134,6 +136,7 @@
   endtask
 
   task automatic credit_check_whole(string when);
+    /* verilator no_inline_task */
     for (int dest = 0; dest < mhj_pkg::NUM_DESTS; dest++) begin
       if (credit_count(dest) != credit_total(dest))
         $fatal(1, "%s: %s: destination %0d has %0d credits, %0d expected", test_name, when, dest,
@@ -151,6 +154,7 @@
   // stream runs its destination out of credits, and an on-chip join of
   // context 1 must then stream all its column beats while that lasts.
   task automatic test_credit_hold(bit sort_side);
+    /* verilator no_inline_task */
     localparam int HOLD = 30000;
     localparam int JOIN_PROBE = 8000;
 `ifdef MHJ_SMALL
@@ -220,6 +224,7 @@
   // each later job's column beats must run back to back past the credit
   // count, which only a whole loop of credits allows.
   task automatic test_credit_kill();
+    /* verilator no_inline_task */
     localparam int HOLD = 6000;
     localparam int ROWS = 8000;
     job_expect e;

@@ -52,11 +52,13 @@
 
   // Waits up to limit cycles for every job of context c, and gives the cycles taken or -1
   task automatic held_wait_ctx(int c, longint from, longint limit, output longint took);
+    /* verilator no_inline_task */
     while (!held_ctx_done(c) && cycle < from + limit) wait_cycles(10);
     took = held_ctx_done(c) ? cycle - from : -1;
   endtask
 
   task automatic held_wait_all(string what, string failures[$]);
+    /* verilator no_inline_task */
     longint from;
     from = cycle;
     while (!held_all_done() && cycle < from + RELEASE_LIMIT) wait_cycles(50);
@@ -75,6 +77,7 @@
 
   // A stream of on-chip joins and sorts on context c, in turn
   task automatic hcq_other_stream(int c);
+    /* verilator no_inline_task */
     for (int n = 0; n < HCQ_OTHER_JOBS; n++) begin
       if (n % 2 == 0) mix_submit(c, KIND_JOIN, iso_join_job(c, HCQ_JOIN_BUILD, HCQ_JOIN_PROBE));
       else mix_submit(c, KIND_SORT, iso_sort_job(c, HCQ_SORT_ROWS));
@@ -86,6 +89,7 @@
   // ===========================================================================
 
   task automatic test_held_cq_writes();
+    /* verilator no_inline_task */
     localparam int H = 0;
     localparam int J = 1;
     u64_t      cq_lo;
@@ -175,6 +179,7 @@
   // ===========================================================================
 
   task automatic test_kill_held_writes();
+    /* verilator no_inline_task */
     localparam int H = 0;
     localparam int J = 1;
     job_expect e;

@@ -97,6 +97,7 @@
   // slot holds an active and a shadow job of a filler context, so the job of
   // context C can only run in the slot that A releases.
   task automatic test_cq_pending();
+    /* verilator no_inline_task */
     localparam int A = 0;
     localparam int C = 1;
     localparam bit [31:0] SLOTS_FULL = 32'(((1 << SLOTS) - 1) | (((1 << SLOTS) - 1) << 8));
@@ -285,6 +286,7 @@
   end
 
   task automatic weight_turn_case(int first_weight, int new_weight);
+    /* verilator no_inline_task */
     gen_t       g;
     job_expect  e;
     int         granted;
@@ -337,6 +339,7 @@
   endtask
 
   task automatic test_weight_turn();
+    /* verilator no_inline_task */
     for (int c = 0; c <= SLOTS; c++) ctx_open(c, 3, 1, 1'b0);
     weight_turn_case(2, 1);
     weight_turn_case(1, 2);
@@ -358,6 +361,7 @@
   // An access presented in the first cycle after reset returns reset values
   // and takes effect.
   task automatic axil_first_access(string what);
+    /* verilator no_inline_task */
     bit [31:0] id;
     fork
       u_host.read(REG_ID, id);
@@ -372,6 +376,7 @@
   endtask
 
   task automatic axil_clean_accesses(string what);
+    /* verilator no_inline_task */
     bit [31:0] values[4];
     bit [15:0] offsets[4] = '{CTX_SQ_BASE_LO, CTX_QUOTA, CTX_IRQ_ENABLE, CTX_WIN_BASE_HI};
     bit [31:0] masks[4] = '{32'hFFFF_FFC0, 32'hFFFF, 32'h7, '1};

@@ -353,6 +353,7 @@
   end
 
   task automatic iso_trace_span(string what, longint lo, longint hi);
+    /* verilator no_inline_task */
     string line;
     longint a;
     longint b;
@@ -411,6 +412,7 @@
   // ISO_STALL_LIMIT.
   task automatic iso_judge_idle(string what, output longint near, output longint away,
                                 output int judged);
+    /* verilator no_inline_task */
     longint near_lo = -1;
     longint away_lo = -1;
     int     span = 0;
@@ -482,6 +484,7 @@
   // figure includes a stream's own pacing, so it is printed and not judged.
   task automatic iso_judge_streams(string what, output longint worst_stall,
                                    output longint worst_gap, output longint worst_base);
+    /* verilator no_inline_task */
     int    judged = 0;
     string worst_label = "none";
     worst_stall = 0;
@@ -544,6 +547,7 @@
   endtask
 
   task automatic iso_judge(string what);
+    /* verilator no_inline_task */
     longint near;
     longint away;
     longint stream_stall;
@@ -652,6 +656,7 @@
   // The checker's own assertion stops the run on a count over the limit, so
   // this judges the stage bounds and that some event met another stream.
   task automatic iso_hold_judge(string what);
+    /* verilator no_inline_task */
     int worst = 0;
     int over = 0;
     for (int kind = 0; kind < ISO_TYPES; kind++) begin
@@ -700,6 +705,7 @@
   // the third event anchor after the streams are steady. It shows that the
   // measure catches a stall of the shared path.
   task automatic iso_plant_stall();
+    /* verilator no_inline_task */
     int seen;
     int ar_pct;
     int aw_pct;
@@ -775,6 +781,7 @@
   // ===========================================================================
 
   task automatic iso_join_stream(int c);
+    /* verilator no_inline_task */
     iso_running++;
     while (!iso_stop) begin
       desc_t desc;
@@ -796,6 +803,7 @@
   endtask
 
   task automatic iso_sort_stream(int c);
+    /* verilator no_inline_task */
     iso_running++;
     while (!iso_stop) begin
       desc_t desc;
@@ -817,6 +825,7 @@
   endtask
 
   task automatic iso_part_stream(int c);
+    /* verilator no_inline_task */
     iso_running++;
     while (!iso_stop) begin
       desc_t desc;
@@ -839,6 +848,7 @@
 
   // Contexts 1 .. n stream the kinds given, each on a context of its own
   task automatic iso_background(int kinds[$]);
+    /* verilator no_inline_task */
     foreach (kinds[k]) begin
       automatic int ctx = k + 1;
       automatic int kind = kinds[k];
@@ -856,6 +866,7 @@
   endtask
 
   task automatic iso_background_stop();
+    /* verilator no_inline_task */
     iso_stop = 1'b1;
     while (iso_running != 0) wait_cycles(50);
     iso_stop = 1'b0;
@@ -865,6 +876,7 @@
   // Streams added while this waits belong to later jobs and are not waited
   // for, because with several streams a newer job can always be starting.
   task automatic iso_background_wait(int first_handle);
+    /* verilator no_inline_task */
     int last_handle;
     last_handle = iso_count;
     for (int s = first_handle; s < last_handle; s++) begin
@@ -945,6 +957,7 @@
   // abort and the job's last response. A fail_writes above 0 turns that many
   // of the job's outstanding scratch writes into SLVERR after the abort.
   task automatic iso_abort(int c, bit sort_ctx, string what, int fail_writes = 0);
+    /* verilator no_inline_task */
     bit     [15:0] index;
     u64_t          cpl_addr;
     int            cpl_watch;
@@ -1036,6 +1049,7 @@
   endtask
 
   task automatic iso_abort_report();
+    /* verilator no_inline_task */
     if (iso_aborts == 0) $fatal(1, "%s: no abort was timed", test_name);
     $display("abort free_after=%0d (worst of %0d aborts)", iso_free_worst, iso_aborts);
     if (iso_free_worst > ISO_FREE_LIMIT)
@@ -1049,6 +1063,7 @@
   endtask
 
   task automatic iso_scratch();
+    /* verilator no_inline_task */
     sort_scratch(SORT_MAX_PAGES);
     iso_scratch_lo = SCRATCH_REGION;
     iso_scratch_hi = SCRATCH_REGION + sort_usable_pages() * 4096 - 1;
@@ -1062,6 +1077,7 @@
   // near the commit of the job before it: after the probe reads or the first
   // output response of the job two places ahead, plus 0 to 80 cycles.
   task automatic iso_commit_events(int a, int count);
+    /* verilator no_inline_task */
     desc_t     desc         [$];
     int        probe_counter[$];
     int        out_watch    [$];
@@ -1123,6 +1139,7 @@
   endtask
 
   task automatic test_iso_commit();
+    /* verilator no_inline_task */
     int kinds [$];
     int first;
     iso_scratch();
@@ -1142,6 +1159,7 @@
 
   // Long joins on context 0 aborted in build or probe, some with a shadow
   task automatic iso_abort_events(int a, int rounds);
+    /* verilator no_inline_task */
     if (!collector_on[a]) ctx_open(a, 4, 1, 1'b1);
     iso_abort_scratch = 1'b0;
     for (int round = 0; round < rounds; round++) begin
@@ -1188,6 +1206,7 @@
   endtask
 
   task automatic test_iso_abort();
+    /* verilator no_inline_task */
     int kinds [$];
     int first;
     iso_scratch();
@@ -1206,6 +1225,7 @@
 
   // Partitioned joins stream while context 0 commits and aborts
   task automatic test_iso_part();
+    /* verilator no_inline_task */
     int kinds [$];
     int first;
     iso_scratch();
@@ -1225,6 +1245,7 @@
 
   // Sort contexts are checked by sort_finish, the others by finish_test
   task automatic sort_finish_any();
+    /* verilator no_inline_task */
     sort_wait_all();
     if (sort_submitted != 0) sort_finish();
     finish_test();
@@ -1253,6 +1274,7 @@
   // context 1 at a fixed 50-cycle latency. The owner waits for its sweeps, so
   // the hold checker must charge no sweep hold.
   task automatic test_iso_sweep();
+    /* verilator no_inline_task */
     int    kinds [$];
     int    first;
     int    part_sweeps;
@@ -1300,6 +1322,7 @@
 
   // On-chip join streams run beside, so every scratch access is the aborted job's
   task automatic test_abort_reclaim();
+    /* verilator no_inline_task */
     localparam int J = 0;
 `ifdef MHJ_SMALL
     localparam int S = 3;
@@ -1424,6 +1447,7 @@
 
   // Abort in partition spill with writes outstanding, then SLVERR on one of them
   task automatic test_abort_spill();
+    /* verilator no_inline_task */
     localparam int P = 0;
     int first;
     int writes;
@@ -1471,6 +1495,7 @@
   // the commit of the job ahead, while contexts 1 to 3 stream an on-chip join,
   // a partitioned join and a sort. Every output is checked against the models.
   task automatic test_commit_race_mixed();
+    /* verilator no_inline_task */
     localparam int A = 0;
     int kinds[$];
     iso_scratch();

@@ -257,6 +257,7 @@
   // The run without an event must repeat every handshake of the run with it
   // up to the event's cycle.
   task automatic isodiff_check_prefix(int with_run, int without_run, int event_index);
+    /* verilator no_inline_task */
     longint at;
     int     count_with = 0;
     int     count_without = 0;
@@ -391,6 +392,7 @@
 
   // Waits for a step of the run, unless the run stops first
   task automatic isodiff_until(longint at, string what, output bit go);
+    /* verilator no_inline_task */
     if (isodiff_now() > at)
       $fatal(1, "%s: %s due at cycle %0d of the run, reached at %0d", test_name, what, at,
              isodiff_now());
@@ -399,12 +401,14 @@
   endtask
 
   task automatic isodiff_drain_ctx0(output bit go);
+    /* verilator no_inline_task */
     while (exp_q[0].size() != 0 && !isodiff_stopped()) wait_cycles(10);
     go = !isodiff_stopped();
   endtask
 
   // Holds every channel of the memory model
   task automatic isodiff_plant(int cycles);
+    /* verilator no_inline_task */
     u_mem.set_ready(0);
     $display("[%0d] %s: memory model held for %0d cycles", cycle, test_name, cycles);
     repeat (cycles) @(posedge clk);
@@ -412,6 +416,7 @@
   endtask
 
   task automatic isodiff_event(int event_index, int job);
+    /* verilator no_inline_task */
     if (isodiff_run_index == ISODIFF_RUN_PLANT && event_index == isodiff_plant_event)
       fork
         isodiff_plant(isodiff_plant_cycles);
@@ -422,6 +427,7 @@
 
   // Aborts the running job of context 0 inside the phase of the given column
   task automatic isodiff_abort(int event_index, int job, int column, output bit go);
+    /* verilator no_inline_task */
     longint at;
     int     seen;
     if (exp_q[0].size() != 1)
@@ -605,6 +611,7 @@
   // A run that ends leaves the pool free, no slot busy and no transaction
   // outstanding.
   task automatic isodiff_check_quiet(int run);
+    /* verilator no_inline_task */
     bit [31:0] data;
     wait_cycles(1000);
     sort_check_pages($sformatf("end of run %s", isodiff_run_name(run)));
@@ -714,6 +721,7 @@
   // ===========================================================================
 
   task automatic isodiff_judge(int events[$]);
+    /* verilator no_inline_task */
     longint stall = 0;
     string  stall_event = "none";
     int     unjudged = 0;
@@ -744,6 +752,7 @@
   // event. Against the run without the event, run A must charge the event no
   // more than the limit and the plant run more than the limit.
   task automatic isodiff_judge_plant();
+    /* verilator no_inline_task */
     isodiff_charge_t own;
     isodiff_charge_t planted;
     int              event_index;

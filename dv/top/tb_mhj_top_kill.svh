@@ -41,6 +41,7 @@
   bit mix_sort[CTXS][$];
 
   task automatic mix_collector(int c);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit [15:0] tail;
     collectors_running++;
@@ -69,6 +70,7 @@
   endtask
 
   task automatic mix_open(int c);
+    /* verilator no_inline_task */
     bit start;
     start = !collector_on[c];
     collector_on[c] = 1'b1;
@@ -84,6 +86,7 @@
   endtask
 
   task automatic mix_submit(int c, int kind, desc_t desc);
+    /* verilator no_inline_task */
     mix_sort[c].push_back(kind == KIND_SORT);
     if (kind == KIND_SORT) sort_submit(c, desc);
     else submit(c, desc);
@@ -136,6 +139,7 @@
   // the join, both sides over the column reads of the partitioned join, and
   // records over the final merge pass of the sort from its output writes
   task automatic kfr_run(int c, int kind, desc_t desc, output real rate);
+    /* verilator no_inline_task */
     int     column[2];
     int     out_watch;
     longint first;
@@ -180,6 +184,7 @@
   // of its kind where the interface specification gives one and 90% of the
   // rate the same job reached alone before the kill.
   task automatic test_kill_full_rate();
+    /* verilator no_inline_task */
     localparam int K = 0;
     localparam int O = 1;
     desc_t  job_of[2][KFR_KINDS];

@@ -17,6 +17,7 @@
 
   // Waits for every queued job, failing when a round runs past its bound
   task automatic order_round_wait(int round, longint limit);
+    /* verilator no_inline_task */
     longint start;
     bit     busy;
     start = cycle;
@@ -42,6 +43,7 @@
   // matches, so that beats of one or two pairs hold the writer while six
   // sorts pass.
   task automatic test_sort_last_beat();
+    /* verilator no_inline_task */
     int rounds = LAST_BEAT_ROUNDS;
     void'($value$plusargs("rounds=%d", rounds));
     u_mem.set_latency(50, 400);
@@ -87,6 +89,7 @@
 
   // Holds AR low for most of each period, so descriptor reads wait at the port
   task automatic order_ar_toggler(int low, int high);
+    /* verilator no_inline_task */
     while (order_ar_toggle) begin
       u_mem.set_ar_ready(0);
       wait_cycles(low);
@@ -97,6 +100,7 @@
 
   // A host that writes descriptor n once SQ_HEAD shows its slot free
   task automatic order_head_host(int c, int count, ref int cookies);
+    /* verilator no_inline_task */
     bit [31:0] data;
     job_expect e;
     for (int n = 0; n < count; n++) begin
@@ -120,6 +124,7 @@
   // of the cycles. Every completion must carry the cookie of the job written
   // for its ring index.
   task automatic test_sq_head_reuse();
+    /* verilator no_inline_task */
     int cookies = 0;
     u_mem.set_latency(200, 200);
     ctx_open(0, 0, 1);
@@ -155,6 +160,7 @@
   // ends ST_WINDOW, nothing at or past the boundary is written, and rows
   // count the whole records in front of it.
   task automatic test_window_rows();
+    /* verilator no_inline_task */
     u64_t       limit;
     int         watch[2];
     sort_gen_t  g;

@@ -76,6 +76,7 @@
   // the worked example in the interface specification (section 9) are
   // checked first, because every partition shape below is built from them.
   task automatic part_setup();
+    /* verilator no_inline_task */
     key_t key;
     key = put_bytes('0, 0, 8, 64'd1);
     if (key_hash(key) != 32'h8129_0F2B || partition_of(key, 16) != 8)
@@ -423,6 +424,7 @@
 
   // Lays out and submits one job; the model must accept it
   task automatic part_job(int c, part_gen_t g, output job_expect e);
+    /* verilator no_inline_task */
     desc_t       desc;
     part_stats_t st;
     desc = part_make(c, g, st);
@@ -451,6 +453,7 @@
 
   // Every shape named by a test was built at least once
   task automatic part_shapes_check(bit want_one_sided);
+    /* verilator no_inline_task */
     $display("%s: %0d jobs: %0d empty, %0d build only, %0d probe only, %0d single-row and %0d heavy partitions, largest %0d build rows",
              test_name, part_total.jobs, part_total.empty, part_total.build_only,
              part_total.probe_only, part_total.single, part_total.heavy, part_total.largest);
@@ -461,6 +464,7 @@
 
   // Idle engine: pool and every context's PAGES as given
   task automatic part_pages_expect(int c, bit [31:0] pool, bit [31:0] pages, string when);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_read(REG_POOL_FREE, data);
     if (data[14:0] != pool[14:0])
@@ -475,6 +479,7 @@
   // ===========================================================================
 
   task automatic test_part_types(int fanout, int per_type, int max_rows);
+    /* verilator no_inline_task */
     int n = 0;
     int ctxs;
     part_setup();
@@ -502,6 +507,7 @@
 
   // DR-4: chains in several partitions, scanned over pages with old bytes
   task automatic test_part_outer_dr4();
+    /* verilator no_inline_task */
     localparam int PAGES = 320;
     job_expect e;
     part_setup();
@@ -560,6 +566,7 @@
   // R3-4: a chained partition with no probe rows, memory answering its log
   // burst last; the next partition's log starts where it started
   task automatic test_part_r34();
+    /* verilator no_inline_task */
     part_setup();
     chain_scratch(CHAIN_BUILD_PAGES);
     chain_open(0);
@@ -627,6 +634,7 @@
 
   // Abort with spill writes outstanding, then SLVERR on one of them
   task automatic test_part_abort_spill();
+    /* verilator no_inline_task */
     localparam int HOLD = 4000;
     part_setup();
     chain_scratch(CHAIN_BUILD_PAGES);
@@ -733,6 +741,7 @@
   // SLVERR on a spill write and on a read-back read; scratch registers are
   // written during a spill and must not move
   task automatic test_part_slverr();
+    /* verilator no_inline_task */
     bit [31:0] data;
     part_setup();
     chain_scratch(CHAIN_BUILD_PAGES);
@@ -789,6 +798,7 @@
 
   // The bound of section 13.2 against QUOTA and SCRATCH_PAGES, one short and exact
   task automatic test_part_quota();
+    /* verilator no_inline_task */
     desc_t     desc;
     plan_t     plan;
     part_gen_t g;
@@ -872,6 +882,7 @@
 
   // Partitioned joins beside on-chip joins and sorts of other contexts
   task automatic test_part_mixed();
+    /* verilator no_inline_task */
     part_setup();
     chain_scratch(CHAIN_BUILD_PAGES);
     sort_pages_written = u64_t'(CHAIN_BUILD_PAGES);
@@ -903,6 +914,7 @@
 
   // Spill rate of one large job, printed only
   task automatic test_part_rate();
+    /* verilator no_inline_task */
     int          rows = 16384;
     int          fanout = 16;
     part_gen_t   g;

@@ -15,6 +15,7 @@
   // bound while their completions wait, another context must take the slot,
   // and both completions must land in ring order once the host makes room.
   task automatic test_cpl_pending();
+    /* verilator no_inline_task */
     localparam int A = 0;
 `ifdef MHJ_SMALL
     localparam int LONG_BUILD = 1500;

@@ -118,6 +118,7 @@
   end
 
   task automatic meter_start(u64_t lo, u64_t hi);
+    /* verilator no_inline_task */
     meter_lo = lo;
     meter_hi = hi;
     meter_first = -1;
@@ -164,6 +165,7 @@
 
   // Writes the records, runs the script and returns them in its order
   task automatic sort_expected_order(bit [127:0] records[$], sort_expect e);
+    /* verilator no_inline_task */
     string      in_file;
     string      out_file;
     int         fd;
@@ -211,6 +213,7 @@
 
   // Every context must be disabled and idle
   task automatic sort_scratch(u64_t pages);
+    /* verilator no_inline_task */
     reg_write(REG_SCRATCH_BASE_LO, SCRATCH_REGION[31:0]);
     reg_write(REG_SCRATCH_BASE_HI, SCRATCH_REGION[63:32]);
     reg_write(REG_SCRATCH_PAGES, 32'(pages));
@@ -224,12 +227,14 @@
   endtask
 
   task automatic sort_set_quota(int c, u64_t quota);
+    /* verilator no_inline_task */
     reg_write(creg(c, CTX_QUOTA), 32'(quota));
     sort_quota[c] = quota;
   endtask
 
   // A context whose completions are sort completions
   task automatic sort_open(int c, int log2 = 4, bit use_irq = 1'b1);
+    /* verilator no_inline_task */
     bit start;
     start = !collector_on[c];
     collector_on[c] = 1'b1;
@@ -244,6 +249,7 @@
   endtask
 
   task automatic sort_enqueue(int c, desc_t desc, bit ring, output sort_expect e);
+    /* verilator no_inline_task */
     u64_t       addr;
     sort_env_t  env;
     sort_result result;
@@ -269,6 +275,7 @@
   endtask
 
   task automatic sort_submit(int c, desc_t desc);
+    /* verilator no_inline_task */
     sort_expect e;
     sort_enqueue(c, desc, 1'b1, e);
   endtask
@@ -276,6 +283,7 @@
   // Lays out rows as a sort job and submits it; out_size < 0 fits the output
   task automatic sort_job(int c, sort_gen_t g, tuple_t rows[$], bit valid[$][4],
                           longint out_size = -1);
+    /* verilator no_inline_task */
     desc_t desc;
     u64_t  size;
     size = out_size < 0 ? u64_t'(REC_BYTES * rows.size()) + 16 * u64_t'($urandom_range(2)) :
@@ -285,6 +293,7 @@
   endtask
 
   task automatic sort_random_job(int c, sort_gen_t g, longint out_size = -1);
+    /* verilator no_inline_task */
     tuple_t rows[$];
     bit     valid[$][4];
     sort_rows(jobs, g, rows, valid);
@@ -300,6 +309,7 @@
   endfunction
 
   task automatic sort_check_completion(int c, bit [15:0] tail);
+    /* verilator no_inline_task */
     u64_t       addr;
     cpl_t       cpl;
     sort_expect e;
@@ -369,6 +379,7 @@
   endtask
 
   task automatic sort_collector(int c);
+    /* verilator no_inline_task */
     bit [31:0] data;
     bit [15:0] tail;
     collectors_running++;
@@ -397,6 +408,7 @@
   endtask
 
   task automatic sort_wait_all();
+    /* verilator no_inline_task */
     bit busy;
     do begin
       busy = 1'b0;
@@ -407,6 +419,7 @@
 
   // Every page back in the pool and no context holding any
   task automatic sort_check_pages(string what);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_read(REG_POOL_FREE, data);
     if (u64_t'(data[14:0]) != sort_usable_pages())
@@ -419,6 +432,7 @@
   endtask
 
   task automatic sort_finish();
+    /* verilator no_inline_task */
     sort_wait_all();
     wait_cycles(200);
     sort_check_pages("end of test");
@@ -436,6 +450,7 @@
 
   // Small sorts, equal keys, and the page bound against QUOTA and the pool
   task automatic test_sort_sizes();
+    /* verilator no_inline_task */
     int        sizes[] = '{0, 1, 16, 17, 1024, 1025};
     u64_t      bound;
     sort_gen_t g;
@@ -504,6 +519,7 @@
 
   // More runs than merge ways: two passes, then several groups, then three passes
   task automatic test_sort_two_pass();
+    /* verilator no_inline_task */
 `ifdef MHJ_SMALL
     int sizes[] = '{300, 3000, 4500};
 `else
@@ -534,6 +550,7 @@
 
   // Spec examples of the sort key, then key types, flags, nulls, NaN and zeros
   task automatic test_sort_keys();
+    /* verilator no_inline_task */
     plan_t     plan;
     sort_gen_t g;
     int        n = 0;
@@ -635,6 +652,7 @@
 
   // Runs or groups whose keys lie all below or all above the others'
   task automatic test_sort_skew();
+    /* verilator no_inline_task */
     int blocks;
     sort_scratch(SORT_MAX_PAGES);
     sort_open(0);
@@ -676,6 +694,7 @@
 
   // Output buffers too small for the records
   task automatic test_sort_overflow();
+    /* verilator no_inline_task */
     int sizes[] = '{1, 17, 300, 1000, 2000};
     sort_scratch(SORT_MAX_PAGES);
     sort_open(0);
@@ -705,6 +724,7 @@
 
   // SLVERR on scratch reads and writes
   task automatic test_sort_slverr();
+    /* verilator no_inline_task */
     u64_t scratch_hi;
     int   single;
     int   two_pass;
@@ -738,6 +758,7 @@
 
   // Abort in a merge pass with reads in flight, then in the final pass
   task automatic test_sort_abort();
+    /* verilator no_inline_task */
     int        scratch_watch;
     int        out_watch;
     sort_gen_t g;
@@ -784,6 +805,7 @@
 
   // A sort beside joins: the sort matches its run alone, the joins their model
   task automatic test_sort_mixed();
+    /* verilator no_inline_task */
     int        rows;
     sort_gen_t g;
     tuple_t    keys[$];
@@ -818,6 +840,7 @@
 
   // Records a cycle of the final pass over 64 runs of 1024, from output writes
   task automatic test_sort_rate(int pattern);
+    /* verilator no_inline_task */
     int        rows = 65536;
     real       min_rate = 0.0;
     real       rate;

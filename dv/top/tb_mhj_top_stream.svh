@@ -292,6 +292,7 @@
 
   // The end-of-test checks run before the test's own judgments
   task automatic stream_finish(string failures[$]);
+    /* verilator no_inline_task */
     end_checks();
     foreach (failures[i]) $display("%s: FAILED: %s", test_name, failures[i]);
     if (failures.size() != 0) $fatal(1, "%s: %s", test_name, failures[0]);
@@ -304,6 +305,7 @@
   // ===========================================================================
 
   task automatic test_held_out_writes();
+    /* verilator no_inline_task */
     localparam int H = 0;
     localparam int J = 1;
     desc_t  held;
@@ -385,6 +387,7 @@
   // ===========================================================================
 
   task automatic test_walk_beat_rate();
+    /* verilator no_inline_task */
     localparam int W = 0;
     localparam int J = 1;
     desc_t     walk_desc;
@@ -602,6 +605,7 @@
   // multiple of 100. It then runs to the end of the window. The spacing
   // spreads the aborts over every phase of context 0's streams.
   task automatic isomode_aborts(int run, int skip, output bit go);
+    /* verilator no_inline_task */
     go = 1'b1;
     for (int k = 0; k < ISOMODE_ABORTS; k++) begin
       if (!isomode_ready[k]) $fatal(1, "%s: no doorbell cycle set for sort %0d", test_name, k);
@@ -646,6 +650,7 @@
 
   // A running join of context 1, then the commits rung while it runs
   task automatic isomode_commits(int run, int skip, output bit go);
+    /* verilator no_inline_task */
     int job = 1;
     isodiff_until(ISOMODE_EVENT_AT, "running join", go);
     if (!go) return;

@@ -373,6 +373,7 @@
 
   // Stage bits of every slot that ran a job of context c in a span
   task automatic walk_trace_gap(int c, longint from, longint to);
+    /* verilator no_inline_task */
     if (walk_bits_from < 0) return;
     for (int s = 0; s < SLOTS; s++) begin
       int     count[WALK_BITS];
@@ -597,6 +598,7 @@
 
   // Keeps an active and a shadow job queued until told to stop
   task automatic walk_stream(int c, int kind);
+    /* verilator no_inline_task */
     walk_running++;
     while (!walk_stop) begin
       desc_t desc;
@@ -619,6 +621,7 @@
   // ===========================================================================
 
   task automatic test_walk_isolation();
+    /* verilator no_inline_task */
     localparam int W = 0;
     desc_t     walk_desc;
     int        probes = WALK_PROBES;

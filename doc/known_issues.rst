@@ -158,17 +158,25 @@ following table.
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 28 min 54 s with 8 jobs on this revision, test phase 24 min 2 s. Not
-       timed with 2 jobs
+     - 28 min 54 s with 8 jobs on revision c7c7de4, test phase 24 min 2 s,
+       before the testbench's tasks were compiled out of line. Not timed
+       with 2 jobs, and ``.ci/run`` not run since
      - ``.ci/run``
-     - The half hour of the requirements is kept with 8 jobs and the 20
-       minutes is not. The test phase used 11,419 CPU s, more than 20
+     - The half hour of the requirements was kept with 8 jobs and the 20
+       minutes was not. That test phase used 11,419 CPU s, more than 20
        minutes of 8 cores alone. The large build's top-level testbench took
-       747 s and 1,971 CPU s to build and the small build's 472 s. Its
-       initial block holds every inlined call of the host model's tasks,
-       about 143,500 lines of C++ in one function that Verilator cannot
-       split, which sets the floor of that build. The run with 2 jobs has
-       not been timed
+       747 s and 1,971 CPU s to build, because every test's process held an
+       inlined copy of each testbench task it reached, 3.09 million lines
+       of C++ in functions with one coroutine of 144,054 lines. With the
+       tasks compiled out of line it holds 1.68 million lines and its
+       largest testbench function 29,780. In ``make test`` narrowed to the
+       top-level suite (sign-off, section 2) it then built in 550 s and 740
+       CPU s on two compile jobs of a shared machine, and the small build
+       in 349 s and 465 CPU s. The top-level tests of the CI list used
+       2,847 CPU s on the large build and 1,676 on the small build, with
+       the results and figures of the previous run. The large build's
+       saving of about 1,230 CPU s is about 2.6 minutes of 8 cores, which
+       alone does not bring that test phase under 20 minutes
 
 3 Failing tests
 ===============

@@ -36,23 +36,106 @@ makes the run with two jobs. Nothing is read from or written to the home
 folder.
 
 ``dv/run_tests.sh`` builds and runs from one pool of ``JOBS`` jobs. Every
-build starts before any test, the top-level ones first, and the tests of a
-build start as soon as it ends. Among the tests that are ready, the one with
-the longest wall-clock limit goes next. The top-level builds compile their C++
-a file at a time on every job, and the unit builds run at a lower priority
-beside them. Every testbench is built with less C++ optimization
-(``FAST_BUILD=1``), and the unit testbenches whose tests take less than
-about 10 CPU seconds in all are built with none, because their builds take
-longer than their tests. Every build and test writes its CPU seconds beside
-its log.
+build starts before any test, and the tests of a build start as soon as it
+ends. The two builds of the engine's top-level testbench start first and
+compile their C++ a file at a time on every job. The bus model self-test and
+the unit builds follow on two jobs each, at a lower priority, on the cores
+that the engine's builds leave idle. Among the tests that are ready, the one
+with the longest wall-clock limit goes next. Every testbench is built with
+less C++ optimization (``FAST_BUILD=1``), and the unit testbenches whose
+tests take less than about 10 CPU seconds in all are built with none,
+because their builds take longer than their tests. Every build and test
+writes its CPU seconds beside its log.
+
+The top-level testbench runs each test in a process of its own. Its test and
+helper tasks, and the register tasks of the AXI4-Lite host model, are
+compiled as C++ functions of their own (``no_inline_task``) instead of being
+inlined into every process that reaches them. The tasks that drive the
+engine's reset stay inlined with their callers, because Verilator's
+scheduler does not see a write made inside a task that is not inlined. The
+C++ that Verilator writes for the top-level testbench with ``COVERAGE=1``
+and ``FAST_BUILD=1`` is compared with that of the previous revision
+(675c1f5), whose tasks were all inlined, in the following table. Lines are
+counted inside function bodies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Build
+     - Lines in functions, tasks inlined
+     - Lines in functions, tasks out of line
+     - Largest testbench function, tasks inlined
+     - Largest testbench function, tasks out of line
+   * - Large
+     - 3,090,072
+     - 1,682,851
+     - 144,054 (``iso_diff``)
+     - 29,780 (``iso_diff``)
+   * - Small
+     - 2,274,417
+     - 979,480
+     - 92,984 (``iso_diff``)
+     - 18,354 (``iso_diff``)
+
+The largest functions of the large build are now the coverage set-up
+(33,498 lines) and a block of the engine's clocked logic (26,028 lines),
+which the testbench does not change.
+
+The two top-level builds and the top-level tests of the CI list were run
+with ``JOBS=2 COVERAGE=1 FAST_BUILD=1 SUITES=top VARIANTS="top top_small"
+dv/run_tests.sh`` on revision d0a8552, with the compiler cache off. The
+machine's 8 cores were shared with other work at a load of 10 to 18. Each
+build compiled on two jobs, and the builds ran one after the other. The wall
+times are those that Verilator reports for its build. The results are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Build
+     - Build wall time
+     - Build CPU seconds
+     - Tests run and result
+     - Test CPU seconds
+   * - Large
+     - 550 s
+     - 740
+     - 59, of which 57 passed and ``iso_diff`` and ``iso_diff_commit``
+       failed as listed
+     - 2,847
+   * - Small
+     - 349 s
+     - 465
+     - 63, of which 61 passed and ``probe_rate_k8`` and
+       ``iso_diff_commit`` failed as listed
+     - 1,676
+
+The longest tests were ``equal_keys`` (343 CPU s), ``sort_last_beat``
+(248) and ``part_f16`` (194) on the large build, and ``chain_match_bytes``
+(305), ``commit_race_mixed`` (154) and ``equal_keys`` (136) on the small
+build. The four listed failures are those of the previous runs, with their
+expected messages. The figures that the README and the document *Known
+issues* give for this revision's RTL were printed again unchanged: 3.221
+probes a cycle in ``probe_rate_k8`` (0.994 on the small build), 3.72
+records a cycle in ``sort_rate_random`` with 0.911 read and 0.930 write
+beats a cycle, and the differential charges of 35 and 2 cycles in
+``iso_diff``, 146 and 290 in ``iso_diff_commit`` and 0 and 0 in
+``iso_diff_abort`` (large and small build). The bus model self-test and the
+unit suites were not run on this revision.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). With 8 jobs the run took 28 min 54 s, over that aim
-and within the half hour of the requirements. The large build's top-level
-testbench took 747 s of the test phase to build before its first test
-could start. The run with 2 jobs was not measured. The phase times of the
-run on this revision, from a clean clone with an empty home folder, are
-given in the following table.
+(design review, R4-5). The last ``.ci/run``, on revision c7c7de4 before the
+tasks were compiled out of line, took 28 min 54 s with 8 jobs, over that
+aim and within the half hour of the requirements. Its test phase used
+11,419 CPU s, which is 23.8 minutes of 8 cores, so that phase was bound by
+its CPU seconds and not by the order of its jobs. The large build's
+top-level testbench took 747 s (1,971 CPU s) to build before its first test
+could start, and the small build's 472 s. ``.ci/run`` has not been run since
+the change, with either 8 or 2 jobs. The phase times of the run on revision
+c7c7de4, from a clean clone with an empty home folder, are given in the
+following table.
 
 .. list-table::
    :header-rows: 1

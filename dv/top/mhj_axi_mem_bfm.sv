@@ -108,10 +108,20 @@ module mhj_axi_mem_bfm #(
     longint release_at;
   } hold_rule_t;
 
+  typedef struct {
+    u64_t      lo;
+    u64_t      hi;
+    bit [63:0] value;
+    bit [63:0] mask;
+    longint    release_at;
+  } mark_rule_t;
+
   err_rule_t   err_rules[$];
   watch_t      watches[$];
   delay_rule_t wr_delays[$];
   hold_rule_t  wr_holds[$];
+  mark_rule_t  wr_marks[$];
+  bit          wr_mark_hit[IDS][$];
   bit          wr_pinned[IDS];
   bit          plant_no_release = 1'b0;
 
@@ -254,10 +264,30 @@ module mhj_axi_mem_bfm #(
     wr_holds.push_back(rule);
   endfunction
 
+  // Hold the response of every write burst that meets [lo, hi] and carries
+  // a marked word, outstanding now or issued later, until cycles have passed.
+  // A marked word is eight strobed bytes at any offset of the burst that,
+  // read in either byte order, equal value under mask, so a rule can hold
+  // the scratch writes of one job by its keys whichever order a record
+  // stores them in. The rule's number is returned for held_by.
+  function automatic int hold_marked(u64_t lo, u64_t hi, bit [63:0] value, bit [63:0] mask,
+                                     int cycles);
+    mark_rule_t rule;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.value = value & mask;
+    rule.mask = mask;
+    rule.release_at = cycle + longint'(cycles);
+    wr_marks.push_back(rule);
+    return wr_marks.size() - 1;
+  endfunction
+
   // A planted fault for the tests of held writes: no hold is ever released
   function automatic void release_holds();
     if (plant_no_release) return;
     wr_holds.delete();
+    wr_marks.delete();
+    foreach (wr_mark_hit[id]) wr_mark_hit[id].delete();
   endfunction
 
   // Keep holding the writes outstanding now that meet [lo, hi], until
@@ -293,6 +323,39 @@ module mhj_axi_mem_bfm #(
     return pick;
   endfunction
 
+  // Whether the burst of id, with all its data in, carries a word of mark
+  // rule r. Each burst is searched once a rule.
+  function automatic bit write_marked(int id, int r);
+    while (wr_mark_hit[id].size() <= r) begin
+      mark_rule_t rule;
+      bit [7:0]   bytes [$];
+      bit         strobe[$];
+      bit         hit = 1'b0;
+      rule = wr_marks[wr_mark_hit[id].size()];
+      if (rule.lo <= burst_end(wr_addr[id], wr_len[id]) && rule.hi >= wr_addr[id]) begin
+        foreach (wr_data[id][beat]) begin
+          for (int k = 0; k < BYTES; k++) begin
+            bytes.push_back(wr_data[id][beat][8*k+:8]);
+            strobe.push_back(wr_strb[id][beat][k]);
+          end
+        end
+        for (int at = 0; at + 8 <= bytes.size() && !hit; at++) begin
+          bit [63:0] word = '0;
+          bit [63:0] reversed = '0;
+          bit        whole = 1'b1;
+          for (int k = 0; k < 8; k++) begin
+            word     = {word[55:0], bytes[at+k]};
+            reversed = {bytes[at+k], reversed[63:8]};
+            whole    = whole && strobe[at+k];
+          end
+          hit = whole && ((word & rule.mask) == rule.value || (reversed & rule.mask) == rule.value);
+        end
+      end
+      wr_mark_hit[id].push_back(hit);
+    end
+    return wr_mark_hit[id][r];
+  endfunction
+
   function automatic bit write_held(int id);
     if (wr_pinned[id]) return 1'b1;
     foreach (wr_holds[i]) begin
@@ -300,7 +363,20 @@ module mhj_axi_mem_bfm #(
           wr_holds[i].hi >= wr_addr[id])
         return 1'b1;
     end
+    foreach (wr_marks[r]) if (cycle < wr_marks[r].release_at && write_marked(id, r)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Outstanding writes with all their data in that mark rule r holds
+  function automatic int held_by(int r);
+    int count = 0;
+    if (r >= wr_marks.size()) return 0;
+    for (int id = 0; id < IDS; id++) begin
+      if (wr_busy[id] && wr_beats[id] == wr_len[id] + 1 && cycle < wr_marks[r].release_at &&
+          write_marked(id, r))
+        count++;
+    end
+    return count;
   endfunction
 
   // Hold the response of the first write burst to each start address in
@@ -521,6 +597,7 @@ module mhj_axi_mem_bfm #(
         wr_pinned[id] = 1'b0;
         wr_data[id].delete();
         wr_strb[id].delete();
+        wr_mark_hit[id].delete();
       end
       aw_order.delete();
       w_data_q.delete();
@@ -573,6 +650,7 @@ module mhj_axi_mem_bfm #(
         wr_err[id]   = inject(i_awaddr, burst_end(i_awaddr, int'(i_awlen)), 1'b1);
         wr_data[id].delete();
         wr_strb[id].delete();
+        wr_mark_hit[id].delete();
         note_access(i_awaddr, burst_end(i_awaddr, int'(i_awlen)), 1'b1);
         if (trace)
           $display("[%0d] mem AW id %0d addr %h len %0d%s", cycle, id, i_awaddr, i_awlen,

@@ -1856,6 +1856,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_order.svh"
 `include "tb_mhj_top_stream.svh"
 `include "tb_mhj_top_held.svh"
+`include "tb_mhj_top_held_slots.svh"
 
   // ===========================================================================
   // Test selection
@@ -1959,6 +1960,10 @@ module tb_mhj_top;
   `MHJ_TEST("held_out_writes", test_held_out_writes)
   `MHJ_TEST("held_cq_writes", test_held_cq_writes)
   `MHJ_TEST("kill_held_writes", test_kill_held_writes)
+  `MHJ_TEST("held_two_slots", test_held_two_slots)
+  `MHJ_TEST("held_walk_pairs", test_held_walk_pairs)
+  `MHJ_TEST("held_log_floors", test_held_log_floors)
+  `MHJ_TEST("kill_held_log", test_kill_held_log)
   `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
   `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
   `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)

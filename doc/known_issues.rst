@@ -211,6 +211,29 @@ on this revision's RTL.
        the charge is the committed join's own share of the hash table's
        write port, mostly its bucket scan, and no stage held a beat of
        context 0 for the commit (section 2)
+   * - ``top/held_two_slots``
+     - Two slots whose output write responses are held can take all 24 of
+       the result writer's client IDs, and the next burst of a third slot
+       then waits at the head of the writer's request queue, so the output
+       of every other slot stops (design review, R5-1). Not run on this
+       revision
+   * - ``top/held_walk_pairs``, ``top_small/held_walk_pairs``
+     - The pairs of chain walks already under way lie outside a slot's
+       output room. With the slot's output responses held they fill the
+       writer's burst buffer, and the writer takes no result of another
+       slot (design review, R5-6). Not run on this revision
+   * - ``top/held_log_floors``
+     - The chain log's floor at the memory port is one write. Held
+       partition writes of one slot fill the shared part and a held chain
+       log write of a second slot takes that floor, so a third slot below
+       its own floor gets no ID and its table input closes (design review,
+       R5-2). Not run on this revision
+   * - ``top/kill_held_log``
+     - The chain log stops counting a killed join's writes at the kill,
+       while the memory port counts them until their responses are
+       discarded. A second slot with held log writes then fills the
+       client's cap, and a third slot's log write waits behind it (design
+       review, R5-3). Not run on this revision
 
 4 Waived and incomplete checks
 ==============================

@@ -327,6 +327,64 @@ named in each unit's ``tests.txt``.
        for banks by rule (interface specification, section 13.3). The
        memory model's ``+plant_no_release`` keeps every hold for good, and
        with it both this test and ``held_cq_writes`` fail
+   * - ``held_two_slots``
+     - Large build only, because it needs four slots. Contexts 2 and 3
+       each run an inner on-chip join of 60 build and 4,000 probe rows,
+       both at once, alone. Then context 0 and after it context 1 run a
+       left outer on-chip join of 300 build and 6,000 probe rows whose
+       output write responses the memory model holds from the start. A
+       held job counts as settled once its outstanding output writes have
+       not changed for 2,000 cycles, and the next job is submitted only
+       then. Contexts 2 and 3 then run their joins again, and both must
+       complete within twice the longer time alone plus 2,000 cycles while
+       contexts 0 and 1 still have writes held and no completion
+       (interface specification, sections 14.2 and 19.1). Contexts 0 and 1
+       must complete once released. Every output is checked against the
+       models and every scratch page must be back in the pool, at a fixed
+       200-cycle latency with every ready high
+   * - ``held_walk_pairs``
+     - An inner join of 1,000 build rows of one 8-byte key on context 0,
+       with 16 probes of that key, so that every probe walks the chain and
+       emits 1,000 pairs. The memory model holds every output write
+       response of context 0 from the start. Context 1 runs an inner
+       on-chip join of 60 build and 4,000 probe rows with distinct keys,
+       first alone and then once context 0's held writes have settled as
+       in ``held_two_slots``. Beside the held walks it must complete within
+       twice its time alone plus 2,000 cycles (interface specification,
+       sections 14.2 and 19.1). Context 0 must then complete with its
+       16,000 pairs once released, and every scratch page must be back in
+       the pool
+   * - ``held_log_floors``
+     - Large build only, because it needs three slots. Context 2 runs an
+       inner join of 400 build rows of one 8-byte key, with 4 probes of
+       that key and 60 of absent keys, alone. Context 0 then runs a
+       partitioned inner join of 8,000 build and 8,000 probe rows at
+       fan-out 16 whose keys share their upper five bytes, and the memory
+       model holds every scratch write that carries that prefix, which
+       holds its partition records and answers its page indexes. Once they
+       have settled, context 1 runs the kind of join of context 2 with
+       1,000 build rows, and the model holds every scratch write that
+       carries its key, which is its chain log. Once those have settled,
+       context 2 runs its join again and must complete within twice its
+       time alone plus 2,000 cycles (interface specification, sections
+       14.2 and 19.1). Contexts 0 and 1 must then complete once released,
+       and every scratch page must be back in the pool. The memory model's
+       ``hold_marked`` finds a job's writes by an 8-byte word of their
+       data in either byte order, because scratch pages come from one pool
+       and their addresses show neither the job nor the client
+   * - ``kill_held_log``
+     - Large build only, because it needs three slots. Context 2 runs the
+       join of 400 build rows of ``held_log_floors`` alone. Context 0 then
+       runs the same kind of join with 3,000 build rows, whose chain log
+       writes the memory model holds by their key. Once they have settled
+       the context is aborted, and 3,000 cycles later context 1 runs the
+       same kind of join with 1,000 build rows, whose chain log writes are
+       held in the same way. Once those have settled, context 2 runs its
+       join again and must complete within twice its time alone plus 2,000
+       cycles while context 0's aborted job has written no completion
+       (interface specification, sections 14.2, 15.1 and 15.2). Context 0
+       must end ST_ABORTED and context 1 complete once released, and every
+       scratch page must be back in the pool
    * - ``walk_beat_rate``
      - An inner on-chip join on context 0 whose 1,500 build rows hold one
        8-byte key, with 100 probes of that key (1,024 build rows on the

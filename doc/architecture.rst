@@ -1520,21 +1520,15 @@ An output overflow closes the slot's burst at once, because its later beats
 are dropped.
 
 Closed bursts wait in one list a slot, kept as a queue of segment numbers,
-and the descriptor of each burst is held by its segment. A slot keeps a
-floor flag (``floor_r``), set while it holds its floor request, and a count
-of its requests above the floor (``above_r``). Each cycle a round robin over
-the slots picks the burst to queue for sending among the list heads whose
-slot may take a request. A slot without its floor request always may, and a
-slot holding it may while the sum of the ``above_r`` counts is below the
-writer's requests above the floors (16 on the large build and 7 on the small
-build, the client cap less one floor a slot). The heads of dead jobs are
-dropped at once. The pick sets ``above_floor`` on the request of a slot that
-holds its floor, and it puts the same bit into the request's ``user`` field
-above the slot and epoch, so the response tells the writer which count to
-free. A slot that holds its floor request at the writer's limit keeps its
-bursts in its list, so no request that would wait at the port for an ID
-stands in the writer's request queue ahead of another slot's floor request
-(interface specification, section 14.2). A closed burst is queued
+and the descriptor of each burst is held by its segment. Each cycle a round
+robin over the slots picks the burst to queue for sending among the list
+heads whose slot is below its cap (18 on the large build and 7 on the
+small build, two below the client cap), and the heads of dead jobs are dropped at
+once. A slot counts its requests from the pick until their write responses
+return, so a slot whose responses are held stops at its cap (interface
+specification, section 14.2) while the other slots keep their turns. Every
+request is sent with ``above_floor`` at 0. A
+closed burst is queued
 for sending while fewer than two queued bursts wait to be read out of the
 buffer. Its request is offered to the memory port once
 its first beat has been read, or earlier while at least two beats of older
@@ -1548,44 +1542,19 @@ carries a beat every cycle from one burst to the next.
 The writer's input is shared by every slot, so a beat that waited in it for
 a segment held by a slot's unqueued bursts would stop all slots. The writer
 therefore reports a room flag a slot (``o_slot_room``), registered, that the
-hash table and the result multiplexer use to admit that slot's results. The
-above-floor demand of a slot (``above_demand``) is its ``above_r`` count
-plus its closed bursts in the list plus its open burst, less one while its
-floor flag is clear and it has a burst, because that burst will take the
-floor. The room of every live slot is set while the sum of these demands
-over the slots is at most the writer's requests above the floors less
-``ROOM_BURSTS`` (11 on the large build and 3 on the small build). The room
-of a slot is also set while it holds no request and no closed burst, or
-while its job is not live.
-
-``ROOM_BURSTS`` (5 on the large build, 4 on the small build) follows from
-``ROOM_UNITS``, the result units of a slot that can still reach the buffer
-once its room is withdrawn, the chain engine's pairs past its node step
-included. Those units fill at most ``ROOM_BEATS`` beats
-(47 and 41), which touch one 1 KiB window more than they fill, and one burst
-more covers the register's cycle. A slot's above-floor demand can therefore
-grow by ``ROOM_BURSTS`` after its room falls, which the sum leaves free. A
-sort slot's records meet the room at the multiplexer, so only five record
-beats and the packer's three beats follow a falling room, 104 units on the
-large build and 32 on the small build. Its room uses ``SORT_ROOM_BURSTS``
-(3 on both builds) in place of ``ROOM_BURSTS``, which lets a sort keep two
-more writes in flight on the large build. A
-held slot reaches at most the writer's whole above-floor share, its slot cap
-less its floor, so each burst it closes is queued once the other slots'
-requests return, and its segments are only its open burst and bursts on
-their way out. The other slots keep their floors. While the sum is above
-the limit, a slot that holds nothing takes results until its first burst
-closes, and those results, at most ``ROOM_BURSTS`` bursts, leave through its
-floor one request at a time.
-
-The results past the gates of several slots share the dispatch window, the
-result credits and the stages to the writer, so together they fill few more
-bursts than one slot's ``ROOM_UNITS``, about one more for each further slot
-for the windows they touch. Two held slots whose rooms fall together can
-thus leave about two bursts in the buffer beyond the requests above the
-floors, and those wait there, beside the held slots' open bursts, until the
-responses return. On the large build the remaining segments still give each
-other slot its open burst.
+hash table and the result multiplexer use to admit that slot's results. A
+slot's demand (``demand``) is its requests counted against the cap plus its
+closed bursts in the list plus its open burst. Its room is set while the
+demand is at most the cap less ``ROOM_BURSTS`` (5 on the large build, 4 on
+the small build), or while the slot's job is not live. ``ROOM_BURSTS``
+follows from ``ROOM_UNITS``, the result units of a slot that can still reach
+the buffer once its room is withdrawn, the chain engine's pairs past its
+node step included. Those units fill at most
+``ROOM_BEATS`` beats (47 and 41), which touch one 1 KiB window more than
+they fill, and one burst more covers the register's cycle. Every burst a
+slot closes then finds a request below its cap at once, so the segments of
+the buffer are only ever held by open bursts, at most one a slot, and by
+bursts on their way out.
 
 The record path waits at the multiplexer's input: a record beat enters its
 buffer only while its slot has room. The merge tree serves one sort at a

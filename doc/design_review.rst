@@ -492,13 +492,10 @@ listed below.
        slot uses, and a slot cap of the client cap less the other slots'
        floors (17 on the large build, 8 on the small build). A slot holding
        its floor queues a burst only while the writer's requests above the
-       floors number fewer than 16 (7), and such a request carries
-       ``above_floor``. A burst of a slot that may take no request stays in
-       its slot's list. The room is set while the sum of every slot's
-       demand above its floor leaves ``ROOM_BURSTS`` of those requests, or
-       while the slot holds nothing (interface, section 14.2, and
-       architecture, section 11)
-     - Result writer ``held_slots`` (both builds), top ``held_two_slots``
+       floors leave room, and such a request carries ``above_floor``. The
+       output room is recomputed from the new caps. Not built in this
+       revision
+     - Top ``held_two_slots`` (large build), failing and listed
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its

@@ -1333,11 +1333,12 @@ window check is settled. A kill therefore frees none of the requests it
 leaves in the port (section 15.2). The shared part of a direction is its ID
 count less the sum of its floors.
 
-A request carries the ``above_floor`` bit. The result writer, the chain log
-and the match bytes give each slot a floor of their own, and they set the bit
-on a request of a slot that already holds its slot floor. Every other request,
+A request carries the ``above_floor`` bit. The chain log and the match bytes
+give each slot a floor of their own, and they set the bit on a request of a
+slot that already holds its slot floor. The result writer has a port floor
+of one request a slot for the same rule but does not yet set the bit. Every other request,
 and every read, is sent with the bit at 0, and the port reads the bit only
-from those three clients. The port accepts a request in one of two ways:
+from the result writer, the chain log and the match bytes. The port accepts a request in one of two ways:
 
 * in the floor, when ``above_floor`` is 0 and the client's floor count is
   below its floor, or
@@ -1481,37 +1482,25 @@ floors, one a slot. The shared part holds 16 write IDs on the large build and
      - 9
      -
 
-The result writer serves every slot and divides its requests among the
-slots as the port divides its IDs among the clients. Each slot has a floor
-of one request that no other slot uses and a slot cap of the client cap less
-the other slots' floors, 17 on the large build and 8 on the small build. A
-slot that holds no floor request queues its next burst as its floor request,
-with ``above_floor`` clear. A slot that holds its floor request queues a burst
-only while the writer's requests above the floors number fewer than 16 on
-the large build and 7 on the small build, and that request carries
-``above_floor`` set. A request counts against its slot from the cycle the
-writer queues it until its write response reaches the writer. The response
-of a killed job is discarded at the port, so its request stays counted until
-the slot clear, which restarts the counts of the slot and comes only once the
-port holds none of the slot's requests (section 15.1). The writer queues the
-bursts of the slots that may take a request in round-robin order of the
-slots, and those of one slot in address order. The burst of a slot that may
-take no request stays in that slot's list, so it never waits at the port
-ahead of a request of another slot.
+The result writer serves every slot, and it keeps a cap of its own on the
+requests of each slot: 18 on the large build and 7 on the small build, two
+below its client cap. It sends every request with ``above_floor`` at 0, so
+the port counts its requests in its floor first and then in the shared part.
+A request counts against its slot from the cycle the writer queues it for
+the port until its write response reaches the writer, and the count of a
+slot restarts at the slot clear. A slot at its cap queues no further burst.
+The writer queues the bursts of the slots below their caps in round-robin
+order of the slots, and those of one slot in address order. Slots have no
+floor of their own at the writer, so two slots whose responses are held can
+take every request of the writer (known issues, section 6.2).
 
-The writer also gives each slot room for its results. The writer's demand
-above the floors is summed over the slots: for each slot, its requests above
-its floor, its closed bursts not yet queued and its open burst, less one
-while the slot holds no floor request and has a burst to queue. A slot has
-room while that sum is at most 11 on the large build and 3 on the small
-build, which leaves ``ROOM_BURSTS`` (5 and 4) of the writer's requests above
-the floors. For a slot whose job is a sort the sum may reach 13 on the large
-build and 4 on the small build, because only 3 bursts of its records can
-follow a falling room. A slot also has room while it holds no request and no
-closed burst, or while it holds no live job. The room is a register that
-follows these counts one cycle later. A slot without room takes no further
-beats into the hash table and no further record beats from the merge tree,
-and the outer scan issues no lookup for it. The chain engine steps no chain
+The writer also gives each slot room for its results. A slot has room while
+its requests counted against the cap, its closed bursts not yet queued and
+its open burst number at most 13 together on the large build and 3 on the
+small build, or while its slot holds no live job. The room is a register
+that follows these counts one cycle later. A slot without room takes no
+further beats into the hash table and no further record beats from the merge
+tree, and the outer scan issues no lookup for it. The chain engine steps no chain
 node that would emit a pair of a slot without room, and it grants such a
 slot no log scan burst. The node is read again once the room returns, and a
 node that emits nothing is stepped as usual. The results of the slot that
@@ -1520,16 +1509,11 @@ build and 157 on the small build. These are two input beats, the dispatch
 window, the result credits of every port, the stages between the table and
 the burst buffer, and 33 chain pairs (the node stepped as the room falls,
 five nodes and one pair in the chain engine's serializer, and the table's
-queue of eight chain pairs). They fill at most ``ROOM_BURSTS`` bursts. A
-sort's records past its gate number at most 104 result units on the large
-build and 32 on the small build (the multiplexer's record buffer, the
-packer's input queue and split register, and the packer's partial beats).
-While one slot's responses are held, every burst it closes therefore finds a
-request above its floor once the requests of the other slots return, and it
-never waits for a response of its own slot. The other slots keep their
-floors, and a slot that has room only because it holds nothing sends its
-results through its floor request. A job whose output writes wait for their
-responses therefore holds back only its own results and bursts.
+queue of eight chain pairs). They fill at most ``ROOM_BURSTS`` bursts (5 on
+the large build and 4 on the small build), and the writer takes all of them
+without waiting for the slot's write responses. A closed burst of a live job
+therefore never waits for an ID of its slot, and a job whose output writes
+wait for their responses holds back only its own results and bursts.
 
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine

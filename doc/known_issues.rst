@@ -570,25 +570,29 @@ The weaknesses of isolation and progress are listed in the following table.
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
    * - Client IDs beside held output writes
-     - On the large build two slots held at once can take all 24 of the
-       result writer's client IDs (22 and 2), and the request of a third
-       slot then waits at the head of the writer's request queue. The case
-       has no test (design review, R5-1). The chain pairs of a held join
-       are bounded by its output room (design review, R5-6), which the
-       ht_chain unit test ``room_hold`` covers. The top-level test
-       ``held_walk_pairs`` is not yet written
+     - On the large build two slots held at once can take all 20 of the
+       result writer's client IDs (18 and 2), and the request of a third
+       slot then waits at the head of the writer's request queue (design
+       review, R5-1). ``held_two_slots`` is listed as failing for it. Slot
+       floors at the writer, with the room summed over the slots, were
+       built and not taken into this revision, because with them the large
+       build's ``held_out_writes`` failed: the other context wrote one
+       output burst in 10,758 cycles beside the held writes. The chain pairs
+       of a held join are bounded by its output room (design review, R5-6),
+       which the ht_chain unit test ``room_hold`` and the top-level test
+       ``held_walk_pairs`` cover
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked
-       ``above_floor`` in the shared part only, and the three clients mark
-       the writes of a slot past its floor (design review, R5-2). A marked
-       write can wait at the port while other clients hold the shared part.
-       The chain log and the match bytes withdraw such a write when another
-       slot waits below its floor. The result writer fixes the order of its
-       write data when it queues a request, so it cannot withdraw one, and
-       a marked request that waits for the shared part holds back the
-       writer's later requests, other slots' floor requests included, until
-       a shared ID returns. No test covers that case
+       ``above_floor`` in the shared part only (design review, R5-2). The
+       chain log and the match bytes mark the writes of a slot past its
+       floor, and they withdraw such a write that waits at the port while
+       another slot waits below its floor. The result writer marks none of
+       its requests, so its requests fill its port floor first, and a slot
+       of the writer can still wait behind other slots' held requests
+       (R5-1). A marked request of the result writer could not be withdrawn
+       either, because the writer fixes the order of its write data when it
+       queues a request
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

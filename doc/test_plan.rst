@@ -1390,35 +1390,18 @@ credit, and it must reach the rate of ``rate_held``, which the column pools
 bound. The unit test of the hash table's input queue checks one beat a cycle
 through the 14-cycle loop, alone and beside a closed slot.
 
-The result writer's testbench port follows the accept rule of the
-interface specification, section 14.2, with a floor of one request a slot
-and the writer's client cap. It counts a request sent with ``above_floor``
-clear in the floor while fewer than one a slot are held there, and any other
-request in the shared part, which it accepts only below the cap less the
-floor. It frees the count that the request took when its response is passed
-on or discarded, and it fails the test when a slot holds two floor requests.
-The unit tests ``held`` and ``small_held`` hold every write response of
-slot 0 once it has sent one 1 KiB burst more than the writer's client cap,
-and then run a job of 1,500 pairs on slot 1. Slot 1's job must be written,
-flushed and answered within the testbench's stall limit of 20,000 cycles
-while slot 0's responses stay held, and slot 0's job must then complete in
-full. The tests ``held_room`` and ``small_held_room`` drive the writer as the
-result producers do. A slot's beats are offered while its room flag is set,
-and after the flag falls at most 328 further result units (124 on the small
-build). Slot 0's responses are held while it sends 16 bursts more than the
-client cap, so its room must fall and stay low. Slot 1's job of 1,500 pairs
-must then be written within the stall limit, and slot 0's job must complete
-in full once its responses are released.
-
-The tests ``held_slots`` and ``small_held_slots`` drive the writer in the
-same way and hold the responses of the first half of the slots (slots 0
-and 1 on the large build, slot 0 on the small build), each sending 16 bursts
-more than the client cap. Once the room of every held slot has fallen, the
-other slots each run two jobs of 1,500 pairs one after the other, which must
-be written, flushed and answered within the stall limit while the held
-responses stay held. The held slots' rooms must stay low and take no
-further units, and their jobs must then complete in full once the responses
-are released. The tests ``window`` and ``small_window`` end most jobs
+The result writer's unit tests ``held`` and ``small_held`` hold every write
+response of slot 0 once it has sent one 1 KiB burst more than the writer's
+cap at the memory port (20 bursts and 9 on the small build), and then run a
+job of 1,500 pairs on slot 1. The testbench's port holds that cap. Slot 1's
+job must be written, flushed and answered within the testbench's stall limit
+of 20,000 cycles while slot 0's responses stay held, and slot 0's job must
+then complete in full. The tests ``held_room`` and ``small_held_room`` drive
+the writer as the result producers do. A slot's beats are offered while its
+room flag is set, and after the flag falls at most 361 further result units (157 on the small build). Slot 0's responses are held while it sends 16
+bursts more than its cap, so its room must fall and stay low. Slot 1's job
+of 1,500 pairs must then be written within the stall limit, and slot 0's job
+must complete in full once its responses are released. The tests ``window`` and ``small_window`` end most jobs
 with a window that stops at a 4 KiB boundary inside their output. The
 testbench's port refuses every burst that passes the boundary and kills the
 job, and the job's rows must equal the units written, all at the start of

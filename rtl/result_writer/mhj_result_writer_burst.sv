@@ -71,16 +71,10 @@ module mhj_result_writer_burst
   localparam int CHECK_DEPTH = 4;
   localparam int CHECK_W = $clog2(CHECK_DEPTH + 1);
 
-  // Write IDs of the client, shared among the slots as the port shares its
-  // IDs among the clients. A slot's cap is the client cap less the other
-  // slots' floors, which is its floor plus the whole above-floor share.
-  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT);
-  localparam int SLOT_FLOOR = 1;
-  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
-  localparam int ABOVE_CAP = CLIENT_CAP - SLOTS * SLOT_FLOOR;
-  localparam int ABOVE_W = $clog2(ABOVE_CAP + 1);
-
-  typedef logic [ABOVE_W-1:0] above_t;
+  // Requests a slot may hold, two below the writer's cap at the memory port
+  localparam int SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT) - 2;
+  localparam int HELD_W = $clog2(SLOT_CAP + 1);
+  localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(SLOT_CAP);
 
   // Result units of a slot that can still reach the buffer once its room is
   // withdrawn: two input beats ahead of the hash table, its dispatch window,
@@ -97,23 +91,13 @@ module mhj_result_writer_burst
   // than they fill, and the room register adds the burst of one cycle.
   localparam int ROOM_BEATS = (ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
   localparam int ROOM_BURSTS = (ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
-  localparam int ROOM_LIMIT = ABOVE_CAP - ROOM_BURSTS;
-
-  // A sort's record beats meet the room at the result multiplexer, so fewer
-  // units follow a falling room: two beats in its record buffer, two in the
-  // packer's input queue, the split register, and the packer's piece, output
-  // and partial beats.
-  localparam int SORT_ROOM_UNITS = 5 * num_lanes(BUILD) * OUT_UNITS + 3 * BEAT_UNITS;
-  localparam int SORT_ROOM_BEATS = (SORT_ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
-  localparam int SORT_ROOM_BURSTS = (SORT_ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
-  localparam int SORT_ROOM_LIMIT = ABOVE_CAP - SORT_ROOM_BURSTS;
-  localparam int DEMAND_W = $clog2(SLOTS * (ABOVE_CAP + SEGMENTS + 1) + 1);
+  localparam int ROOM_LIMIT = SLOT_CAP - ROOM_BURSTS;
+  localparam int DEMAND_W = $clog2(SLOT_CAP + SEGMENTS + 2);
 
   typedef logic [DEMAND_W-1:0] demand_t;
 
-  // The request's user field is {above_floor, slot, epoch}.
+  // The request's user field is {slot, epoch}.
   localparam int USER_SLOT_LSB = EPOCH_W;
-  localparam int USER_ABOVE_BIT = EPOCH_W + SLOT_W;
 
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -261,26 +245,23 @@ module mhj_result_writer_burst
 
   // Each closed burst holds one segment, so its descriptor is kept by segment
   // and the lists carry segment numbers only.
-  burst_t                    desc_r        [SEGMENTS];
-  burst_t                    list_head     [   SLOTS];
-  seg_t                      list_seg      [   SLOTS];
-  logic   [       SLOTS-1:0] list_valid;
-  logic   [       SLOTS-1:0] list_ready;
-  logic   [       SLOTS-1:0] list_pop;
-  logic   [       SLOTS-1:0] list_dead;
-  logic   [       SLOTS-1:0] list_eligible;
-  logic   [       SLOTS-1:0] close_slot;
-  logic   [       SLOTS-1:0] pick_grant;
-  logic   [SLOT_INDEX_W-1:0] pick_index;
-  logic                      pick_valid;
-  logic   [       SLOTS-1:0] floor_r;
-  above_t [       SLOTS-1:0] above_r;
-  above_t                    above_sum;
-  logic   [       SLOTS-1:0] id_ok;
-  logic                      raise;
-  logic                      req_ready;
-  logic                      sent_ready;
-  logic                      check_ready;
+  burst_t                                desc_r        [SEGMENTS];
+  burst_t                                list_head     [   SLOTS];
+  seg_t                                  list_seg      [   SLOTS];
+  logic   [       SLOTS-1:0]             list_valid;
+  logic   [       SLOTS-1:0]             list_ready;
+  logic   [       SLOTS-1:0]             list_pop;
+  logic   [       SLOTS-1:0]             list_dead;
+  logic   [       SLOTS-1:0]             list_eligible;
+  logic   [       SLOTS-1:0]             close_slot;
+  logic   [       SLOTS-1:0]             pick_grant;
+  logic   [SLOT_INDEX_W-1:0]             pick_index;
+  logic                                  pick_valid;
+  logic   [       SLOTS-1:0][HELD_W-1:0] held_r;
+  logic                                  raise;
+  logic                                  req_ready;
+  logic                                  sent_ready;
+  logic                                  check_ready;
 
   always_ff @(posedge i_clk) begin
     if (close_push) desc_r[close_burst.seg] <= close_burst;
@@ -309,16 +290,12 @@ module mhj_result_writer_burst
   end
 
   // Dead heads leave at once. A live head takes part in the pick only while
-  // its slot may take a request: its floor, or one above it while the
-  // writer's above-floor requests leave one.
+  // its slot is below its cap.
   always_comb begin
-    above_sum = '0;
-    for (int slot = 0; slot < SLOTS; slot++) above_sum = above_sum + above_r[slot];
     for (int slot = 0; slot < SLOTS; slot++) begin
-      id_ok[slot] = !floor_r[slot] || (above_sum < above_t'(ABOVE_CAP));
       list_head[slot] = desc_r[list_seg[slot]];
       list_dead[slot] = list_valid[slot] && !beat_live(i_slot_state[slot], list_head[slot].epoch);
-      list_eligible[slot] = list_valid[slot] && !list_dead[slot] && id_ok[slot];
+      list_eligible[slot] = list_valid[slot] && !list_dead[slot] && (held_r[slot] < HELD_CAP);
     end
   end
 
@@ -345,25 +322,23 @@ module mhj_result_writer_burst
   burst_t     closed_head;
   req_entry_t raise_req;
   ctx_t       raise_ctx;
-  logic       raise_above;
 
   assign closed_head = list_head[pick_index];
   assign raise_ctx   = i_slot_job[pick_index].ctx;
-  assign raise_above = floor_r[pick_index];
   assign raise       = pick_valid && req_ready && sent_ready;
   assign list_pop    = list_dead | (pick_grant & {SLOTS{raise}});
 
   always_comb begin
-    raise_req.req.addr        = closed_head.addr;
-    raise_req.req.len         = MEM_LEN_W'(closed_head.last);
-    raise_req.req.tag         = '{slot: closed_head.slot, epoch: closed_head.epoch};
-    raise_req.req.ctx         = raise_ctx;
-    raise_req.req.host        = 1'b0;
-    raise_req.req.scratch     = 1'b0;
-    raise_req.req.user        = MEM_USER_W'({raise_above, closed_head.slot, closed_head.epoch});
-    raise_req.req.above_floor = raise_above;
-    raise_req.unit_count      = closed_head.unit_count;
-    raise_req.slot            = closed_head.slot;
+    raise_req.req.addr    = closed_head.addr;
+    raise_req.req.len     = MEM_LEN_W'(closed_head.last);
+    raise_req.req.tag     = '{slot: closed_head.slot, epoch: closed_head.epoch};
+    raise_req.req.ctx     = raise_ctx;
+    raise_req.req.host    = 1'b0;
+    raise_req.req.scratch = 1'b0;
+    raise_req.req.above_floor = 1'b0;
+    raise_req.req.user    = MEM_USER_W'({closed_head.slot, closed_head.epoch});
+    raise_req.unit_count  = closed_head.unit_count;
+    raise_req.slot        = closed_head.slot;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // its epoch and count went with the request
@@ -573,10 +548,8 @@ module mhj_result_writer_burst
   logic  [SEGMENTS-1:0]               free_nxt;
   logic  [   SLOTS-1:0]               open_release;
   slot_t                              resp_slot;
-  logic                               resp_above;
 
-  assign resp_slot  = i_wr_resp_user[USER_SLOT_LSB+:SLOT_W];
-  assign resp_above = i_wr_resp_user[USER_ABOVE_BIT];
+  assign resp_slot = i_wr_resp_user[USER_SLOT_LSB+:SLOT_W];
 
   // An open segment of a dead job or a cleared slot goes back to the pool.
   always_comb begin
@@ -607,8 +580,7 @@ module mhj_result_writer_burst
         units_written_r[slot] <= '0;
         checks_r[slot]        <= '0;
         refused_r[slot]       <= 1'b0;
-        floor_r[slot]         <= 1'b0;
-        above_r[slot]         <= '0;
+        held_r[slot]          <= '0;
       end else begin
         bursts_r[slot] <= bursts_r[slot]
             + BURSTS_W'(close_push && close_burst.slot == slot_t'(slot))
@@ -616,14 +588,10 @@ module mhj_result_writer_burst
             - BURSTS_W'(w_pop && w_head.last && w_head.slot == slot_t'(slot));
 
         // A response is passed on only while its job is live, and the slot
-        // clear restarts the counts of a job that ended with writes discarded.
-        if (raise && pick_grant[slot] && !floor_r[slot]) floor_r[slot] <= 1'b1;
-        else if (i_wr_resp_valid && resp_slot == slot_t'(slot) && !resp_above) begin
-          floor_r[slot] <= 1'b0;
-        end
-        above_r[slot] <= above_r[slot]
-            + above_t'(raise && pick_grant[slot] && floor_r[slot])
-            - above_t'(i_wr_resp_valid && resp_slot == slot_t'(slot) && resp_above);
+        // clear restarts the count of a job that ended with writes discarded.
+        held_r[slot] <= held_r[slot]
+            + HELD_W'(raise && pick_grant[slot])
+            - HELD_W'(i_wr_resp_valid && resp_slot == slot_t'(slot));
 
         checks_r[slot] <= checks_r[slot]
             + CHECK_W'(req_fire && req_head.slot == slot_t'(slot))
@@ -640,8 +608,7 @@ module mhj_result_writer_burst
         if (i_slot_clear[slot]) begin
           units_written_r[slot] <= '0;
           refused_r[slot]       <= 1'b0;
-          floor_r[slot]         <= 1'b0;
-          above_r[slot]         <= '0;
+          held_r[slot]          <= '0;
         end
 
         if (open_release[slot]) open_valid_r[slot] <= 1'b0;
@@ -675,26 +642,15 @@ module mhj_result_writer_burst
   // Room by slot
   // ===========================================================================
 
-  // Slots have room while the bursts their results can still open find
-  // requests above the floors. A slot that holds nothing also has room,
-  // because its results then leave through its own floor.
-  demand_t [SLOTS-1:0] pending;
-  demand_t [SLOTS-1:0] room_limit;
-  demand_t [SLOTS-1:0] above_demand;
-  demand_t             demand_sum;
-  logic    [SLOTS-1:0] slot_empty;
+  // A slot has room while every burst its results can still open finds a
+  // request below its cap, so no closed burst of a live job waits for an ID.
+  demand_t [SLOTS-1:0] demand;
   logic    [SLOTS-1:0] room_r;
 
   always_comb begin
-    demand_sum = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      pending[slot] = demand_t'(list_count[slot]) + demand_t'(open_valid_r[slot]);
-      above_demand[slot] = demand_t'(above_r[slot]) + pending[slot] -
-          demand_t'(!floor_r[slot] && pending[slot] != '0);
-      slot_empty[slot] = !floor_r[slot] && above_r[slot] == '0 && list_count[slot] == '0;
-      room_limit[slot] = (i_slot_job[slot].plan.op == OP_SORT) ? demand_t'(SORT_ROOM_LIMIT) :
-          demand_t'(ROOM_LIMIT);
-      demand_sum = demand_sum + above_demand[slot];
+      demand[slot] = demand_t'(held_r[slot]) + demand_t'(list_count[slot]) +
+          demand_t'(open_valid_r[slot]);
     end
   end
 
@@ -703,7 +659,7 @@ module mhj_result_writer_burst
       room_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        room_r[slot] <= (demand_sum <= room_limit[slot]) || slot_empty[slot] ||
+        room_r[slot] <= (demand[slot] <= demand_t'(ROOM_LIMIT)) ||
             !beat_live(i_slot_state[slot], i_slot_state[slot].epoch);
       end
     end
@@ -729,17 +685,14 @@ module mhj_result_writer_burst
 
   a_raise_below_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      raise |-> id_ok[pick_index] && !list_dead[pick_index]);
-
-  a_above_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(above_sum) <= ABOVE_CAP);
+      raise |-> held_r[pick_index] < HELD_CAP && !list_dead[pick_index]);
 
   a_check_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
 
-  if (ROOM_LIMIT < 0 || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
-    $error("the room leaves fewer requests than the results past its gates");
+  if (ROOM_LIMIT < 1) begin : g_room_check
+    $error("the room of a slot leaves no request for its results");
   end
 
   a_req_check_room :
@@ -747,13 +700,12 @@ module mhj_result_writer_burst
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     a_held_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(floor_r[slot]) + int'(above_r[slot]) <= SLOT_CAP);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r[slot]) <= SLOT_CAP);
 
     a_resp_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wr_resp_valid && resp_slot == slot_t'(slot) && !i_slot_clear[slot] |->
-        (resp_above ? above_r[slot] != '0 : floor_r[slot]));
+        held_r[slot] != '0);
 
     a_clear_checked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

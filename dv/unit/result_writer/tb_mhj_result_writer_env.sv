@@ -59,7 +59,6 @@ module tb_mhj_result_writer_env
   int                         window_pct = 10;
   bit                         held_test = 1'b0;
   bit                         room_test = 1'b0;
-  bit                         slots_test = 1'b0;
   bit                         sort_jobs = 1'b0;
   bit                         resets = 1'b0;
   bit                         throughput = 1'b0;
@@ -164,12 +163,10 @@ module tb_mhj_result_writer_env
   bit           req_taken = 1'b0;
   int           flush_done_seen                       [ SLOTS];
 
-  // The port model takes the writer's requests as the interface
-  // specification, section 14.2, states, with a port floor of one request a
-  // slot. A request is held from the take until its response is passed on or
-  // discarded. A refused burst is drained and answered with an error.
-  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT);
-  localparam int PORT_FLOOR = SLOTS;
+  // The port model holds at most the writer's cap of requests (interface
+  // specification, section 14.2), from the take until the response is passed
+  // on or discarded. A refused burst is drained and answered with an error.
+  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_RESULT);
 
   // write bursts taken by the port model, waiting for their W beats
   typedef struct {
@@ -179,8 +176,6 @@ module tb_mhj_result_writer_env
     int          data_at;
     bit          write;
     logic [15:0] user;
-    bit          in_floor;
-    bit          above;
   } burst_t;
 
   typedef struct {
@@ -195,18 +190,12 @@ module tb_mhj_result_writer_env
     logic [15:0] user;
     int          job;
     bit          err;
-    bit          in_floor;
-    bit          above;
   } resp_t;
 
   burst_t bursts         [$];
   check_t checks         [$];
   resp_t  resps          [$];
   int     client_held = 0;
-  int     floor_held = 0;
-  int     shared_held = 0;
-  // floor requests held by job tag, as {slot, epoch}
-  int     tag_floor_held [int];
   int     responses_owed [int];
   int     refusals       [int];
   bit     hold_resp      [SLOTS];
@@ -281,8 +270,7 @@ module tb_mhj_result_writer_env
         bursts[0].beats_left--;
         if (bursts[0].beats_left == 0) begin
           resps.push_back('{due: cycle + $urandom_range(2, 60), user: bursts[0].user, job: job,
-                            err: !bursts[0].write || random_pct(5) != 0,
-                            in_floor: bursts[0].in_floor, above: bursts[0].above});
+                            err: !bursts[0].write || random_pct(5) != 0});
           void'(bursts.pop_front());
         end
         w_beats++;
@@ -311,28 +299,13 @@ module tb_mhj_result_writer_env
         begin
           bit pass;
           int due;
-          bit in_floor;
-          in_floor = !wr_req.above_floor && floor_held < PORT_FLOOR;
-          if (!in_floor && shared_held >= CLIENT_CAP - PORT_FLOOR) begin
-            $fatal(1, "port model took a request above the shared limit");
-          end
-          if (in_floor) floor_held++;
-          else shared_held++;
-          if (!wr_req.above_floor) begin
-            int tag;
-            tag = int'(wr_req.user[EPOCH_W+SLOT_W-1:0]);
-            if (!tag_floor_held.exists(tag)) tag_floor_held[tag] = 0;
-            tag_floor_held[tag]++;
-            if (tag_floor_held[tag] > 1) $fatal(1, "slot %0d holds two floor requests", slot);
-          end
           pass = !(jobs[job].mode == MODE_WINDOW &&
                    wr_req.addr + addr_t'((int'(wr_req.len) + 1) * BEAT_BYTES) > jobs[job].window_end);
           due = cycle + $urandom_range(1, 3);
           if (checks.size() != 0 && checks[$].due > due) due = checks[$].due;
           checks.push_back('{due: due, pass: pass, user: wr_req.user, job: job});
           bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job,
-                             data_at: cycle + req_to_data, write: pass, user: wr_req.user,
-                             in_floor: in_floor, above: wr_req.above_floor});
+                             data_at: cycle + req_to_data, write: pass, user: wr_req.user});
           client_held++;
           responses_owed[job]++;
           if (client_held > CLIENT_CAP) $fatal(1, "port model above the client cap");
@@ -409,9 +382,7 @@ module tb_mhj_result_writer_env
   endfunction
 
   always @(negedge i_clk) begin
-    wr_req_ready  = rst_n &&
-        ((!wr_req.above_floor && floor_held < PORT_FLOOR) ||
-         shared_held < CLIENT_CAP - PORT_FLOOR) &&
+    wr_req_ready  = rst_n && client_held < CLIENT_CAP &&
         (throughput || random_pct(aw_ready_pct) != 0);
     // A burst's data is pulled req_to_data cycles after its request at the
     // earliest, as the memory port's firewall and ID stages delay it.
@@ -443,9 +414,6 @@ module tb_mhj_result_writer_env
           wr_resp_user  = resps[index].user;
           responses_owed[resps[index].job]--;
           client_held--;
-          if (resps[index].in_floor) floor_held--;
-          else shared_held--;
-          if (!resps[index].above) tag_floor_held[int'(resps[index].user[EPOCH_W+SLOT_W-1:0])]--;
           resps.delete(index);
           break;
         end
@@ -961,14 +929,6 @@ module tb_mhj_result_writer_env
 
     hold_resp[0] = 1'b1;
     held_job = start_job(0, (CLIENT_CAP + 16) * BURST_UNITS, next_region);
-
-    // The room register follows the slot one cycle later.
-    waited = 0;
-    while (!slot_room[0]) begin
-      wait_cycle(gen, aborted);
-      if (aborted) return;
-      if (++waited > STALL_LIMIT) $fatal(1, "slot 0 never had room");
-    end
     waited = 0;
     while (slot_room[0] || beat_held ||
            (beat_queue[0].size() != 0 && beat_units(beat_queue[0][0]) <= room_slack[0])) begin
@@ -997,97 +957,6 @@ module tb_mhj_result_writer_env
     finish_job(0, held_job, gen, aborted);
   endtask
 
-  // The first half of the slots have their responses held while each sends
-  // far more than the client cap. Once their rooms have fallen, every other
-  // slot runs two jobs in turn, which must be written in full beside them.
-  task automatic run_held_slots(int gen);
-    localparam int BURST_UNITS = MAX_WR_BYTES / 8;
-    localparam int HELD_SLOTS = SLOTS / 2;
-    bit   aborted;
-    int   waited;
-    bit   busy;
-    int   units_before[HELD_SLOTS];
-    job_t held_jobs   [HELD_SLOTS];
-
-    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
-      hold_resp[slot] = 1'b1;
-      held_jobs[slot] = start_job(slot, (CLIENT_CAP + 16) * BURST_UNITS, next_region);
-    end
-
-    // The room register follows the slots one cycle later.
-    waited = 0;
-    do begin
-      busy = 1'b0;
-      for (int slot = 0; slot < HELD_SLOTS; slot++) busy |= !slot_room[slot];
-      wait_cycle(gen, aborted);
-      if (aborted) return;
-      if (++waited > STALL_LIMIT) $fatal(1, "held slots never had room");
-    end while (busy);
-
-    // held slots until every room has fallen
-    waited = 0;
-    do begin
-      busy = beat_held;
-      for (int slot = 0; slot < HELD_SLOTS; slot++) begin
-        if (slot_room[slot] || (beat_queue[slot].size() != 0 &&
-                                beat_units(beat_queue[slot][0]) <= room_slack[slot])) begin
-          busy = 1'b1;
-        end
-      end
-      wait_cycle(gen, aborted);
-      if (aborted) return;
-      if (++waited > STALL_LIMIT) $fatal(1, "held slots kept their room");
-    end while (busy);
-    repeat (500) begin
-      wait_cycle(gen, aborted);
-      if (aborted) return;
-    end
-    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
-      if (beat_queue[slot].size() == 0) begin
-        $fatal(1, "slot %0d sent its whole job beside held responses", slot);
-      end
-      units_before[slot] = accepted_units[held_jobs[slot].id];
-    end
-
-    // the other slots, two jobs each
-    for (int slot = HELD_SLOTS; slot < SLOTS; slot++) begin
-      automatic int index = slot;
-      fork
-        begin
-          bit   stopped;
-          job_t job;
-          for (int round = 0; round < 2 && !stopped; round++) begin
-            job = start_job(index, 1500, next_region + addr_t'(BEAT_BYTES * $urandom_range(127)));
-            finish_job(index, job, gen, stopped);
-          end
-        end
-      join_none
-    end
-    waited = 0;
-    while (jobs_done < 2 * (SLOTS - HELD_SLOTS)) begin
-      wait_cycle(gen, aborted);
-      if (aborted) return;
-      if (++waited > 4 * STALL_LIMIT) $fatal(1, "other slots not done beside held slots");
-    end
-
-    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
-      if (slot_room[slot]) $fatal(1, "slot %0d regained its room with its responses held", slot);
-      if (accepted_units[held_jobs[slot].id] != units_before[slot]) begin
-        $fatal(1, "slot %0d took %0d units without room", slot,
-               accepted_units[held_jobs[slot].id] - units_before[slot]);
-      end
-      $display("held_slots: slot %0d stopped at %0d units, %0d written", slot,
-               accepted_units[held_jobs[slot].id], written_units[held_jobs[slot].id]);
-    end
-    $display("held_slots: %0d jobs of the other slots done at cycle %0d", jobs_done, cycle);
-
-    for (int slot = 0; slot < HELD_SLOTS; slot++) hold_resp[slot] = 1'b0;
-    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
-      finish_job(slot, held_jobs[slot], gen, aborted);
-      if (aborted) return;
-    end
-  endtask
-
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -1111,9 +980,6 @@ module tb_mhj_result_writer_env
     checks.delete();
     resps.delete();
     client_held = 0;
-    floor_held  = 0;
-    shared_held = 0;
-    tag_floor_held.delete();
     foreach (hold_resp[slot]) hold_resp[slot] = 1'b0;
     repeat (cycles) @(negedge i_clk);
     rst_n = 1'b1;
@@ -1171,11 +1037,6 @@ module tb_mhj_result_writer_env
         held_test = 1'b1;
         room_test = 1'b1;
       end
-      "held_slots", "small_held_slots": begin
-        held_test  = 1'b1;
-        room_test  = 1'b1;
-        slots_test = 1'b1;
-      end
       "backpressure": begin
         aw_ready_pct = 15;
         w_ready_pct  = 20;
@@ -1207,11 +1068,10 @@ module tb_mhj_result_writer_env
       int gen;
       gen = reset_gen;
       fork
-        if (slots_test) run_held_slots(gen);
-        else if (room_test) run_held_room(gen);
+        if (room_test) run_held_room(gen);
         else run_held(gen);
       join_none
-      while (jobs_done < (slots_test ? 2 * SLOTS - SLOTS / 2 : 2)) @(negedge i_clk);
+      while (jobs_done < 2) @(negedge i_clk);
     end else begin
       int gen;
       gen = reset_gen;

@@ -417,6 +417,34 @@ named in each unit's ``tests.txt``.
        the whole records in front of it (interface specification, sections
        6.5 and 15.4), which must match the lexsort order or be pairs of the
        model
+   * - ``scan_beside_walk``
+     - Context 0 walks 64 probes down a chain of 2,000 equal 8-byte build
+       keys (1,024 on the small build, where 2,000 would take all four banks)
+       as an inner on-chip join at a fixed 200-cycle latency with no output
+       backpressure. Once the memory holds 48 of its chain reads at once (16
+       on the small build), context 1 rings a right outer join of 512 build
+       rows, 32 keys of 12 equal rows that chain and that no probe matches
+       and 128 single keys, and 96 probes, half of them single keys and
+       none in a bucket that walks. The same kind of job runs alone on
+       context 1 first. Beside the walk it must complete within its time
+       alone plus 800 cycles for every group of its chain nodes as large as
+       its slot's floor of chain engine entries (2 large, 4 small), plus
+       5,000 cycles, because the floor then serializes its log scan bursts.
+       The walk must still run when it completes. Both outputs are checked
+       against the model (design review, R5-4)
+   * - ``fetch_beat_fault``
+     - After one join on context 0, the memory answers the first beat of the
+       next descriptor read with SLVERR and the second with OKAY (one beat
+       carrying SLVERR on the large build, whose descriptor read has one).
+       The fault must be raised once with no completion and no plan read,
+       SQ_HEAD must read one past the faulted descriptor once every beat has
+       returned, and the next descriptor must run and complete with its own
+       index after CTRL.ENABLE is written (interface specification, sections
+       5.1 and 5.4, design review R5-5)
+   * - ``fetch_window_fault``
+     - As ``fetch_beat_fault``, with the ring outside the window of the
+       faulted descriptor's grant, so that the read is refused and never
+       issued
    * - ``chaos``
      - Random jobs of every kind on every context at once, with random
        doorbell timing, weights, aborts, completion ring holds and memory

@@ -109,6 +109,8 @@ module mhj_axi_mem_bfm #(
   } hold_rule_t;
 
   err_rule_t   err_rules[$];
+  err_rule_t   beat_rules[$];
+  bit [15:0]   beat_masks[$];
   watch_t      watches[$];
   delay_rule_t wr_delays[$];
   hold_rule_t  wr_holds[$];
@@ -134,6 +136,7 @@ module mhj_axi_mem_bfm #(
   int     rd_beat[IDS];
   longint rd_due[IDS];
   bit     rd_err[IDS];
+  bit [15:0] rd_err_beats[IDS];
   int     rd_current = -1;
 
   bit                wr_busy[IDS];
@@ -225,8 +228,19 @@ module mhj_axi_mem_bfm #(
     err_rules.push_back(rule);
   endfunction
 
+  // Fail the read beats set in beats (beat 0 in bit 0) of count matching
+  // reads, and answer the other beats OKAY; a negative count fails every match.
+  function automatic void add_beat_error(u64_t lo, u64_t hi, bit [15:0] beats, int count);
+    err_rule_t rule;
+    rule = '{lo: lo, hi: hi, on_read: 1'b1, on_write: 1'b0, skip: 0, count: count};
+    beat_rules.push_back(rule);
+    beat_masks.push_back(beats);
+  endfunction
+
   function automatic void clear_errors();
     err_rules.delete();
+    beat_rules.delete();
+    beat_masks.delete();
   endfunction
 
   // Hold the response of count matching writes a further cycles; a negative
@@ -442,6 +456,20 @@ module mhj_axi_mem_bfm #(
     return 1'b0;
   endfunction
 
+  function automatic bit [15:0] inject_beats(u64_t lo, u64_t hi);
+    for (int i = 0; i < beat_rules.size(); i++) begin
+      if (lo <= beat_rules[i].hi && hi >= beat_rules[i].lo && beat_rules[i].count != 0) begin
+        if (beat_rules[i].count > 0) beat_rules[i].count--;
+        return beat_masks[i];
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic bit beat_error(int id);
+    return rd_err[id] || (rd_beat[id] < 16 && rd_err_beats[id][rd_beat[id]]);
+  endfunction
+
   function automatic longint extra_delay(u64_t lo, u64_t hi);
     longint extra = 0;
     for (int i = 0; i < wr_delays.size(); i++) begin
@@ -550,6 +578,7 @@ module mhj_axi_mem_bfm #(
         rd_beat[id] = 0;
         rd_due[id]  = cycle + latency(rd_lat_min, rd_lat_max);
         rd_err[id]  = inject(i_araddr, burst_end(i_araddr, int'(i_arlen)), 1'b0);
+        rd_err_beats[id] = inject_beats(i_araddr, burst_end(i_araddr, int'(i_arlen)));
         note_access(i_araddr, burst_end(i_araddr, int'(i_arlen)), 1'b0);
         if (trace)
           $display("[%0d] mem AR id %0d addr %h len %0d%s", cycle, id, i_araddr, i_arlen,
@@ -666,8 +695,8 @@ module mhj_axi_mem_bfm #(
           rd_current = id;
           o_rvalid <= 1'b1;
           o_rid    <= 6'(id);
-          o_rdata  <= rd_err[id] ? '0 : read_beat(beat_addr(rd_addr[id], rd_beat[id]));
-          o_rresp  <= rd_err[id] ? RESP_SLVERR : RESP_OKAY;
+          o_rdata  <= beat_error(id) ? '0 : read_beat(beat_addr(rd_addr[id], rd_beat[id]));
+          o_rresp  <= beat_error(id) ? RESP_SLVERR : RESP_OKAY;
           o_rlast  <= rd_beat[id] == rd_len[id];
         end else begin
           o_rvalid <= 1'b0;

@@ -1856,6 +1856,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_order.svh"
 `include "tb_mhj_top_stream.svh"
 `include "tb_mhj_top_held.svh"
+`include "tb_mhj_top_misc_faults.svh"
 
   // ===========================================================================
   // Test selection

@@ -456,7 +456,8 @@ The weaknesses of isolation and progress are listed in the following table.
        entries, which the floors do not keep free, so an outer join's log
        scan can wait while another slot's walks hold the engine
        (architecture, section 13.4). Beside a walk that holds 58 entries the
-       wait is about 117,000 cycles (design review, R5-4). No test covers it
+       wait is about 117,000 cycles (design review, R5-4). The test
+       ``scan_beside_walk`` covers it (section 3)
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port, which halves the other slots' lookup rate for
@@ -551,8 +552,9 @@ The weaknesses of isolation and progress are listed in the following table.
        with SLVERR and a second with OKAY would advance SQ_HEAD once at the
        fault and once at the last beat, as the interface specification,
        section 5.1, is written, and a read refused by the window check
-       advances SQ_HEAD with no beat (design review, R5-5). Neither case has
-       a test
+       advances SQ_HEAD with no beat (design review, R5-5). The tests
+       ``fetch_beat_fault`` and ``fetch_window_fault`` cover the two cases
+       (section 3)
    * - Chained entries in the dispatch window
      - A slot that enters a run of equal keys can hold up to 8 chained
        entries (``a_chained_bound``), not the 4 that leave every other slot

@@ -211,12 +211,14 @@ on this revision's RTL.
        the charge is the committed join's own share of the hash table's
        write port, mostly its bucket scan, and no stage held a beat of
        context 0 for the commit (section 2)
-   * - ``top/scan_beside_walk``
+   * - ``top/scan_beside_walk``, ``top_small/scan_beside_walk``
      - Beside a walk of 64 probes down 2,000 equal keys, the right outer
        join of context 1 completed 121,970 cycles after its doorbell
        against a bound of 40,449 (3,449 alone), because its log scan waits
-       for the walk's chain engine entries. It failed on this revision in a
-       run of the test alone (section 6.2)
+       for the walk's chain engine entries. On the small build, beside a
+       walk down 1,024 keys, it took 158,320 cycles against a bound of
+       24,624 (4,424 alone). Both failed on this revision in a run of the
+       test alone (section 6.2)
 
 4 Waived and incomplete checks
 ==============================

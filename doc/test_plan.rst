@@ -1071,9 +1071,9 @@ same feature. A test is on both builds unless the table says otherwise.
    * - ``kill_full_rate`` (large build)
      - Seven jobs at the sizes of the rate targets, about 560,000 cycles
      - ``credit_kill``, ``probe_rate_k8``, ``sort_rate_random``
-   * - ``scan_beside_walk``
+   * - ``scan_beside_walk`` (large build)
      - A walk of 64 probes down 2,000 equal keys, about 245,000 cycles and
-       82 s on the large build
+       82 s (23 s on the small build)
      - ``walk_beat_rate`` (a join beside a walk)
    * - ``chaos_s2``, ``chaos_s3``, ``chaos_s4``
      - Extra seeds

@@ -561,8 +561,9 @@ The weaknesses of isolation and progress are listed in the following table.
        fault and once at the last beat, as the interface specification,
        section 5.1, is written, and a read refused by the window check
        advances SQ_HEAD with no beat (design review, R5-5). The tests
-       ``fetch_beat_fault`` and ``fetch_window_fault`` cover the two cases
-       (section 3)
+       ``fetch_beat_fault`` and ``fetch_window_fault`` cover the two cases.
+       Both pass on both builds on this revision, with SQ_HEAD one past the
+       faulted descriptor and the next descriptor run after the enable
    * - Chained entries in the dispatch window
      - A slot that enters a run of equal keys can hold up to 8 chained
        entries (``a_chained_bound``), not the 4 that leave every other slot

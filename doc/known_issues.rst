@@ -260,6 +260,14 @@ on this revision's RTL.
        discarded. A second slot with held log writes then fills the
        client's cap, and a third slot's log write waits behind it (design
        review, R5-3). Not run on this revision
+   * - ``top/scan_beside_walk``, ``top_small/scan_beside_walk``
+     - Beside a walk of 64 probes down 2,000 equal keys, the right outer
+       join of context 1 completed 121,970 cycles after its doorbell
+       against a bound of 40,449 (3,449 alone), because its log scan waits
+       for the walk's chain engine entries. On the small build, beside a
+       walk down 1,024 keys, it took 158,320 cycles against a bound of
+       24,624 (4,424 alone). Both failed on this revision in a run of the
+       test alone (section 6.2)
 
 4 Waived and incomplete checks
 ==============================
@@ -496,7 +504,7 @@ The weaknesses of isolation and progress are listed in the following table.
        in bursts of one node (design review, R5-4). In the ht_chain unit
        test ``scan_floor`` such a scan read 64 nodes in 5,707 cycles on the
        large build and 2,770 on the small build. The top-level test
-       ``scan_beside_walk`` is not yet written
+       ``scan_beside_walk`` covers the case (section 3)
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port while beats wait, which halves the other slots'

@@ -1909,6 +1909,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_stream.svh"
 `include "tb_mhj_top_held.svh"
 `include "tb_mhj_top_held_slots.svh"
+`include "tb_mhj_top_misc_faults.svh"
 
   /* verilator lint_on IMPURE */
 

@@ -576,7 +576,8 @@ listed below.
        advance also comes with its last beat and ``a_advance_on_data``
        holds (interface, sections 5.1 and 14.3). The fetch already behaved
        so, and the fix is to the specification
-     - Host interface unit ``fetch_err_beat`` (both builds)
+     - Host interface unit ``fetch_err_beat`` (both builds), top
+       ``fetch_beat_fault`` and ``fetch_window_fault`` (both builds)
    * - R5-6
      - On the large build slot 0 runs an inner join of 1,000 equal build
        keys whose probes all walk, with its output write responses held.

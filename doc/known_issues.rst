@@ -589,6 +589,21 @@ The weaknesses of isolation and progress are listed in the following table.
        of a held join are bounded by its output room (design review, R5-6),
        which the ht_chain unit test ``room_hold`` and the top-level test
        ``held_walk_pairs`` cover
+   * - Shown table beat of a slot without room
+     - The hash table's input queue keeps a beat offered once it has shown
+       it, while the beat arbiter takes no beat of a slot whose open flag is
+       low. When a slot's output room falls while its beat is shown, that
+       beat holds the queue's one output register, and the queued beats of
+       every other slot wait behind it until the room returns. It was seen
+       with slot floors at the result writer (not in this revision), where
+       the room of a held slot falls: in the large build's
+       ``held_out_writes`` a beat of context 0 stood in the output from
+       cycle 9,250 until the release at 18,245, and context 1's beats and
+       its column reads stopped. The same order of events can arise in this
+       revision whenever a held slot's room falls with its beat shown. The
+       arbiter should take a shown beat whatever the room, which the
+       room's two input beats already cover, and refuse it only for window
+       room. No test of this revision shows it
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked

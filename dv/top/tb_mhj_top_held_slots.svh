@@ -39,6 +39,7 @@
   // outstanding writes in [lo, hi], or of those mark rule r holds when r is
   // not negative.
   task automatic slots_settle(u64_t lo, u64_t hi, int r, output int count);
+    /* verilator no_inline_task */
     longint from;
     longint since;
     int     last;
@@ -70,6 +71,7 @@
   // Waits for every job after the release, with a limit that covers the
   // walks of a long chain
   task automatic slots_wait_all(string what, string failures[$]);
+    /* verilator no_inline_task */
     longint from;
     from = cycle;
     while (!held_all_done() && cycle < from + SLOTS_RELEASE_LIMIT) wait_cycles(50);
@@ -90,6 +92,7 @@
   // completion and the bound beside held writes
   task automatic slots_alone(int c, desc_t desc, string what, output longint alone,
                              output longint bound);
+    /* verilator no_inline_task */
     job_expect e;
     longint    rung;
     rung = cycle;
@@ -145,6 +148,7 @@
   // ===========================================================================
 
   task automatic test_held_two_slots();
+    /* verilator no_inline_task */
     localparam int HELD = 2;
     localparam int OTHER = 2;
     job_expect e;
@@ -236,6 +240,7 @@
   // ===========================================================================
 
   task automatic test_held_walk_pairs();
+    /* verilator no_inline_task */
     localparam int W = 0;
     localparam int J = 1;
     desc_t     walk;
@@ -298,6 +303,7 @@
   // ===========================================================================
 
   task automatic test_held_log_floors();
+    /* verilator no_inline_task */
     localparam int P = 0;
     localparam int L = 1;
     localparam int C = 2;
@@ -388,6 +394,7 @@
   // ===========================================================================
 
   task automatic test_kill_held_log();
+    /* verilator no_inline_task */
     localparam int K = 0;
     localparam int L = 1;
     localparam int C = 2;

@@ -84,6 +84,7 @@
   endfunction
 
   task automatic sbw_run(int c, desc_t desc, output longint took);
+    /* verilator no_inline_task */
     job_expect e;
     longint    from;
     enqueue(c, desc, 1'b0, 1'b1, e);
@@ -101,6 +102,7 @@
   // scan burst at a time at its slot's floor of chain engine entries, each
   // read at most SBW_LATENCY cycles and granted once per further latency.
   task automatic test_scan_beside_walk();
+    /* verilator no_inline_task */
     localparam int W = 0;
     localparam int J = 1;
     desc_t     walk_desc;
@@ -187,6 +189,7 @@
 
   // A descriptor whose read faults, so it gets no completion and no expectation
   task automatic fbf_place(int c, desc_t desc);
+    /* verilator no_inline_task */
     image.write_desc(fbf_slot(c, sw_tail[c]), desc);
     sw_tail[c]++;
     reg_write(creg(c, CTX_SQ_TAIL), 32'(sw_tail[c]));
@@ -197,6 +200,7 @@
   // descriptor runs when the context is enabled again (interface
   // specification, sections 5.1 and 5.4).
   task automatic fbf_case(int c, bit by_window);
+    /* verilator no_inline_task */
     gen_t      g;
     desc_t     desc;
     bit [15:0] index;

@@ -155,6 +155,7 @@
   // Both sides with every row valid; the output buffer holds the model's result
   function automatic desc_t chain_lay(int c, plan_t plan, tuple_t build[$], tuple_t probe[$],
                                       bit unaligned = 1'b1);
+    /* verilator no_inline_task */
     gen_t      g;
     bit        build_valid[$][4];
     bit        probe_valid[$][4];
@@ -193,6 +194,7 @@
   // Build rows all equal to one key, probes of that key and of absent keys
   function automatic desc_t chain_equal_job(int c, bit [7:0] join_type, int build_rows,
                                             int matching, int absent, bit float_key = 1'b0);
+    /* verilator no_inline_task */
     plan_t  plan;
     tuple_t one;
     tuple_t build[$];

@@ -59,12 +59,14 @@
   endtask
 
   function automatic u64_t slots_first_key(desc_t desc);
+    /* verilator no_inline_task */
     column_ref_t entry;
     entry = image.read_column_ref(desc.build_table, 0);
     return image.rd(entry.data, 8);
   endfunction
 
   function automatic u64_t slots_out_hi(desc_t desc);
+    /* verilator no_inline_task */
     return desc.out_addr + desc.out_size - 1;
   endfunction
 
@@ -108,6 +110,7 @@
   // draw build keys and the others absent keys with the same prefix.
   function automatic desc_t slots_marked_part_job(int c, int build_rows, int probe_rows,
                                                   int fanout);
+    /* verilator no_inline_task */
     plan_t  plan;
     tuple_t build[$];
     tuple_t probe[$];
@@ -137,6 +140,7 @@
   // A join with chains: build rows of one key, SLOTS_WALKS probes of that key
   // and SLOTS_ABSENT of absent keys. The key must not carry PART_MARK.
   function automatic desc_t slots_log_job(int c, int build_rows);
+    /* verilator no_inline_task */
     desc_t desc;
     do desc = chain_equal_job(c, JT_INNER, build_rows, SLOTS_WALKS, SLOTS_ABSENT);
     while ((slots_first_key(desc) & PART_MARK_MASK) == PART_MARK);

@@ -34,6 +34,7 @@
 
   // Every build row and every probe holds one key
   function automatic desc_t sbw_walk_job(int c);
+    /* verilator no_inline_task */
     plan_t  plan;
     tuple_t one;
     tuple_t build[$];
@@ -49,6 +50,7 @@
   // single keys of which the probes match those whose bucket never walks.
   // The node count of the chain map sizes the log scan.
   function automatic desc_t sbw_outer_job(int c, output int nodes, output int walk_reads);
+    /* verilator no_inline_task */
     plan_t    plan;
     tuple_t   build[$];
     tuple_t   groups[$];
@@ -184,6 +186,7 @@
   end
 
   function automatic u64_t fbf_slot(int c, bit [15:0] index);
+    /* verilator no_inline_task */
     return sq_base[c] + u64_t'(DESC_BYTES) * u64_t'(index & 16'(ring_size(c) - 1));
   endfunction
 

@@ -339,7 +339,12 @@ module mhj_axi_mem_bfm #(
 
   // Whether the burst of id, with all its data in, carries a word of mark
   // rule r. Each burst is searched once a rule.
+  // Kept out of line, because held_by would otherwise copy it for every ID
+  // and byte into each test that calls it. It reads and writes the model's
+  // own tables only, which no combinational logic reads.
+  /* verilator lint_off IMPURE */
   function automatic bit write_marked(int id, int r);
+    /* verilator no_inline_task */
     while (wr_mark_hit[id].size() <= r) begin
       mark_rule_t rule;
       bit [7:0]   bytes [$];
@@ -383,6 +388,7 @@ module mhj_axi_mem_bfm #(
 
   // Outstanding writes with all their data in that mark rule r holds
   function automatic int held_by(int r);
+    /* verilator no_inline_task */
     int count = 0;
     if (r >= wr_marks.size()) return 0;
     for (int id = 0; id < IDS; id++) begin
@@ -392,6 +398,7 @@ module mhj_axi_mem_bfm #(
     end
     return count;
   endfunction
+  /* verilator lint_on IMPURE */
 
   // Hold the response of the first write burst to each start address in
   // [lo, hi] a further cycles. A later burst to the same address is not held,

@@ -238,36 +238,11 @@ on this revision's RTL.
        small build passes with the owner's keys made distinct. The cause
        on the large build has not been traced
    * - ``top/held_two_slots``
-     - Two slots whose output write responses are held can take all 24 of
-       the result writer's client IDs, and the next burst of a third slot
-       then waits at the head of the writer's request queue, so the output
-       of every other slot stops (design review, R5-1). Not run on this
-       revision
-   * - ``top/held_walk_pairs``, ``top_small/held_walk_pairs``
-     - The pairs of chain walks already under way lie outside a slot's
-       output room. With the slot's output responses held they fill the
-       writer's burst buffer, and the writer takes no result of another
-       slot (design review, R5-6). Not run on this revision
-   * - ``top/held_log_floors``
-     - The chain log's floor at the memory port is one write. Held
-       partition writes of one slot fill the shared part and a held chain
-       log write of a second slot takes that floor, so a third slot below
-       its own floor gets no ID and its table input closes (design review,
-       R5-2). Not run on this revision
-   * - ``top/kill_held_log``
-     - The chain log stops counting a killed join's writes at the kill,
-       while the memory port counts them until their responses are
-       discarded. A second slot with held log writes then fills the
-       client's cap, and a third slot's log write waits behind it (design
-       review, R5-3). Not run on this revision
-   * - ``top/scan_beside_walk``, ``top_small/scan_beside_walk``
-     - Beside a walk of 64 probes down 2,000 equal keys, the right outer
-       join of context 1 completed 121,970 cycles after its doorbell
-       against a bound of 40,449 (3,449 alone), because its log scan waits
-       for the walk's chain engine entries. On the small build, beside a
-       walk down 1,024 keys, it took 158,320 cycles against a bound of
-       24,624 (4,424 alone). Both failed on this revision in a run of the
-       test alone (section 6.2)
+     - Context 0's output room fell at 13 held writes, and context 1, whose
+       output writes were to be held next, then wrote no output in 200,000
+       cycles, because a shown table beat of context 0 held the hash table
+       input queue's output (section 6.2). Behind that, two held slots can
+       take all 20 of the result writer's client IDs (design review, R5-1)
 
 4 Waived and incomplete checks
 ==============================
@@ -603,7 +578,9 @@ The weaknesses of isolation and progress are listed in the following table.
        revision whenever a held slot's room falls with its beat shown. The
        arbiter should take a shown beat whatever the room, which the
        room's two input beats already cover, and refuse it only for window
-       room. No test of this revision shows it
+       room. ``held_two_slots`` shows it on this revision: once context
+       0's room fell at 13 held writes, context 1 wrote no output in 200,000
+       cycles
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked

@@ -593,6 +593,14 @@ The weaknesses of isolation and progress are listed in the following table.
        (R5-1). A marked request of the result writer could not be withdrawn
        either, because the writer fixes the order of its write data when it
        queues a request
+   * - Write floors in ``id_floors``
+     - The top-level test ``id_floors`` holds its own copy of the write
+       floors and caps, which is still the table before the port's floor
+       and shared counts (and, for the chain log and the match bytes, an
+       older one). It passes on both builds on this revision, but it checks
+       the write clients against those figures, and it derives each
+       client's shared count from its held requests, not from the count
+       the port now keeps with each ID
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

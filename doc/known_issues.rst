@@ -304,11 +304,13 @@ following table.
        no design review beyond R5-4
    * - Layout (``make pnr``)
      - Not complete (*Sign-off*, section 7). Of the 47 rows of the run table,
-       seven have a finished and passing run whose RTL and parameters are
-       those of this revision, made with the earlier 10 ps hold repair
-       margin. The result multiplexer's run on this revision failed
-       fast-corner hold by 2.6 ps with that margin, and its run with the
-       present 25 ps margin has not finished. The other 39 rows have no
+       nine have a finished and passing run whose RTL and parameters are
+       those of this revision: six from revision f7f4b5d with the earlier
+       10 ps hold margin, and the result multiplexer and the scheduler's
+       partition and sequencer stages from revision 675c1f5 with the 25 ps
+       margin. Four more rows of 675c1f5 passed on the RTL before the
+       request's ``above_floor`` bit. The scheduler's loader failed global
+       routing with congestion at 25% utilization. The other rows have no
        finished run on this revision. Six modules are past 40,000 cells at
        the small build's sizes and need an RTL split before they can be laid
        out: the run generator (131,967 cells), the partitioner's buffer

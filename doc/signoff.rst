@@ -737,14 +737,18 @@ sizes. They are also listed in the document *Known issues*.
 
 The finished runs are given in the following table. Cells exclude fill and
 tap cells, and run time is the sum of the flow's stage times. Every run
-listed passed ``pnr/check_pnr.sh`` with the present constraints and was made
-on revision f7f4b5d with the earlier 10 ps hold margin. Seven of them take
-the same RTL and parameters on this revision. The result multiplexer has
-changed since. The memory port's write arbiter (``mhj_mem_port_arb_wr``)
-now receives caps of five writes instead of four for the chain log and
-match byte clients at the small build's sizes, so its row is not of this
-revision either. A row of the run table that is not listed here has no
-finished run on this revision.
+listed passed ``pnr/check_pnr.sh`` with the present constraints. The runs
+of revision f7f4b5d were made with the earlier 10 ps hold margin, and six of
+them take the same RTL and parameters on this revision. The memory port's
+write arbiter (``mhj_mem_port_arb_wr``) has changed since, so its row is not
+of this revision. The runs of revision 675c1f5 were made with the 25 ps
+margin. Of those, the scheduler's issue stage and the memory port's
+firewalls take a request one bit wider on this revision (the
+``above_floor`` bit), so their rows are of the RTL before it. The
+scheduler's loader (``mhj_sched_loader``) failed global routing with
+congestion (GRT-0116) at its lowered utilization of 25%, and the page
+allocator's run was stopped unfinished. A row of the run table that is not
+listed here has no finished run on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -789,16 +793,6 @@ finished run on this revision.
      - +5.9
      - 0
      - 7 min
-     - f7f4b5d
-   * - ``mhj_result_mux``
-     - 6,348
-     - 790.6
-     - +1,190.9
-     - +38.9
-     - +1,379.4
-     - +1.1
-     - 0
-     - 13 min
      - f7f4b5d
    * - ``mhj_ht_beat_arb``
      - 2,737
@@ -850,19 +844,103 @@ finished run on this revision.
      - 0
      - 6 min
      - f7f4b5d
+   * - ``mhj_result_mux``
+     - 7,704
+     - 894.0
+     - +1,133.2
+     - +47.3
+     - +1,340.8
+     - +18.7
+     - 0
+     - 21 min
+     - 675c1f5
+   * - ``mhj_sched_issue``
+     - 9,684
+     - 998.2
+     - +768.5
+     - +45.2
+     - +1,257.8
+     - +23.5
+     - 0
+     - 48 min
+     - 675c1f5
+   * - ``mhj_sched_part_0``
+     - 7,074
+     - 874.7
+     - +1,159.0
+     - +44.5
+     - +1,341.7
+     - +20.7
+     - 0
+     - 19 min
+     - 675c1f5
+   * - ``mhj_sched_seq_0``
+     - 19,013
+     - 1,984.7
+     - +500.5
+     - +53.1
+     - +962.3
+     - +13.8
+     - 0
+     - 52 min
+     - 675c1f5
+   * - ``mhj_sched_seq_1``
+     - 18,606
+     - 1,953.3
+     - +618.3
+     - +28.2
+     - +1,031.1
+     - +16.0
+     - 0
+     - 40 min
+     - 675c1f5
+   * - ``mhj_mem_port_issue_rd``
+     - 1,918
+     - 214.0
+     - +1,218.9
+     - +48.3
+     - +1,342.2
+     - +22.8
+     - 0
+     - 5 min
+     - 675c1f5
+   * - ``mhj_mem_port_issue_wr``
+     - 1,756
+     - 194.1
+     - +1,196.8
+     - +47.1
+     - +1,331.6
+     - +22.3
+     - 0
+     - 4 min
+     - 675c1f5
+   * - ``mhj_mem_port_fw_rd``
+     - 8,880
+     - 1,033.4
+     - +805.3
+     - +59.2
+     - +1,445.8
+     - +21.9
+     - 0
+     - 14 min
+     - 675c1f5
+   * - ``mhj_mem_port_fw_wr``
+     - 9,830
+     - 1,105.1
+     - +890.1
+     - +49.2
+     - +1,497.0
+     - +22.1
+     - 0
+     - 16 min
+     - 675c1f5
 
-The result multiplexer's runs on this revision were made by
-``pnr/run_pnr.sh`` with ``PNR_UNIT=mhj_result_mux`` and ``NUM_CORES=2``, as
-``make pnr UNIT=mhj_result_mux`` runs it. The run on revision 671d6f7 with
-the 10 ps margin (6,398 cells, 797.0 um2, 19 min 37 s) routed with no DRC
-violation and met setup at both
-corners (+958.1 ps at WC, +1,356.8 ps at BC) and hold at the slow corner
-(+41.8 ps). It failed ``pnr/check_pnr.sh`` at the fast corner with -2.6 ps
-of hold at ``o_res_lane[31]``, a path from a buffer entry through the pick
-multiplexer to the output buffer with no delay cell on it. Its run with the
-25 ps margin on revision a124cc5 met the margin in both repairs (25.0 ps
-after clock tree synthesis and 25.1 ps after global routing, as the repairs
-estimate it) and has not finished routing.
+The runs of revision 675c1f5 were made by ``make pnr`` with ``UNIT=`` naming
+them, ``PNR_WORK`` set and ``NUM_CORES=2``, one after another beside other
+builds. An earlier run of the result multiplexer on revision 671d6f7 with
+the 10 ps margin failed ``pnr/check_pnr.sh`` at the fast corner with -2.6 ps
+of hold at ``o_res_lane[31]``. With the 25 ps margin it meets hold at both
+corners (+47.3 ps at WC and +18.7 ps at BC).
 
 8 Gate-level runs
 =================

@@ -90,8 +90,9 @@ following table.
        join output (cycle 23,779 against 23,736), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds, with 29 cycles at most on the
-       large build (commit 0) and 2 on the small build, and
+       ``iso_diff`` passes on both builds in the CI run of this revision,
+       with 32 cycles at most on the large build (commit 4, at the bound)
+       and 2 on the small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
@@ -171,25 +172,16 @@ following table.
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 28 min 54 s with 8 jobs on revision c7c7de4, test phase 24 min 2 s,
-       before the testbench's tasks were compiled out of line. Not timed
-       with 2 jobs, and ``.ci/run`` not run since
+     - 21 min 49 s with 8 jobs on this revision, test phase 17 min 25 s.
+       Not timed with 2 jobs
      - ``.ci/run``
-     - The half hour of the requirements was kept with 8 jobs and the 20
-       minutes was not. That test phase used 11,419 CPU s, more than 20
-       minutes of 8 cores alone. The large build's top-level testbench took
-       747 s and 1,971 CPU s to build, because every test's process held an
-       inlined copy of each testbench task it reached, 3.09 million lines
-       of C++ in functions with one coroutine of 144,054 lines. With the
-       tasks compiled out of line it holds 1.68 million lines and its
-       largest testbench function 29,780. In ``make test`` narrowed to the
-       top-level suite (sign-off, section 2) it then built in 550 s and 740
-       CPU s on two compile jobs of a shared machine, and the small build
-       in 349 s and 465 CPU s. The top-level tests of the CI list used
-       2,847 CPU s on the large build and 1,676 on the small build, with
-       the results and figures of the previous run. The large build's
-       saving of about 1,230 CPU s is about 2.6 minutes of 8 cores, which
-       alone does not bring that test phase under 20 minutes
+     - The half hour of the requirements is kept with 8 jobs and the 20
+       minutes is not. The test phase used 8,260 CPU s, about 17 minutes of
+       8 cores, so it is bound by the tests' own CPU time. The top-level
+       testbench's tasks are now compiled out of line, and in an
+       integration run beside no other work the large build's testbench
+       took 271 s to build and the small build's 168 s (747 s and 472 s
+       before). The run with 2 jobs has not been timed
 
 3 Failing tests
 ===============
@@ -629,6 +621,18 @@ revision.
        it gave 3.37 and 3.14 (``rate_random`` with ``+credit_limit=54``),
        because a leaf's forecast key does not move while its lent blocks
        are in flight
+   * - Sort rate and the result writer's cap
+     - ``sort_rate_random`` gives 3.52 records a cycle on this revision, 3.72
+       before. The result writer's client cap fell from 24 to 20 with the
+       write floors of one a slot, so its slot cap is 18 and a sort's room
+       falls at 13 requests with its bursts. Over the final pass the writer
+       held 11.0 writes on average and 13 at most (``make test``, top
+       ``sort_rate_random``)
+   * - Partition spill rate
+     - The partitioner's cap fell from 26 to 18 writes with the new write
+       floors, and ``part_rate`` gave 0.63 spilled records a cycle on the
+       memory port's branch of this revision (0.90 before). It was not run
+       on the integrated revision
    * - Run writer requests
      - The run writer raises a write request with its burst's first beat,
        which limits run generation and intermediate merge passes but not

@@ -13,15 +13,15 @@ that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision c7c7de4, whose RTL and tests are those of this revision (the
-commits after it change only the documents), made from a clean clone with an empty home folder and ``JOBS=8``
-on an 8-core machine with no other work on it. In its test phase 503 tests
-passed and none failed, besides the four listed failures. Those of
-sections 4 and 5 were measured on revision c13d75c, and in the run on this
-revision every formal task passed and 32 mutants were killed, with the
-waivers M39 and M46. The top-level tests that only ``make regress`` runs
-were run on the RTL before this revision's output room and window change,
-and not on this revision.
+revision 676f40c, whose RTL and tests are those of this revision (the
+commits after it change only the documents), made from a clean clone with
+an empty home folder and ``JOBS=8`` on an 8-core machine with no other work
+on it. In its test phase 532 tests passed and none failed, besides the five
+listed failures. In the same run every formal task passed and 32 mutants
+were killed, with the waivers M39 and M46. The figures of sections 4 and 5
+were measured on revision c13d75c. The top-level tests that only ``make
+regress`` runs were run on the RTL before the output room and window
+change, and not on this revision.
 
 2 Continuous integration
 ========================
@@ -82,60 +82,13 @@ The largest functions of the large build are now the coverage set-up
 (33,498 lines) and a block of the engine's clocked logic (26,028 lines),
 which the testbench does not change.
 
-The two top-level builds and the top-level tests of the CI list were run
-with ``JOBS=2 COVERAGE=1 FAST_BUILD=1 SUITES=top VARIANTS="top top_small"
-dv/run_tests.sh`` on revision d0a8552, with the compiler cache off. The
-machine's 8 cores were shared with other work at a load of 10 to 18. Each
-build compiled on two jobs, and the builds ran one after the other. The wall
-times are those that Verilator reports for its build. The results are given
-in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Build
-     - Build wall time
-     - Build CPU seconds
-     - Tests run and result
-     - Test CPU seconds
-   * - Large
-     - 550 s
-     - 740
-     - 59, of which 57 passed and ``iso_diff`` and ``iso_diff_commit``
-       failed as listed
-     - 2,847
-   * - Small
-     - 349 s
-     - 465
-     - 63, of which 61 passed and ``probe_rate_k8`` and
-       ``iso_diff_commit`` failed as listed
-     - 1,676
-
-The longest tests were ``equal_keys`` (343 CPU s), ``sort_last_beat``
-(248) and ``part_f16`` (194) on the large build, and ``chain_match_bytes``
-(305), ``commit_race_mixed`` (154) and ``equal_keys`` (136) on the small
-build. The four listed failures are those of the previous runs, with their
-expected messages. The figures that the README and the document *Known
-issues* give for this revision's RTL were printed again unchanged: 3.221
-probes a cycle in ``probe_rate_k8`` (0.994 on the small build), 3.72
-records a cycle in ``sort_rate_random`` with 0.911 read and 0.930 write
-beats a cycle, and the differential charges of 35 and 2 cycles in
-``iso_diff``, 146 and 290 in ``iso_diff_commit`` and 0 and 0 in
-``iso_diff_abort`` (large and small build). The bus model self-test and the
-unit suites were not run on this revision.
-
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). The last ``.ci/run``, on revision c7c7de4 before the
-tasks were compiled out of line, took 28 min 54 s with 8 jobs, over that
-aim and within the half hour of the requirements. Its test phase used
-11,419 CPU s, which is 23.8 minutes of 8 cores, so that phase was bound by
-its CPU seconds and not by the order of its jobs. The large build's
-top-level testbench took 747 s (1,971 CPU s) to build before its first test
-could start, and the small build's 472 s. ``.ci/run`` has not been run since
-the change, with either 8 or 2 jobs. The phase times of the run on revision
-c7c7de4, from a clean clone with an empty home folder, are given in the
-following table.
+(design review, R4-5). The run on revision 676f40c took 21 min 49 s with 8
+jobs, over that aim and within the half hour of the requirements. The run
+before the tasks were compiled out of line (revision c7c7de4) took
+28 min 54 s, with a test phase of 24 min 2 s and 11,419 CPU s. The run with
+2 jobs has not been timed. The phase times are given in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -146,32 +99,32 @@ following table.
      - CPU seconds, 8 jobs
      - Wall time, 2 jobs
    * - lint
-     - 0 min 25 s
-     - 37
+     - 0 min 27 s
+     - 41
      - not measured
    * - test
-     - 24 min 2 s
-     - 11,419
+     - 17 min 25 s
+     - 8,260
      - not measured
    * - coverage
      - 0 min 12 s
-     - 12
+     - 13
      - not measured
    * - elab
-     - 1 min 24 s
-     - 130
+     - 1 min 12 s
+     - 112
      - not measured
    * - formal
      - 0 min 14 s
-     - 47
+     - 43
      - not measured
    * - mutants
-     - 2 min 37 s
-     - 991
+     - 2 min 19 s
+     - 921
      - not measured
    * - Whole run
-     - 28 min 54 s
-     - 12,638
+     - 21 min 49 s
+     - 9,392
      - not measured
 
 3 Coverage
@@ -180,10 +133,11 @@ following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run on this revision took the data of 503 tests.
-The four listed failures stop before they write their data and are left
-out, so the large build's ``iso_diff`` and ``iso_diff_commit`` and the
-small build's ``iso_diff_commit`` and ``probe_rate_k8`` add no points. The
+of the test plan hit. The run on this revision took the data of 532 tests.
+The five listed failures stop before they write their data and are left
+out, so the large build's ``iso_diff_commit`` and ``held_two_slots``, the
+small build's ``iso_diff_commit`` and ``probe_rate_k8`` and the hash
+table's unit test ``iso_sweep`` add no points. The
 figures are given in the following table.
 
 .. list-table::
@@ -203,8 +157,8 @@ figures are given in the following table.
      - 72 of 72 (100%)
      - 0
    * - hash_table
-     - 501 of 504 (99.4%)
-     - 604 of 610 (99.0%)
+     - 534 of 537 (99.4%)
+     - 636 of 640 (99.4%)
      - 0
    * - host_if
      - 118 of 119 (99.2%)
@@ -215,11 +169,11 @@ figures are given in the following table.
      - 120 of 120 (100%)
      - 8
    * - mem_port
-     - 123 of 130 (94.6%)
-     - 195 of 196 (99.5%)
+     - 127 of 134 (94.8%)
+     - 201 of 202 (99.5%)
      - 0
    * - partition
-     - 178 of 183 (97.3%)
+     - 179 of 183 (97.8%)
      - 247 of 250 (98.8%)
      - 0
    * - rac
@@ -247,8 +201,8 @@ figures are given in the following table.
      - 71 of 72 (98.6%)
      - 0
    * - All of ``rtl/``
-     - 1,992 of 2,028 (98.2%)
-     - 2,660 of 2,682 (99.2%)
+     - 2,030 of 2,065 (98.3%)
+     - 2,698 of 2,718 (99.3%)
      - 8
    * - Cover points of the test plan hit
      - 53 of 53

@@ -35,9 +35,16 @@ following table.
      - Last figure
      - Make target
      - Reason
+   * - 3.0 probes a cycle with 8-byte keys on every key set, large build
+     - ``top/probe_rate_k8_s4``
+     - 2.990 on this revision
+     - ``make regress``
+     - Missed by 0.01 on the key set of ``+key_seed=4``, which gave 3.003
+       before this revision's write floors, chain engine room and outer
+       scan marks. The default key set gives 3.212. Not traced
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.75 on this revision
+     - 2.74 on this revision
      - ``make regress``
      - Chain node reads hold their read ID 220 to 230 cycles and column
        reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
@@ -55,10 +62,10 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.577 on the default key set on this revision, 2.594 before the
-       chain engine was held by the output room. The other four key sets
-       gave 2.436 to 2.600 before the outer scan's bucket marks and were not
-       run again
+     - 2.572 on the default key set and 2.427 to 2.570 on the four other
+       key sets in ``make regress`` on this revision (2.594, and 2.436 to
+       2.600, before the write floors, the chain engine room and the outer
+       scan's bucket marks)
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -203,11 +210,11 @@ on this revision's RTL.
      - Reason
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
-     - Probe target missed with 12-byte keys (2.75 a cycle), 16-byte keys
-       (2.40) and as a full outer join (2.58), on this revision (section 2)
+     - Probe target missed with 12-byte keys (2.74 a cycle), 16-byte keys
+       (2.40) and as a full outer join (2.57), on this revision (section 2)
    * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
      - Probe target missed as a full outer join on the four added key sets
-       (2.436 to 2.600), before the outer scan's bucket marks (section 2)
+       (2.427 to 2.570), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
@@ -229,6 +236,17 @@ on this revision's RTL.
        reads the open flags after the taken beat has left its wires. The
        small build passes with the owner's keys made distinct. The cause
        on the large build has not been traced
+   * - ``top/probe_rate_k8_s4``
+     - 2.990 probes a cycle against 3.0 on the key set of
+       ``+key_seed=4`` in ``make regress`` on this revision, 3.003 before
+       the write floors of one a slot, the chain engine held by the output
+       room and the outer scan's bucket marks. The cause has not been traced
+   * - ``top_small/iso_diff_plant``
+     - The planted hold of 64 cycles at commit 4 was charged 2 cycles on the
+       small build in ``make regress`` on this revision, the same as the
+       run without the hold, so the test does not show on this build that
+       the differential measure sees a hold. The large build's test passes.
+       The cause has not been traced
    * - ``top/held_two_slots``
      - Context 0's output room fell at 13 held writes, and context 1, whose
        output writes were to be held next, then wrote no output in 200,000

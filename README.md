@@ -115,25 +115,23 @@ submodules.
 ## 4 Measured results
 
 The targets of the requirements and the other rates the testbenches print
-are given in the following table. The figures of the tests in `make test` that name this revision
-below (the 8-byte probe rate, the sort rate with random keys and the
-differential isolation rows) come from `.ci/run` on the RTL of this
-revision. The spill rate was measured on the memory port's write floors
-alone. The other `make regress` figures of the large build's probe rates
-(12- and 16-byte keys, full outer join, further key sets) and of isolation
-and reclaim were measured on the RTL before the output room and window
-change, and the remaining figures come from one run of `.ci/run` on
-revision c13d75c and the `make regress` tests run on its binaries. Each
-figure names the make target and test that measure it. The large build is
-meant unless the figure says otherwise.
+are given in the following table. The probe and sort rates and the differential isolation rows come from
+`.ci/run` and `make regress` on the RTL of this revision, as each row says.
+The spill rate was measured on the memory port's write floors alone. The
+other figures of isolation and reclaim that `make regress` measures were
+measured on the RTL before the output room and window change, and the
+remaining figures come from one run of `.ci/run` on revision c13d75c and
+the `make regress` tests run on its binaries. Each figure names the make
+target and test that measure it. The large build is meant unless the
+figure says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 3.003 to 3.228 (met), 3.212 on the default key set on this revision | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
-| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.75, 2.40 and 2.436 to 2.600 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.92 (missed) | `make test` (top_small `probe_rate_k8`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.990 to 3.218 on this revision, 3.212 on the default key set (missed by 0.01 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
+| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.74, 2.40 and 2.427 to 2.572 on this revision (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.917 on this revision (missed) | `make test` (top_small `probe_rate_k8`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.52 (met), with 0.864 read and 0.881 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
-| The same with all keys equal and with presorted keys | at least 3.5 | 3.88 and 3.88 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
+| The same with all keys equal and with presorted keys | at least 3.5 | 3.64 and 3.64 on this revision (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 1 small in `iso_commit`, 1 and 1 in `abort_reclaim`, 3 and 1 in run A of `iso_diff` on this revision; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
 | Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 33 large and 43 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 32 large and 2 small in `iso_diff`; 0 for every abort of `iso_diff_abort` on both builds | `make test` (top and top_small `iso_diff`, `iso_diff_commit`, `iso_diff_abort`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 192 large (abort in probe) and 62 small (abort in build) in `abort_reclaim`; `make regress`: 138 and 117 in `iso_abort`, 102 and 88 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |

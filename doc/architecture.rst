@@ -995,7 +995,8 @@ cap less the other slots' floors (interface specification, section 14.2).
 A slot whose writes wait for their responses therefore keeps its runs in its
 own queue, and the runs of other slots pass it.
 
-Each slot keeps a floor bit and a count of its writes above the floor. A
+Each slot keeps a floor bit and a count of its writes above the floor, in
+an instance of ``mhj_ht_write_share`` that the match bytes use as well. A
 run's ``above_floor`` bit is the slot's floor bit as it stands in the cycle
 before the request is raised, and the bit is also placed in the top bit of
 the request's user field, which returns with the response and says which

@@ -67,7 +67,7 @@
     if (hang_tick) begin
       $display("[%0d] hang: read req %b ready %b credit_ok %b budget %0d turn %0d owner %b, arb %0d/%0d fw %0d/%0d issue %0d/%0d ar %0d/%0d, blocks ready %0d returned %0d hwm %0d",
                cycle, u_dut.u_mem_port.u_rd_arb.i_req_valid,
-               u_dut.u_mem_port.u_rd_arb.o_req_ready, u_dut.u_mem_port.u_rd_arb.credit_ok_r,
+               u_dut.u_mem_port.u_rd_arb.o_req_ready, u_dut.u_mem_port.u_rd_arb.id_room,
                u_dut.u_mem_port.u_rd_arb.budget_r, u_dut.u_mem_port.u_rd_arb.turn_r,
                u_dut.u_mem_port.u_rd_arb.turn_owner_r, u_dut.u_mem_port.u_rd_arb.o_valid,
                u_dut.u_mem_port.u_rd_arb.i_ready, u_dut.u_mem_port.u_rd_fw.o_valid,

@@ -98,9 +98,9 @@
         probe_stat_add("rd.ids_none", longint'(u_dut.u_mem_port.u_rd_issue.free_r == '0));
         probe_stat_add("rob.blocks_avail", longint'(u_dut.u_mem_port.rob_blocks_avail));
         probe_stat_add("rd.bus", longint'(axi_rvalid && axi_rready));
-        probe_stat_add("rd.col.inflight", longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_COL]));
+        probe_stat_add("rd.col.inflight", longint'(u_dut.u_mem_port.u_rd_arb.used[mhj_pkg::RD_COL]));
         probe_stat_add("rd.chain.inflight",
-                       longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_CHAIN]));
+                       longint'(u_dut.u_mem_port.u_rd_arb.used[mhj_pkg::RD_CHAIN]));
         probe_stat_add("col.pool_wait", longint'(col_pool_wait()));
       end
       if (u_dut.ht_done_valid && u_dut.ht_done_kind == mhj_pkg::KIND_PROBE && probe_stats_on) begin

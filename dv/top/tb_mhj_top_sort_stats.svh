@@ -47,9 +47,9 @@
         sort_stat_add("fetch.req_wait", longint'(u_dut.rd_req_valid[mhj_pkg::RD_MERGE] &&
                                                  !u_dut.rd_req_ready[mhj_pkg::RD_MERGE]));
         sort_stat_add("fetch.credit_out",
-                      longint'(u_dut.u_mem_port.u_rd_arb.used_r[mhj_pkg::RD_MERGE]));
+                      longint'(u_dut.u_mem_port.u_rd_arb.used[mhj_pkg::RD_MERGE]));
         sort_stat_add("fetch.credit_none",
-                      longint'(!u_dut.u_mem_port.u_rd_arb.credit_ok_r[mhj_pkg::RD_MERGE]));
+                      longint'(!u_dut.u_mem_port.u_rd_arb.id_room[mhj_pkg::RD_MERGE]));
         sort_stat_add("fetch.starved_req_wait", longint'(starved &&
                                                          u_dut.rd_req_valid[mhj_pkg::RD_MERGE] &&
                                                          !u_dut.rd_req_ready[mhj_pkg::RD_MERGE]));
@@ -78,7 +78,7 @@
         sort_stat_add("rw.data_wait", longint'(u_dut.wr_data_valid[mhj_pkg::WR_RESULT] &&
                                                !u_dut.wr_data_ready[mhj_pkg::WR_RESULT]));
         sort_stat_add("rw.credit_out",
-                      longint'(u_dut.u_mem_port.u_wr_arb.used_r[mhj_pkg::WR_RESULT]));
+                      longint'(u_dut.u_mem_port.u_wr_arb.used[mhj_pkg::WR_RESULT]));
         sort_stat_add("axi.w", longint'(axi_wvalid && axi_wready));
         sort_stat_add("axi.w_stall", longint'(axi_wvalid && !axi_wready));
         sort_stat_add("axi.aw_stall", longint'(axi_awvalid && !axi_awready));

@@ -6,6 +6,7 @@ rtl/hash_table/mhj_ht_bank.sv
 rtl/hash_table/mhj_ht_scan.sv
 rtl/hash_table/mhj_ht_out.sv
 rtl/hash_table/mhj_ht_share.sv
+rtl/hash_table/mhj_ht_write_share.sv
 rtl/hash_table/mhj_ht_walks.sv
 rtl/hash_table/mhj_ht_log_burst.sv
 rtl/hash_table/mhj_ht_log.sv

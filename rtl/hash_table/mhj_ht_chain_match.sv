@@ -53,18 +53,14 @@ module mhj_ht_chain_match
   localparam int OUTSTANDING_W = 8;
 
   // Write IDs of the client, shared among the slots as the port shares its
-  // IDs among the clients. Each slot's floor is one write, sent with
-  // above_floor clear, and the port's floor of the client is the sum of them.
+  // IDs among the clients
   localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_MATCH);
-  localparam int SLOT_FLOOR = 1;
-  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
-  localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
   localparam int WITHDRAW_WAIT = 8;
   localparam int WAIT_W = $clog2(WITHDRAW_WAIT + 1);
   localparam int USER_ABOVE = mhj_pkg::MEM_USER_W - 1;
 
-  if (SHARED < 0 || $bits(mhj_pkg::job_tag_t) > USER_ABOVE) begin : g_bad_share
-    $error("mhj_ht_chain_match: client cap below the slot floors");
+  if ($bits(mhj_pkg::job_tag_t) > USER_ABOVE) begin : g_bad_share
+    $error("mhj_ht_chain_match: no user bit left for the floor flag");
   end
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
@@ -200,8 +196,7 @@ module mhj_ht_chain_match
   logic                    withdraw;
   logic                    req_done_r;
   logic                    req_fire;
-  logic        [SLOTS-1:0] floor_held_r;
-  outstanding_t            above_r      [SLOTS];
+  logic        [SLOTS-1:0] floor_held;
   outstanding_t            held         [SLOTS];
   logic        [SLOTS-1:0] slot_live;
   logic                    resp_above;
@@ -252,7 +247,7 @@ module mhj_ht_chain_match
     floor_waits = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot_idx_t'(slot) != offer_slot_r && byte_valid[slot] && byte_live[slot] &&
-          !floor_held_r[slot]) begin
+          !floor_held[slot]) begin
         floor_waits = 1'b1;
       end
     end
@@ -294,7 +289,7 @@ module mhj_ht_chain_match
 
   always_ff @(posedge i_clk) begin
     if (offer_take) offer_slot_r <= offer_idx;
-    if (offer_take) offer_above_r <= floor_held_r[offer_idx];
+    if (offer_take) offer_above_r <= floor_held[offer_idx];
   end
 
   always_ff @(posedge i_clk) begin
@@ -335,52 +330,34 @@ module mhj_ht_chain_match
   // Writes held per slot
   // ===========================================================================
 
-  // A write is held from its take until its response. The port discards the
-  // responses of a killed job without showing them, so those writes stay
-  // counted until the slot clear, which follows the last of them at the
-  // port. Only a live job's writes keep the slot busy.
+  // The writes of a killed job stay counted until the slot clear, but only a
+  // live job's writes keep the slot busy.
   assign resp_above = i_wr_resp_user[USER_ABOVE];
   assign resp_slot  = slot_idx_t'(i_wr_resp_user[$bits(mhj_pkg::job_tag_t)-1-:mhj_pkg::SLOT_W]);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      floor_held_r <= '0;
-      for (int slot = 0; slot < SLOTS; slot++) above_r[slot] <= '0;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        logic slot_take;
-        logic slot_resp;
-        slot_take = req_fire && offer_slot_r == slot_idx_t'(slot);
-        slot_resp = i_wr_resp_valid && resp_slot == slot_idx_t'(slot);
-        if (i_slot_clear[slot]) begin
-          floor_held_r[slot] <= 1'b0;
-          above_r[slot]      <= '0;
-        end else begin
-          if (slot_take && !offer_above_r) floor_held_r[slot] <= 1'b1;
-          else if (slot_resp && !resp_above) floor_held_r[slot] <= 1'b0;
-          above_r[slot] <= above_r[slot] + outstanding_t'(slot_take && offer_above_r) -
-              outstanding_t'(slot_resp && resp_above && above_r[slot] != '0);
-        end
-      end
-    end
-  end
-
-  // A slot without its floor write sends the next one as its floor. A slot
-  // holding it sends above the floor, within its slot cap and the client's
-  // writes above the floors.
-  outstanding_t above_sum;
+  mhj_ht_write_share #(
+      .SLOTS     (SLOTS),
+      .CLIENT_CAP(CLIENT_CAP),
+      .COUNT_W   (OUTSTANDING_W)
+  ) u_share (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_slot_clear(i_slot_clear),
+      .i_take      (req_fire),
+      .i_take_slot (offer_slot_r),
+      .i_take_above(offer_above_r),
+      .i_resp      (i_wr_resp_valid),
+      .i_resp_slot (resp_slot),
+      .i_resp_above(resp_above),
+      .o_floor_held(floor_held),
+      .o_held      (held),
+      .o_id_ok     (id_ok)
+  );
 
   always_comb begin
-    above_sum = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      held[slot] = above_r[slot] + outstanding_t'(floor_held_r[slot]);
-      above_sum  = above_sum + above_r[slot];
       slot_live[slot] = mhj_pkg::beat_live(i_slot_state[slot], i_slot_state[slot].epoch) &&
           !i_slot_clear[slot];
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      id_ok[slot] = !floor_held_r[slot] ||
-          (held[slot] < outstanding_t'(SLOT_CAP) && above_sum < outstanding_t'(SHARED));
     end
   end
 
@@ -418,20 +395,6 @@ module mhj_ht_chain_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       withdraw |-> o_wr_req.above_floor && !i_wr_req_ready);
 
-  a_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_resp_valid |-> i_slot_clear[resp_slot] ||
-      (resp_above ? above_r[resp_slot] != '0 : floor_held_r[resp_slot]));
-
-  a_floor_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_fire && !offer_above_r |-> !floor_held_r[offer_slot_r]);
-
-  a_above_in_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_fire && offer_above_r |-> above_sum < outstanding_t'(SHARED) &&
-      held[offer_slot_r] < outstanding_t'(SLOT_CAP));
-
   a_send_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offer_r || req_done_r |-> byte_valid[offer_slot_r]);
@@ -451,22 +414,6 @@ module mhj_ht_chain_match
 
   // verilog_format: on
 
-  int out_sum;
-  int floor_sum;
-
-  always_comb begin
-    out_sum   = 0;
-    floor_sum = 0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      out_sum += int'(held[slot]);
-      floor_sum += int'(floor_held_r[slot]);
-    end
-  end
-
-  a_client_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_sum <= CLIENT_CAP && out_sum - floor_sum <= SHARED);
-
   // Offers to other slots while a slot's head may take a write. Round robin
   // passes it over at most SLOTS - 1 times.
   int passed_over_r[SLOTS];
@@ -483,10 +430,6 @@ module mhj_ht_chain_match
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
-    a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        held[slot] <= outstanding_t'(SLOT_CAP));
-
     a_offer_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);
   end

@@ -64,18 +64,13 @@ module mhj_ht_log_burst
   localparam int OUT_W = 6;
 
   // Write IDs of the client, shared among the slots as the port shares its
-  // IDs among the clients. Each slot's floor is one write, sent with
-  // above_floor clear, and the port's floor of the client is the sum of them.
+  // IDs among the clients
   localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_CHAIN);
-  localparam int SLOT_FLOOR = 1;
-  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1) * SLOT_FLOOR;
-  localparam int SHARED = CLIENT_CAP - SLOTS * SLOT_FLOOR;
   localparam int WITHDRAW_WAIT = 8;
   localparam int WAIT_W = $clog2(WITHDRAW_WAIT + 1);
   localparam int USER_ABOVE = mhj_pkg::MEM_USER_W - 1;
 
-  if (SHARED < 0 || SLOT_CAP >= (1 << OUT_W) || SLOT_DEPTH * SLOTS != BUF_ROWS * LANES ||
-      SLOT_IDX_W >= USER_ABOVE)
+  if (SLOT_DEPTH * SLOTS != BUF_ROWS * LANES || SLOT_IDX_W >= USER_ABOVE)
   begin : g_bad_share
     $error("mhj_ht_log_burst: write share or queue size out of range");
   end
@@ -91,9 +86,9 @@ module mhj_ht_log_burst
   typedef logic [WAIT_W-1:0] wait_t;
 
   logic       [    SLOTS-1:0] restart_r;
-  logic       [    SLOTS-1:0] floor_held_r;
-  out_count_t                 above_r      [SLOTS];
+  logic       [    SLOTS-1:0] floor_held;
   out_count_t                 held         [SLOTS];
+  logic       [    SLOTS-1:0] id_ok;
 
   // ===========================================================================
   // Node buffer, LANES banks by buffer place
@@ -173,28 +168,6 @@ module mhj_ht_log_burst
     logic unused_order;
     assign unused_order = (^i_node_place[0]) ^ (^i_node_slot[0]);
     /* verilator lint_on UNUSEDSIGNAL */
-  end
-
-  // ===========================================================================
-  // Write share of each slot
-  // ===========================================================================
-
-  // A slot without its floor write sends the next one as its floor. A slot
-  // holding it sends above the floor, within its slot cap and the client's
-  // writes above the floors.
-  logic       [SLOTS-1:0] id_ok;
-  out_count_t             above_sum;
-
-  always_comb begin
-    above_sum = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      held[slot] = above_r[slot] + out_count_t'(floor_held_r[slot]);
-      above_sum  = above_sum + above_r[slot];
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      id_ok[slot] = !floor_held_r[slot] ||
-          (held[slot] < out_count_t'(SLOT_CAP) && above_sum < out_count_t'(SHARED));
-    end
   end
 
   // ===========================================================================
@@ -317,7 +290,7 @@ module mhj_ht_log_burst
   always_comb begin
     floor_waits = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_idx_t'(slot) != drain_slot_r && ready_live[slot] && !floor_held_r[slot]) begin
+      if (slot_idx_t'(slot) != drain_slot_r && ready_live[slot] && !floor_held[slot]) begin
         floor_waits = 1'b1;
       end
     end
@@ -390,7 +363,7 @@ module mhj_ht_log_burst
     if (fetch_use) node_r <= fetch_node;
     if (drain_r == DRAIN_HOLD) run_len_r <= run_avail[drain_slot_r];
     if (drain_r == DRAIN_HOLD) req_addr_r <= mhj_pkg::node_addr(i_scratch_base, node_r.ptr);
-    if (drain_r == DRAIN_HOLD) req_above_r <= floor_held_r[drain_slot_r];
+    if (drain_r == DRAIN_HOLD) req_above_r <= floor_held[drain_slot_r];
   end
 
   always_ff @(posedge i_clk) begin
@@ -446,43 +419,45 @@ module mhj_ht_log_burst
   end
 
   // ===========================================================================
-  // Writes in flight and restarts
+  // Write share of each slot, and restarts
   // ===========================================================================
 
-  // A write is held from its take until its response. The port discards
-  // the responses of a killed job without showing them, so those writes stay
-  // counted until the slot clear, which follows the last of them at the port.
   logic      req_take;
-  logic      resp_take;
   slot_idx_t resp_slot;
   logic      resp_above;
 
   assign req_take   = o_wr_req_valid && i_wr_req_ready;
-  assign resp_take  = i_wr_resp_valid;
   assign resp_slot  = slot_idx_t'(i_wr_resp_user);
   assign resp_above = i_wr_resp_user[USER_ABOVE];
 
+  mhj_ht_write_share #(
+      .SLOTS     (SLOTS),
+      .CLIENT_CAP(CLIENT_CAP),
+      .COUNT_W   (OUT_W)
+  ) u_share (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_slot_clear(i_slot_clear),
+      .i_take      (req_take),
+      .i_take_slot (drain_slot_r),
+      .i_take_above(req_above_r),
+      .i_resp      (i_wr_resp_valid),
+      .i_resp_slot (resp_slot),
+      .i_resp_above(resp_above),
+      .o_floor_held(floor_held),
+      .o_held      (held),
+      .o_id_ok     (id_ok)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_r    <= '1;
-      floor_held_r <= '0;
-      for (int slot = 0; slot < SLOTS; slot++) above_r[slot] <= '0;
+      restart_r <= '1;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        logic slot_take;
-        logic slot_resp;
-        slot_take = req_take && drain_slot_r == slot_idx_t'(slot);
-        slot_resp = resp_take && resp_slot == slot_idx_t'(slot);
         if (i_slot_clear[slot]) begin
-          restart_r[slot]    <= 1'b1;
-          floor_held_r[slot] <= 1'b0;
-          above_r[slot]      <= '0;
+          restart_r[slot] <= 1'b1;
         end else begin
-          if (slot_take) restart_r[slot] <= 1'b0;
-          if (slot_take && !req_above_r) floor_held_r[slot] <= 1'b1;
-          else if (slot_resp && !resp_above) floor_held_r[slot] <= 1'b0;
-          above_r[slot] <= above_r[slot] + out_count_t'(slot_take && req_above_r) -
-              out_count_t'(slot_resp && resp_above && above_r[slot] != '0);
+          if (req_take && drain_slot_r == slot_idx_t'(slot)) restart_r[slot] <= 1'b0;
 
           // the next partition's first write waits for every earlier one
           if (i_restart[slot]) restart_r[slot] <= 1'b1;
@@ -510,18 +485,6 @@ module mhj_ht_log_burst
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  int out_sum;
-  int floor_sum;
-
-  always_comb begin
-    out_sum   = 0;
-    floor_sum = 0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      out_sum += int'(held[slot]);
-      floor_sum += int'(floor_held_r[slot]);
-    end
-  end
-
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid && !i_wr_req_ready && !withdraw |=> o_wr_req_valid && $stable(
@@ -531,24 +494,6 @@ module mhj_ht_log_burst
   a_withdraw_above :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       withdraw |-> o_wr_req.above_floor && !i_wr_req_ready);
-
-  a_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_resp_valid |-> i_slot_clear[resp_slot] ||
-      (resp_above ? above_r[resp_slot] != '0 : floor_held_r[resp_slot]));
-
-  a_floor_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_take && !req_above_r |-> !floor_held_r[drain_slot_r]);
-
-  a_above_floor_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_take && req_above_r |-> above_sum < out_count_t'(SHARED) &&
-      held[drain_slot_r] < out_count_t'(SLOT_CAP));
-
-  a_client_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_sum <= CLIENT_CAP && out_sum - floor_sum <= SHARED);
 
   a_pick_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -591,10 +536,6 @@ module mhj_ht_log_burst
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_take && drain_slot_r == slot_idx_t'(slot) && restart_r[slot] |->
         held[slot] == '0);
-
-    a_slot_cap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        held[slot] <= out_count_t'(SLOT_CAP));
 
     a_pick_turn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_over_r[slot] < SLOTS);

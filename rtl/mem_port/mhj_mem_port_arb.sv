@@ -107,10 +107,10 @@ module mhj_mem_port_arb #(
   credit_t                shared_count_nxt[N];
   credit_t                shared_r;
   credit_t                shared_nxt;
-  credit_t                used_r          [N];
+  credit_t                used            [N];
   logic    [       N-1:0] floor_room_r;
   logic    [       N-1:0] shared_room_r;
-  logic    [       N-1:0] credit_ok_r;
+  logic    [       N-1:0] id_room;
   logic    [       N-1:0] above;
   logic    [       N-1:0] to_floor;
   logic    [       N-1:0] credit_ok;
@@ -128,11 +128,14 @@ module mhj_mem_port_arb #(
   // A request goes into the floor when it may, and into the shared part
   // otherwise. The room flags are registers, so the request's own bit adds
   // one multiplexer in front of the round robin.
+  // a client may take an ID in one count or the other
+  assign id_room = floor_room_r | shared_room_r;
+
   always_comb begin
     for (int client = 0; client < N; client++) begin
       above[client]     = SLOT_FLOORS[client] && i_req[client].above_floor;
       to_floor[client]  = !above[client] && floor_room_r[client];
-      credit_ok[client] = above[client] ? shared_room_r[client] : credit_ok_r[client];
+      credit_ok[client] = shared_room_r[client] || (!above[client] && floor_room_r[client]);
     end
   end
 
@@ -182,7 +185,6 @@ module mhj_mem_port_arb #(
       end
       floor_room_r  <= '0;
       shared_room_r <= '0;
-      credit_ok_r   <= '0;
       shared_r      <= '0;
     end else begin
       for (int client = 0; client < N; client++) begin
@@ -191,9 +193,6 @@ module mhj_mem_port_arb #(
         floor_room_r[client]   <= floor_count_nxt[client] < floor_limit[client];
         shared_room_r[client]  <= shared_count_nxt[client] < above_limit[client]
                                   && shared_nxt < SHARED_LIMIT;
-        credit_ok_r[client]    <= floor_count_nxt[client] < floor_limit[client]
-                                  || (shared_count_nxt[client] < above_limit[client]
-                                      && shared_nxt < SHARED_LIMIT);
       end
       shared_r <= shared_nxt;
     end
@@ -201,14 +200,9 @@ module mhj_mem_port_arb #(
 
   // Requests held by each client in both counts, read by the engine's idle
   // checks
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int client = 0; client < N; client++) used_r[client] <= '0;
-    end else begin
-      for (int client = 0; client < N; client++) begin
-        used_r[client] <= used_r[client] + credit_t'(take_vec[client])
-                        - credit_t'(i_credit_return[client]);
-      end
+  always_comb begin
+    for (int client = 0; client < N; client++) begin
+      used[client] = floor_count_r[client] + shared_count_r[client];
     end
   end
 
@@ -260,7 +254,7 @@ module mhj_mem_port_arb #(
 
   always_comb begin
     for (int client = 0; client < N; client++) begin
-      want_turn[client] = short_blocks[client] && credit_ok_r[client] &&
+      want_turn[client] = short_blocks[client] && id_room[client] &&
           passed_r[client] == passed_t'(PATIENCE);
     end
   end
@@ -282,7 +276,7 @@ module mhj_mem_port_arb #(
   // stop every other in-order client for as long as a memory round trip.
   // Requests are held until taken, so a dropped request ends it only in
   // error.
-  assign turn_end = ((take_vec | ~i_req_valid | ~credit_ok_r) & turn_owner_r) != '0;
+  assign turn_end = ((take_vec | ~i_req_valid | ~id_room) & turn_owner_r) != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,7 +331,7 @@ module mhj_mem_port_arb #(
     used_sum   = 0;
     for (int client = 0; client < N; client++) begin
       shared_sum += int'(shared_count_r[client]);
-      used_sum += int'(used_r[client]);
+      used_sum += int'(used[client]);
     end
   end
 
@@ -394,9 +388,9 @@ module mhj_mem_port_arb #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         shared_count_r[client] <= above_limit[client]);
 
-    a_used_sum :
+    a_used_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(used_r[client]) == int'(floor_count_r[client]) + int'(shared_count_r[client]));
+        int'(used[client]) <= CAPS[client]);
 
     // verilog_format: off
     a_floor :

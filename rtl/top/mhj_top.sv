@@ -1211,13 +1211,13 @@ module mhj_top
   for (genvar client = 0; client < NUM_RD_CLIENTS; client++) begin : g_idle_rd_credit
     a_idle_rd_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> u_mem_port.u_rd_arb.used_r[client] == '0);
+        engine_idle |-> u_mem_port.u_rd_arb.used[client] == '0);
   end
 
   for (genvar client = 0; client < NUM_WR_CLIENTS; client++) begin : g_idle_wr_credit
     a_idle_wr_credits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        engine_idle |-> u_mem_port.u_wr_arb.used_r[client] == '0);
+        engine_idle |-> u_mem_port.u_wr_arb.used[client] == '0);
   end
 
   // merge leaf blocks

@@ -7,6 +7,7 @@ rtl/hash_table/mhj_ht_chain_emit.sv
 rtl/hash_table/mhj_ht_chain_match.sv
 rtl/hash_table/mhj_ht_chain_scan.sv
 rtl/hash_table/mhj_ht_share.sv
+rtl/hash_table/mhj_ht_write_share.sv
 rtl/hash_table/mhj_ht_chain_node.sv
 rtl/hash_table/mhj_ht_chain.sv
 dv/unit/ht_chain/tb_mhj_ht_chain.sv

@@ -1101,7 +1101,10 @@ mostly reads one node a burst, as soon as an entry is free. The floors and caps 
      - 58
      - 28
 
-Places and entries are each counted by an instance of ``mhj_ht_share``.
+Places and entries are each counted by an instance of ``mhj_ht_share``,
+which gives a registered flag for each size of take its decisions ask about
+(one and two beats of probes for places, bursts of one to eight nodes for
+entries).
 Registers hold the count of each slot and the part of it above the slot's
 floor. They are updated from the takes and returns of each cycle, so a count
 held is never formed over the walk store or the engine entries. Only the

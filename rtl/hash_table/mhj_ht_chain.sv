@@ -743,50 +743,33 @@ module mhj_ht_chain
   assign take_slot  = walk_keep ? i_walk.tag.slot : scan_alloc_tag.slot;
   assign take_count = walk_keep ? burst_nodes_t'(1) : scan_grant_nodes;
 
+  // One flag for each burst size, from one node to SCAN_BURST_NODES
+  localparam int SCAN_NEED[SCAN_SIZES] = '{1, 2, 4, 8};
+
+  if (SCAN_SIZES != 4 || SCAN_BURST_NODES != 8) begin : g_bad_sizes
+    $error("mhj_ht_chain: SCAN_NEED does not list every burst size");
+  end
+
   mhj_ht_share #(
-      .TOTAL      (ENTRIES),
-      .SLOTS      (SLOTS),
-      .FLOOR      (entry_floor(BUILD)),
-      .CAP        (entry_cap(BUILD)),
-      .TAKE_W     ($bits(burst_nodes_t)),
-      .NEED_NARROW(1),
-      .NEED_WIDE  (SCAN_BURST_NODES)
+      .TOTAL (ENTRIES),
+      .SLOTS (SLOTS),
+      .FLOOR (entry_floor(BUILD)),
+      .CAP   (entry_cap(BUILD)),
+      .TAKE_W($bits(burst_nodes_t)),
+      .NEEDS (SCAN_SIZES),
+      .NEED  (SCAN_NEED)
   ) u_share (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_take_valid (take_valid),
-      .i_take_slot  (take_slot),
-      .i_take_count (take_count),
-      .i_return     (slot_frees),
-      .o_held       (slot_held),
-      .o_fits_narrow(walk_fits),
-      .o_fits_wide  (scan_fits[SCAN_SIZES-1])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take_valid(take_valid),
+      .i_take_slot (take_slot),
+      .i_take_count(take_count),
+      .i_return    (slot_frees),
+      .o_held      (slot_held),
+      .o_fits      (scan_fits)
   );
 
-  // The same counts again, for the flags of bursts of two and four nodes
-  logic [HELD_W-1:0] slot_held_mid[SLOTS];
-
-  mhj_ht_share #(
-      .TOTAL      (ENTRIES),
-      .SLOTS      (SLOTS),
-      .FLOOR      (entry_floor(BUILD)),
-      .CAP        (entry_cap(BUILD)),
-      .TAKE_W     ($bits(burst_nodes_t)),
-      .NEED_NARROW(2),
-      .NEED_WIDE  (4)
-  ) u_share_mid (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_take_valid (take_valid),
-      .i_take_slot  (take_slot),
-      .i_take_count (take_count),
-      .i_return     (slot_frees),
-      .o_held       (slot_held_mid),
-      .o_fits_narrow(scan_fits[1]),
-      .o_fits_wide  (scan_fits[2])
-  );
-
-  assign scan_fits[0]  = walk_fits;
+  assign walk_fits     = scan_fits[0];
   assign o_walk_accept = walk_fits;
 
   always_ff @(posedge i_clk) begin
@@ -941,7 +924,7 @@ module mhj_ht_chain
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_held_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(slot_held[slot]) == held_count[slot] && slot_held_mid[slot] == slot_held[slot]);
+        int'(slot_held[slot]) == held_count[slot]);
 
     logic [ENTRIES-1:0] slot_waking;
 

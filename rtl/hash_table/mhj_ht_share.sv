@@ -8,8 +8,9 @@ module mhj_ht_share #(
     parameter  int FLOOR       = 8,
     parameter  int CAP         = 40,
     parameter  int TAKE_W      = 3,
-    parameter  int NEED_NARROW = 4,
-    parameter  int NEED_WIDE   = 8,
+    // sizes of take whose room each flag tells
+    parameter  int NEEDS       = 2,
+    parameter  int NEED[NEEDS] = '{4, 8},
     localparam int COUNT_W     = $clog2(TOTAL + 1)
 ) (
     input  logic                         i_clk,
@@ -21,8 +22,7 @@ module mhj_ht_share #(
     input  logic           [COUNT_W-1:0] i_return     [SLOTS],
     // counts and flags
     output logic           [COUNT_W-1:0] o_held       [SLOTS],
-    output logic           [  SLOTS-1:0] o_fits_narrow,
-    output logic           [  SLOTS-1:0] o_fits_wide
+    output logic           [  SLOTS-1:0] o_fits       [NEEDS]
 );
 
   localparam int SHARED = TOTAL - SLOTS * FLOOR;
@@ -35,8 +35,6 @@ module mhj_ht_share #(
   localparam margin_t FLOOR_M = margin_t'(FLOOR);
   localparam margin_t CAP_M = margin_t'(CAP);
   localparam margin_t LIMIT_M = margin_t'(FLOOR + SHARED);
-  localparam margin_t NARROW_M = margin_t'(NEED_NARROW);
-  localparam margin_t WIDE_M = margin_t'(NEED_WIDE);
 
   // ===========================================================================
   // Count registers
@@ -86,10 +84,8 @@ module mhj_ht_share #(
   margin_t             room         [SLOTS];
   margin_t             spare        [SLOTS];
   margin_t             below        [SLOTS];
-  logic    [SLOTS-1:0] floor_narrow;
-  logic    [SLOTS-1:0] floor_wide;
-  logic    [SLOTS-1:0] cap_narrow;
-  logic    [SLOTS-1:0] cap_wide;
+  logic    [SLOTS-1:0] floor_fits   [NEEDS];
+  logic    [SLOTS-1:0] cap_fits     [NEEDS];
 
   always_comb begin
     shared_used = '0;
@@ -104,10 +100,10 @@ module mhj_ht_share #(
       if (limit < FLOOR_M) limit = FLOOR_M;
       room[slot] = limit - held;
       below[slot] = (held < FLOOR_M) ? FLOOR_M - held : ZERO_M;
-      floor_narrow[slot] = held + NARROW_M <= FLOOR_M;
-      floor_wide[slot] = held + WIDE_M <= FLOOR_M;
-      cap_narrow[slot] = held + NARROW_M <= CAP_M;
-      cap_wide[slot] = held + WIDE_M <= CAP_M;
+      for (int need = 0; need < NEEDS; need++) begin
+        floor_fits[need][slot] = held + margin_t'(NEED[need]) <= FLOOR_M;
+        cap_fits[need][slot]   = held + margin_t'(NEED[need]) <= CAP_M;
+      end
     end
   end
 
@@ -121,10 +117,8 @@ module mhj_ht_share #(
   // returns show in the flags from the next cycle.
   margin_t             take_amount;
   margin_t             take_over;
-  logic    [SLOTS-1:0] fits_narrow_nxt;
-  logic    [SLOTS-1:0] fits_wide_nxt;
-  logic    [SLOTS-1:0] fits_narrow_r;
-  logic    [SLOTS-1:0] fits_wide_r;
+  logic    [SLOTS-1:0] fits_nxt     [NEEDS];
+  logic    [SLOTS-1:0] fits_r       [NEEDS];
 
   always_comb begin
     margin_t take_below;
@@ -135,32 +129,28 @@ module mhj_ht_share #(
     end
     take_over = (take_amount > take_below) ? take_amount - take_below : ZERO_M;
 
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (i_take_valid && i_take_slot == mhj_pkg::slot_t'(slot)) begin
-        fits_narrow_nxt[slot] = take_amount + NARROW_M <= room[slot];
-        fits_wide_nxt[slot]   = take_amount + WIDE_M <= room[slot];
-      end else begin
-        fits_narrow_nxt[slot] = floor_narrow[slot] ||
-            (cap_narrow[slot] && take_over + NARROW_M <= spare[slot]);
-        fits_wide_nxt[slot] = floor_wide[slot] ||
-            (cap_wide[slot] && take_over + WIDE_M <= spare[slot]);
+    for (int need = 0; need < NEEDS; need++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_take_valid && i_take_slot == mhj_pkg::slot_t'(slot)) begin
+          fits_nxt[need][slot] = take_amount + margin_t'(NEED[need]) <= room[slot];
+        end else begin
+          fits_nxt[need][slot] = floor_fits[need][slot] ||
+              (cap_fits[need][slot] && take_over + margin_t'(NEED[need]) <= spare[slot]);
+        end
       end
     end
   end
 
-  // Every slot is empty after reset, so both flags start set.
+  // Every slot is empty after reset, so every flag starts set.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fits_narrow_r <= '1;
-      fits_wide_r   <= '1;
+      for (int need = 0; need < NEEDS; need++) fits_r[need] <= '1;
     end else begin
-      fits_narrow_r <= fits_narrow_nxt;
-      fits_wide_r   <= fits_wide_nxt;
+      fits_r <= fits_nxt;
     end
   end
 
-  assign o_fits_narrow = fits_narrow_r;
-  assign o_fits_wide   = fits_wide_r;
+  assign o_fits = fits_r;
 
   // ===========================================================================
   // Assertions
@@ -171,8 +161,7 @@ module mhj_ht_share #(
   int               shared_sum;
   int               taken        [SLOTS];
   int               taken_over;
-  logic [SLOTS-1:0] ref_narrow_r;
-  logic [SLOTS-1:0] ref_wide_r;
+  logic [SLOTS-1:0] ref_fits_r   [NEEDS];
 
   always_comb begin
     shared_sum = 0;
@@ -188,17 +177,15 @@ module mhj_ht_share #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_narrow_r <= '1;
-      ref_wide_r   <= '1;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        ref_narrow_r[slot] <= mhj_ht_pkg::share_fits(
-            taken[slot], taken_over, FLOOR, CAP, SHARED, NEED_NARROW
-        );
-        ref_wide_r[slot] <= mhj_ht_pkg::share_fits(
-            taken[slot], taken_over, FLOOR, CAP, SHARED, NEED_WIDE
-        );
+    for (int need = 0; need < NEEDS; need++) begin
+      if (!i_rst_n) begin
+        ref_fits_r[need] <= '1;
+      end else begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          ref_fits_r[need][slot] <= mhj_ht_pkg::share_fits(
+              taken[slot], taken_over, FLOOR, CAP, SHARED, NEED[need]
+          );
+        end
       end
     end
   end
@@ -210,9 +197,10 @@ module mhj_ht_share #(
   a_shared_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(shared_used) <= SHARED);
 
-  a_flags_match_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fits_narrow_r == ref_narrow_r && fits_wide_r == ref_wide_r);
+  for (genvar need = 0; need < NEEDS; need++) begin : g_need_check
+    a_flags_match_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fits_r[need] == ref_fits_r[need]);
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
     a_slot_shared :

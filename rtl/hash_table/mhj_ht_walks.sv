@@ -128,25 +128,29 @@ module mhj_ht_walks
   // A beat is taken while its slot has places for LANES probes. The open flag
   // asks for twice that, because an upstream that registers its choice may
   // pick one more beat of the slot in the cycle the table takes the last.
+  logic [SLOTS-1:0] fits[2];
+
   mhj_ht_share #(
-      .TOTAL      (PLACES),
-      .SLOTS      (SLOTS),
-      .FLOOR      (FLOOR),
-      .CAP        (CAP),
-      .TAKE_W     (LANE_W),
-      .NEED_NARROW(LANES),
-      .NEED_WIDE  (2 * LANES)
+      .TOTAL (PLACES),
+      .SLOTS (SLOTS),
+      .FLOOR (FLOOR),
+      .CAP   (CAP),
+      .TAKE_W(LANE_W),
+      .NEEDS (2),
+      .NEED  ('{LANES, 2 * LANES})
   ) u_share (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_take_valid (i_enter_valid),
-      .i_take_slot  (i_enter_slot),
-      .i_take_count (enter_count),
-      .i_return     (slot_returns),
-      .o_held       (slot_held),
-      .o_fits_narrow(take_ok),
-      .o_fits_wide  (o_slot_open)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take_valid(i_enter_valid),
+      .i_take_slot (i_enter_slot),
+      .i_take_count(enter_count),
+      .i_return    (slot_returns),
+      .o_held      (slot_held),
+      .o_fits      (fits)
   );
+
+  assign take_ok     = fits[0];
+  assign o_slot_open = fits[1];
 
   assign o_take_ok = take_ok;
 

@@ -37,10 +37,10 @@
                u_dut.u_sched.u_part_lock.owner_valid_r, u_dut.u_sched.u_part_lock.owner_r,
                u_dut.u_sched.u_sort.owner_valid_r, u_dut.u_sched.u_sort.owner_r,
                u_dut.log_quiet, u_dut.log_hold,
-               u_dut.u_hash_table.u_walks.u_share.fits_narrow_r,
-               u_dut.u_hash_table.u_walks.u_share.fits_wide_r,
-               u_dut.u_hash_table.u_chain.u_share.fits_narrow_r,
-               u_dut.u_hash_table.u_chain.u_share.fits_wide_r);
+               u_dut.u_hash_table.u_walks.u_share.fits_r[0],
+               u_dut.u_hash_table.u_walks.u_share.fits_r[1],
+               u_dut.u_hash_table.u_chain.u_share.fits_r[0],
+               u_dut.u_hash_table.u_chain.u_share.fits_r[mhj_ht_chain_pkg::SCAN_SIZES-1]);
     end
   end
 

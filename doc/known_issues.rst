@@ -179,11 +179,12 @@ following table.
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 21 min 49 s with 8 jobs on this revision, test phase 17 min 25 s.
-       Not timed with 2 jobs
+     - 24 min 30 s with 8 jobs on this revision, test phase 20 min 0 s
+       (21 min 49 s and 17 min 25 s in a run on revision 676f40c). Not
+       timed with 2 jobs
      - ``.ci/run``
      - The half hour of the requirements is kept with 8 jobs and the 20
-       minutes is not. The test phase used 8,260 CPU s, about 17 minutes of
+       minutes is not. The test phase used 9,487 CPU s, about 20 minutes of
        8 cores, so it is bound by the tests' own CPU time. The top-level
        testbench's tasks are now compiled out of line, and in an
        integration run beside no other work the large build's testbench

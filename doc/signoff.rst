@@ -13,7 +13,7 @@ that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision 676f40c, whose RTL and tests are those of this revision (the
+revision c66832e, whose RTL and tests are those of this revision (the
 commits after it change only the documents), made from a clean clone with
 an empty home folder and ``JOBS=8`` on an 8-core machine with no other work
 on it. In its test phase 532 tests passed and none failed, besides the five
@@ -83,10 +83,13 @@ The largest functions of the large build are now the coverage set-up
 which the testbench does not change.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). The run on revision 676f40c took 21 min 49 s with 8
-jobs, over that aim and within the half hour of the requirements. The run
-before the tasks were compiled out of line (revision c7c7de4) took
-28 min 54 s, with a test phase of 24 min 2 s and 11,419 CPU s. The run with
+(design review, R4-5). The run on revision c66832e took 24 min 30 s with 8
+jobs, over that aim and within the half hour of the requirements. A run on
+revision 676f40c, with the same tests and the same RTL but for a
+restructuring of the write share and arbiter counts, took 21 min 49 s with
+a test phase of 17 min 25 s and 8,260 CPU s. The run before the tasks were
+compiled out of line (revision c7c7de4) took 28 min 54 s, with a test phase
+of 24 min 2 s and 11,419 CPU s. The run with
 2 jobs has not been timed. The phase times are given in the following
 table.
 
@@ -99,32 +102,32 @@ table.
      - CPU seconds, 8 jobs
      - Wall time, 2 jobs
    * - lint
-     - 0 min 27 s
-     - 41
+     - 0 min 30 s
+     - 47
      - not measured
    * - test
-     - 17 min 25 s
-     - 8,260
+     - 20 min 0 s
+     - 9,487
      - not measured
    * - coverage
-     - 0 min 12 s
+     - 0 min 13 s
      - 13
      - not measured
    * - elab
-     - 1 min 12 s
-     - 112
+     - 1 min 13 s
+     - 114
      - not measured
    * - formal
-     - 0 min 14 s
-     - 43
+     - 0 min 15 s
+     - 47
      - not measured
    * - mutants
      - 2 min 19 s
-     - 921
+     - 887
      - not measured
    * - Whole run
-     - 21 min 49 s
-     - 9,392
+     - 24 min 30 s
+     - 10,598
      - not measured
 
 3 Coverage
@@ -157,8 +160,8 @@ figures are given in the following table.
      - 72 of 72 (100%)
      - 0
    * - hash_table
-     - 534 of 537 (99.4%)
-     - 636 of 640 (99.4%)
+     - 533 of 536 (99.4%)
+     - 633 of 638 (99.2%)
      - 0
    * - host_if
      - 118 of 119 (99.2%)
@@ -169,8 +172,8 @@ figures are given in the following table.
      - 120 of 120 (100%)
      - 8
    * - mem_port
-     - 127 of 134 (94.8%)
-     - 201 of 202 (99.5%)
+     - 126 of 133 (94.7%)
+     - 197 of 198 (99.5%)
      - 0
    * - partition
      - 179 of 183 (97.8%)
@@ -201,8 +204,8 @@ figures are given in the following table.
      - 71 of 72 (98.6%)
      - 0
    * - All of ``rtl/``
-     - 2,030 of 2,065 (98.3%)
-     - 2,698 of 2,718 (99.3%)
+     - 2,028 of 2,063 (98.3%)
+     - 2,691 of 2,712 (99.2%)
      - 8
    * - Cover points of the test plan hit
      - 53 of 53

@@ -198,8 +198,9 @@ Every entry of ``dv/known_failures.txt`` is listed in the following table,
 a row an entry or a group of entries with one reason. On this revision's RTL
 the listed tests of the CI list were run in ``make test`` and failed with
 their expected messages after passing their end-of-test checks. The
-lines marked ``regress`` were run in ``make regress`` on this revision's
-RTL, where 660 tests passed, the listed ones failed with their expected
+lines marked ``regress`` were run in ``make regress`` on the RTL of
+revision 3cdbbb7, before the write share and arbiter counts were
+restructured without a change of behaviour, where 660 tests passed, the listed ones failed with their expected
 messages, and ``top/probe_rate_k8_s4`` and ``top_small/iso_diff_plant``
 failed for the first time and are listed below.
 

@@ -19,8 +19,9 @@ an empty home folder and ``JOBS=8`` on an 8-core machine with no other work
 on it. In its test phase 532 tests passed and none failed, besides the five
 listed failures. In the same run every formal task passed and 32 mutants
 were killed, with the waivers M39 and M46. The figures of sections 4 and 5
-were measured on revision c13d75c. ``make regress`` was run on this revision's
-RTL, with ``JOBS=8``: 660 tests passed, and two tests that passed before
+were measured on revision c13d75c. ``make regress`` was run with ``JOBS=8`` on
+the RTL of revision 3cdbbb7, before the write share and arbiter counts were
+restructured without a change of behaviour: 660 tests passed, and two tests that passed before
 failed and are listed in the document *Known issues*.
 
 2 Continuous integration

@@ -1851,7 +1851,9 @@ HT-2
 ======================
 
 The testbench measures the targets below on the large build, with memory
-latency of 200 cycles and no output backpressure unless stated.
+latency of 200 cycles and no output backpressure unless stated. Read data
+starts 200 cycles after its AR handshake, and a write response comes 200
+cycles after the write's last W beat.
 
 .. list-table::
    :header-rows: 1

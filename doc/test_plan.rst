@@ -8,7 +8,8 @@ Morehead-JSE test plan
 Every unit has a self-checking testbench of its own under ``dv/unit``, and the
 engine is tested at its ports by ``dv/top``. The top-level testbench drives the
 AXI4-Lite port through a host bus model and answers the AXI4 port with a memory
-model that has sparse storage, random latency of 50 to 400 cycles, reordering
+model that has sparse storage, random latency of 50 to 400 cycles (read data
+counted from the AR handshake and a write response from the last W beat), reordering
 across IDs, ready backpressure on every channel and SLVERR injection. Expected
 join output comes from the reference model in ``dv/top/mhj_ref_pkg.sv`` and is
 compared as a multiset, and completions are compared field by field. The

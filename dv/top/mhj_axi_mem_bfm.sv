@@ -681,7 +681,7 @@ module mhj_axi_mem_bfm #(
         wr_addr[id]  = i_awaddr;
         wr_len[id]   = int'(i_awlen);
         wr_beats[id] = 0;
-        wr_due[id]   = cycle + latency(wr_lat_min, wr_lat_max) +
+        wr_due[id]   = latency(wr_lat_min, wr_lat_max) +
             extra_delay(i_awaddr, burst_end(i_awaddr, int'(i_awlen))) + first_delay(i_awaddr);
         wr_err[id]   = inject(i_awaddr, burst_end(i_awaddr, int'(i_awlen)), 1'b1);
         wr_data[id].delete();
@@ -713,7 +713,11 @@ module mhj_axi_mem_bfm #(
         if (last != (wr_beats[id] == wr_len[id] + 1))
           $fatal(1, "mem bfm: wlast=%0d on beat %0d of %0d (id %0d)", last, wr_beats[id],
                  wr_len[id] + 1, id);
-        if (last) void'(aw_order.pop_front());
+        // the response latency counts from the last W beat
+        if (last) begin
+          wr_due[id] += cycle;
+          void'(aw_order.pop_front());
+        end
       end
 
       // read data handshake

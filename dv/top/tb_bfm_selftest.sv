@@ -604,6 +604,8 @@ module tb_bfm_selftest;
       do id = $urandom_range(RD_IDS - 1); while (rd_out[id]);
       x.id = id;
       x.addr = base + u64_t'($urandom_range(span - 1)) * 256;
+      // every fiftieth read meets the failing block, whatever the seed
+      if (err_hi > err_lo && n % 50 == 7) x.addr = err_lo;
       x.len = $urandom_range(3);
       x.expect_err = x.addr >= err_lo && x.addr <= err_hi;
       rd_out[id] = 1'b1;

@@ -600,10 +600,12 @@ slot send one beat a cycle to any destination.
 
 A beat of a killed job still passes the column reader and the normalizer.
 Its queue drops it at the head, whatever the destination's ready, and
-returns its credit, so a kill loses no credit. A head that was already
-offered when its job ended stays offered until the destination takes it,
-because a valid is never withdrawn, and the destination drops it by its
-epoch. No slot holds a credit whenever the engine is idle.
+returns its credit, so a kill loses no credit. In the queues of the
+partitioner and the run generator a head that was already offered when its
+job ended stays offered until the destination takes it, because their valid
+is never withdrawn, and the destination drops it by its epoch. The hash
+table's queue drops such a head at once. No slot holds a credit whenever
+the engine is idle.
 
 The hash table's input queue (``mhj_ht_in_queue``) keeps one list of beats a
 slot, so a closed slot holds back only its own beats. The lanes of every beat
@@ -622,11 +624,51 @@ dropped. A slot is picked while it is open or its next beat is dead. The RAM
 is read before the destination's ready is known, and the data is dropped if
 the offered beat stays. A beat that arrives for a slot with nothing else
 waiting goes to the stage in the cycle of its write, so the queue adds no
-cycle to the loop. A beat in the stage is offered only while its slot is
-open. If the slot closes first, the beat stays first in its list and the
-stage takes a beat of another slot in the next cycle. A dead beat leaves the
-stage without being offered and returns its credit, and a beat once offered
-stays offered until the table takes it.
+cycle to the loop. A beat in the stage is offered in each cycle in which
+its slot is open and its job live. If the slot closes before the beat
+arbiter takes it, whether the beat was offered in an earlier cycle or not,
+the offer is withdrawn, the beat stays first in its list and the stage takes
+a beat of another slot in the next cycle. A dead beat leaves the stage
+without being offered and returns its credit.
+
+The withdrawal keeps a slot that is closed for a long time from holding the
+stage, which all slots share. The terms of the open flag are listed below,
+with what each protects and how long it can stay low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Term
+     - Protects
+     - Stays low
+   * - Walk places
+     - A chosen beat finds places for one beat at the table's port, so the
+       beat arbiter's output register never waits there for places
+     - While the slot's walks wait, for example for its output room or
+       match byte room
+   * - Chain log room
+     - Every insert the slot can still have in flight fits its log regions
+       (section 8.3)
+     - While the slot's chain log writes wait for their responses
+   * - Output room
+     - Every result the slot can still produce fits ``ROOM_UNITS``
+       (section 8.5)
+     - While the slot's output writes wait for their responses
+   * - Chained entries
+     - At most four chained entries of the slot, and eight free entries for
+       the other slots (section 8.2)
+     - A few cycles a chained lookup, until its older write issues
+
+The output room and the chain log room each count two beats chosen before
+the flag falls, so the arbiter could take an offered beat of such a slot.
+The walk places and the chained entries allow no beat chosen after the flag
+falls. Such a beat could wait at the table's port for places, where it
+would hold the arbiter's output register, or pass the bound of four chained
+entries. The queue therefore withdraws an offered beat whichever term falls,
+and the arbiter never takes a beat of a closed slot. A withdrawn beat costs
+its slot one cycle for the repeated pick and RAM read when the slot opens
+again.
 
 The queue's cost is listed below, beside a queue of 14 beats in flops, as
 Yosys counts it for the module alone.
@@ -702,9 +744,12 @@ therefore has its beat taken as soon as the window has room. A serial slot
 (section 8.2) is also closed while its beat is offered, which only keeps a
 second beat of it upstream. A slot without
 places stops only its own beats. The beat arbiter applies the rule to the
-beats of both its sources, and the table's input queue keeps a list a slot
-and chooses only among the slots whose bit is set, so the beats of other
-slots pass a slot without places.
+beats of both its sources. The table's input queue keeps a list a slot,
+chooses only among the slots whose bit is set and offers its beat only while
+the beat's bit is set in the same cycle, so the beats of other slots pass a
+closed slot, and the arbiter never refuses a beat of the queue for its slot.
+The partition reader serves one job at a time and keeps a refused beat
+offered, and the arbiter then takes the queue's beats past it.
 
 The memory port cannot deadlock because of three rules:
 
@@ -1705,8 +1750,9 @@ longest such run for one cause of one event, in cycles.
      - none
      - 0
      - The beat waits in the list of s, and the beats of other slots leave
-       past it. The credits s holds come out of its floor and the shared
-       part, which leaves the other slots a whole loop
+       past it. A beat of s offered before s closed is withdrawn to the
+       list. The credits s holds come out of its floor and the shared part,
+       which leaves the other slots a whole loop
    * - Dispatch window room (``mhj_ht_window``)
      - Kill of s
      - kill
@@ -1751,7 +1797,9 @@ The stages below were read and hold nothing of another slot:
 
 * The grant, the fence and the release order serve job ends and grants only,
   and never a beat.
-* The beat arbiter in front of the hash table alternates beat by beat. The
+* The beat arbiter in front of the hash table alternates beat by beat, and
+  its output register holds only a beat chosen while its slot was open,
+  which finds walk places at the table (section 6). The
   result mux and the hash table's output share by rows (sections 3.1 and
   8.5), so while both of their sources are loaded neither sends more rows
   than the other by more than one beat's worth.

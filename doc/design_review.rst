@@ -332,11 +332,13 @@ when the join of R4-13 was traced beside the build of that walk's equal keys.
        places and engine entries have a floor and a cap a slot. The table
        takes a beat only while its slot has places, and its upstream
        chooses only beats of slots the table is open to (architecture,
-       sections 6 and 8.3). The key normalizer's queue still offers its
-       beats in order, so a head beat of a slot without places holds the
-       beats behind it
-     - Hash table unit ``walk_floors`` and ``iso_walks``; ``id_floors``
-       (``make regress``, failing and listed)
+       sections 6 and 8.3). The table's input queue keeps a list a slot
+       and withdraws an offered beat whose slot closes before the arbiter
+       takes it, so a beat of a slot without places or room holds only the
+       beats of its own slot
+     - Hash table unit ``walk_floors`` and ``iso_walks``; input queue unit
+       ``shown_close``; top ``held_two_slots``; ``id_floors`` (``make
+       regress``, failing and listed)
    * - R4-8
      - With the sweep wait and walk limits in, ``ring_fault`` on the large
        build stopped on a completion that no job wrote (cookie 0, status

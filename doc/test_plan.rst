@@ -1423,6 +1423,14 @@ credit, and it must reach the rate of ``rate_held``, which the column pools
 bound. The unit test of the hash table's input queue checks one beat a cycle
 through the 14-cycle loop, alone and beside a closed slot.
 
+The input queue's unit test ``shown_close`` closes one slot for good in the
+cycle after its beat was offered and refused, as the beat arbiter refuses a
+beat while its register waits at the table. The testbench's consumer takes
+no beat of a closed slot, as the arbiter does. The other slots must then
+finish their beats within the bound of ``closed``, and the closed slot must
+deliver every beat once it opens again. Each slot is closed in turn, and the
+test fails if no offered beat of the slot is refused within 20,000 cycles.
+
 The result writer's unit tests ``held`` and ``small_held`` hold every write
 response of slot 0 once it has sent one 1 KiB burst more than the writer's
 cap at the memory port (20 bursts and 9 on the small build), and then run a

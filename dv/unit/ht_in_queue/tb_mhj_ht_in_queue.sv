@@ -51,6 +51,7 @@ module tb_mhj_ht_in_queue
   norm_lane_t              in_lane     [LANES];
   logic                    out_valid;
   logic                    out_ready = 1'b0;
+  logic                    out_take;
   beat_hdr_t               out_hdr;
   norm_lane_t              out_lane    [LANES];
   logic        [SLOTS-1:0] slot_open = '1;
@@ -67,7 +68,7 @@ module tb_mhj_ht_in_queue
       .i_hdr       (in_hdr),
       .i_lane      (in_lane),
       .o_valid     (out_valid),
-      .i_ready     (out_ready),
+      .i_ready     (out_take),
       .o_hdr       (out_hdr),
       .o_lane      (out_lane),
       .i_slot_open (slot_open),
@@ -214,6 +215,14 @@ module tb_mhj_ht_in_queue
     return beat_live(slot_state[int'(hdr.tag.slot)], hdr.tag.epoch);
   endfunction
 
+  function automatic bit hdr_open(beat_hdr_t hdr);
+    return int'(hdr.tag.slot) < SLOTS && slot_open[int'(hdr.tag.slot)];
+  endfunction
+
+  // The consumer stands in for the beat arbiter, which takes no live beat of
+  // a closed slot.
+  assign out_take = out_ready && (hdr_open(out_hdr) || !live(out_hdr));
+
   function automatic bit same_beat(beat_t beat);
     if (beat.hdr != out_hdr) return 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -222,9 +231,9 @@ module tb_mhj_ht_in_queue
     return 1'b1;
   endfunction
 
-  // A beat newly offered must be live and of an open slot. It must be the
-  // oldest beat of its slot that is still live, and the beats ahead of it
-  // must all be dead, dropped by the queue.
+  // An offered beat must be live and of an open slot. It must be the oldest
+  // beat of its slot that is still live, and the beats ahead of it must all
+  // be dead, dropped by the queue.
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
       int slot;
@@ -232,10 +241,8 @@ module tb_mhj_ht_in_queue
       slot  = int'(out_hdr.tag.slot);
       found = -1;
       if (slot >= SLOTS) $fatal(1, "beat of slot %0d offered", slot);
-      if (!offered) begin
-        if (!slot_open[slot]) $fatal(1, "beat of closed slot %0d newly offered", slot);
-        if (!live(out_hdr)) $fatal(1, "dead beat of slot %0d newly offered", slot);
-      end
+      if (!slot_open[slot]) $fatal(1, "beat of closed slot %0d offered", slot);
+      if (!live(out_hdr)) $fatal(1, "dead beat of slot %0d offered", slot);
       foreach (exp_q[slot][n]) begin
         if (same_beat(exp_q[slot][n])) begin
           found = n;
@@ -248,7 +255,7 @@ module tb_mhj_ht_in_queue
       if (found < 0)
         $fatal(1, "slot %0d: offered beat (epoch %0d) was never sent or already taken, %0d waiting",
                slot, out_hdr.tag.epoch, exp_q[slot].size());
-      if (out_ready) begin
+      if (out_take) begin
         dropped[slot] += found;
         for (int n = 0; n <= found; n++) void'(exp_q[slot].pop_front());
         taken[slot]++;
@@ -257,17 +264,23 @@ module tb_mhj_ht_in_queue
         takes_counted++;
       end
     end
-    offered <= rst_n && out_valid && !out_ready;
+    offered <= rst_n && out_valid && !out_take;
   end
 
-  // an offered beat stays offered and unchanged until taken
+  // An offered beat that is not taken is offered unchanged in the next cycle,
+  // unless its slot has closed or its job has ended in between.
   beat_hdr_t  last_hdr;
   norm_lane_t last_lane[LANES];
+  longint     withdrawn = 0;
 
   always @(posedge clk) begin
     if (rst_n && offered) begin
-      if (!out_valid) $fatal(1, "offered beat withdrawn");
-      if (out_hdr != last_hdr || out_lane != last_lane) $fatal(1, "offered beat changed");
+      if (!out_valid) begin
+        if (hdr_open(last_hdr) && live(last_hdr)) $fatal(1, "offered beat of an open slot withdrawn");
+        withdrawn++;
+      end else if (out_hdr != last_hdr || out_lane != last_lane) begin
+        $fatal(1, "offered beat changed");
+      end
     end
     last_hdr  <= out_hdr;
     last_lane <= out_lane;
@@ -394,6 +407,56 @@ module tb_mhj_ht_in_queue
     drain();
   endtask
 
+  // One slot closes for good in the cycle after its beat was offered and
+  // refused, while every slot has beats queued. The other slots must finish
+  // within the bound of test_closed, and the closed one once it opens.
+  task automatic test_shown_close();
+    for (int round = 0; round < 2 * SLOTS; round++) begin
+      int  target;
+      int  waited;
+      int  bound;
+      bit  done;
+      target = round % SLOTS;
+      send_pct = 100;
+      ready_pct = 40;
+      load(300);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        #1;
+        waited++;
+        if (waited > 20000) $fatal(1, "round %0d: no refused beat of slot %0d", round, target);
+      end while (!(out_valid && !out_take && int'(out_hdr.tag.slot) == target));
+      slot_stuck[target] = 1'b1;
+      ready_pct = 100;
+      bound = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int need;
+        need = (to_send[slot] + held[slot]) * DEST_CREDITS / TABLE_FLOOR + 500;
+        if (slot != target && need > bound) bound = need;
+      end
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        done = 1'b1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot != target && (to_send[slot] != 0 || held[slot] != 0)) done = 1'b0;
+        end
+      end while (!done && waited < bound);
+      if (!done)
+        $fatal(1, "round %0d: slot %0d closed with its beat shown, the others did not finish in %0d cycles",
+               round, target, bound);
+      if (held[target] == 0) $fatal(1, "round %0d: closed slot %0d holds no beat", round, target);
+      $display("shown_close: round %0d, slot %0d closed with %0d beats held, the others finished in %0d cycles",
+               round, target, held[target], waited);
+      slot_stuck[target] = 1'b0;
+      drain();
+    end
+    if (withdrawn == 0) $fatal(1, "no offered beat was withdrawn");
+    $display("shown_close: %0d offers withdrawn", withdrawn);
+  endtask
+
   // kills with beats of the killed jobs in the queue, some of them offered
   task automatic test_kill();
     send_pct = 100;
@@ -471,6 +534,7 @@ module tb_mhj_ht_in_queue
     case (test_name)
       "random": test_random();
       "closed": test_closed();
+      "shown_close": test_shown_close();
       "kill": test_kill();
       "rate": test_rate();
       "reset": test_reset();

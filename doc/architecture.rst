@@ -627,9 +627,11 @@ waiting goes to the stage in the cycle of its write, so the queue adds no
 cycle to the loop. A beat in the stage is offered in each cycle in which
 its slot is open and its job live. If the slot closes before the beat
 arbiter takes it, whether the beat was offered in an earlier cycle or not,
-the offer is withdrawn, the beat stays first in its list and the stage takes
-a beat of another slot in the next cycle. A dead beat leaves the stage
-without being offered and returns its credit.
+the offer is withdrawn and the beat stays first in its list. In the cycle in
+which a beat of another slot can be picked, the closed slot's beat leaves
+the stage and the picked beat enters it in the next cycle. Until then the
+beat waits in the stage and is offered again as soon as its slot opens. A
+dead beat leaves the stage without being offered and returns its credit.
 
 The withdrawal keeps a slot that is closed for a long time from holding the
 stage, which all slots share. The terms of the open flag are listed below,
@@ -666,9 +668,9 @@ The walk places and the chained entries allow no beat chosen after the flag
 falls. Such a beat could wait at the table's port for places, where it
 would hold the arbiter's output register, or pass the bound of four chained
 entries. The queue therefore withdraws an offered beat whichever term falls,
-and the arbiter never takes a beat of a closed slot. A withdrawn beat costs
-its slot one cycle for the repeated pick and RAM read when the slot opens
-again.
+and the arbiter never takes a beat of a closed slot. A beat that left the
+stage for another slot's beat costs its slot one cycle for the repeated pick
+and RAM read when the slot opens again.
 
 The queue's cost is listed below, beside a queue of 14 beats in flops, as
 Yosys counts it for the module alone.

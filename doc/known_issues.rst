@@ -250,11 +250,12 @@ failed for the first time and are listed below.
        the differential measure sees a hold. The large build's test passes.
        The cause has not been traced
    * - ``top/held_two_slots``
-     - Context 0's output room fell at 13 held writes, and context 1, whose
-       output writes were to be held next, then wrote no output in 200,000
-       cycles, because a shown table beat of context 0 held the hash table
-       input queue's output (section 6.2). Behind that, two held slots can
-       take all 20 of the result writer's client IDs (design review, R5-1)
+     - Contexts 0 and 1 held 13 and 7 output writes, all 20 of the result
+       writer's client IDs, and the joins of contexts 2 and 3 then wrote no
+       output burst and did not complete within 14,636 cycles. This is the
+       case of design review R5-1, whose slot floors at the writer are not
+       built (section 6.2). Where their bursts waited was not traced on
+       this revision
 
 4 Waived and incomplete checks
 ==============================
@@ -574,27 +575,14 @@ The weaknesses of isolation and progress are listed in the following table.
        floors at the writer, with the room summed over the slots, were
        built and not taken into this revision, because with them the large
        build's ``held_out_writes`` failed: the other context wrote one
-       output burst in 10,758 cycles beside the held writes. The chain pairs
+       output burst in 10,758 cycles beside the held writes. There a beat
+       of the held context, offered before its room fell, stood in the hash
+       table input queue's output stage until the release, which the queue
+       no longer allows (architecture, section 6). With it gone,
+       ``held_two_slots`` now fails only at the writer. The chain pairs
        of a held join are bounded by its output room (design review, R5-6),
        which the ht_chain unit test ``room_hold`` and the top-level test
        ``held_walk_pairs`` cover
-   * - Shown table beat of a slot without room
-     - The hash table's input queue keeps a beat offered once it has shown
-       it, while the beat arbiter takes no beat of a slot whose open flag is
-       low. When a slot's output room falls while its beat is shown, that
-       beat holds the queue's one output register, and the queued beats of
-       every other slot wait behind it until the room returns. It was seen
-       with slot floors at the result writer (not in this revision), where
-       the room of a held slot falls: in the large build's
-       ``held_out_writes`` a beat of context 0 stood in the output from
-       cycle 9,250 until the release at 18,245, and context 1's beats and
-       its column reads stopped. The same order of events can arise in this
-       revision whenever a held slot's room falls with its beat shown. The
-       arbiter should take a shown beat whatever the room, which the
-       room's two input beats already cover, and refuse it only for window
-       room. ``held_two_slots`` shows it on this revision: once context
-       0's room fell at 13 held writes, context 1 wrote no output in 200,000
-       cycles
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked

@@ -88,15 +88,16 @@ module mhj_ht_in_queue
   // Output stage
   // ===========================================================================
 
-  // The stage holds the first beat of one slot. A beat not yet offered whose
-  // slot has closed stays at the head of its list, and the stage takes a beat
-  // of another slot. A beat once offered stays offered until taken, dead or
-  // not, because the handshake must not be withdrawn.
+  // The stage holds the first beat of one slot. A beat whose slot has closed
+  // is not offered, even one offered in an earlier cycle, and it goes back to
+  // the head of its list once a beat of another slot waits for the stage. The
+  // arbiter reads the same open bit in the same cycle, so a withdrawn offer is
+  // never one it takes, and a slot kept closed by its own held writes cannot
+  // hold the stage.
   logic                                   out_valid_r;
   slot_idx_t                              out_slot_r;
   place_t                                 out_place_r;
   beat_hdr_t                              out_hdr_r;
-  logic                                   shown_r;
   logic                                   land_r;
   logic      [LANE_W-1:0]                 hold_r;
   logic      [LANE_W-1:0]                 read_data;
@@ -105,13 +106,14 @@ module mhj_ht_in_queue
   logic                                   offer;
   logic                                   drop;
   logic                                   park;
+  logic                                   others_wait;
   logic                                   leave;
   logic                                   out_free;
 
   assign out_live  = beat_live(i_slot_state[out_slot_r], out_hdr_r.tag.epoch);
-  assign offer     = out_valid_r && (shown_r || (out_live && i_slot_open[out_slot_r]));
-  assign drop      = out_valid_r && !shown_r && !out_live;
-  assign park      = out_valid_r && !shown_r && out_live && !i_slot_open[out_slot_r];
+  assign offer     = out_valid_r && out_live && i_slot_open[out_slot_r];
+  assign drop      = out_valid_r && !out_live;
+  assign park      = out_valid_r && out_live && !i_slot_open[out_slot_r] && others_wait;
   assign leave     = drop || (offer && i_ready);
   assign out_free  = !out_valid_r || leave || park;
 
@@ -134,7 +136,7 @@ module mhj_ht_in_queue
   // known, and its data is dropped if the offered beat stays. A beat that
   // finds its list empty goes to the stage in the cycle of its write.
   logic      [SLOTS-1:0] here;
-  logic      [SLOTS-1:0] candidate_valid;
+  logic      [SLOTS-1:0] waiting;
   logic      [SLOTS-1:0] candidate_bypass;
   logic      [SLOTS-1:0] request;
   place_t    [SLOTS-1:0] candidate_place;
@@ -162,11 +164,13 @@ module mhj_ht_in_queue
       end
       candidate_bypass[slot] = !in_ram && push && int'(push_slot) == slot;
       if (candidate_bypass[slot]) candidate_hdr[slot] = i_hdr;
-      candidate_valid[slot] = !(here[slot] && park) && (in_ram || candidate_bypass[slot]);
-      request[slot] = candidate_valid[slot] &&
+      waiting[slot] = (in_ram || candidate_bypass[slot]) &&
           (i_slot_open[slot] || !beat_live(i_slot_state[slot], candidate_hdr[slot].tag.epoch));
     end
   end
+
+  assign others_wait = (waiting & ~here) != '0;
+  assign request     = waiting & ~(here & {SLOTS{park}});
 
   mhj_rr_arb #(
       .N(SLOTS)
@@ -247,10 +251,8 @@ module mhj_ht_in_queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      shown_r     <= 1'b0;
       land_r      <= 1'b0;
     end else begin
-      shown_r <= offer && !i_ready;
       if (out_free) begin
         out_valid_r <= pick_any;
         land_r      <= read_en;
@@ -417,18 +419,25 @@ module mhj_ht_in_queue
       out_hdr_r.tag.slot
   ) == out_slot_r);
 
-  // no beat of a closed slot is newly offered
+  // only a live beat of an open slot is offered, in every cycle of its offer
   a_offer_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !shown_r |-> i_slot_open[out_slot_r]);
+      o_valid |-> i_slot_open[out_slot_r] && out_live);
 
+  // A refused beat stays in the stage, offered unchanged unless its slot
+  // closed or its job ended.
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready |=> out_valid_r && $stable(
       o_hdr
-  ) && $stable(
+  ) && (o_valid ? $stable(
       out_lanes
-  ));
+  ) : !(out_live && i_slot_open[out_slot_r])));
+
+  // a closed slot's beat leaves the stage for any other slot's waiting beat
+  a_stage_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r && out_live && !i_slot_open[out_slot_r] && others_wait |-> out_free);
 
   // Each beat carries an arrival number of its slot, and beats of a slot
   // leave in that order.

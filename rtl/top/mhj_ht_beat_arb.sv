@@ -113,11 +113,31 @@ module mhj_ht_beat_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((i_norm_valid && o_norm_ready) && (i_read_valid && o_read_ready)));
 
+  // The normalizer's queue offers a beat only of an open slot and a live job,
+  // and withdraws a refused beat only once that no longer holds.
+  function automatic logic beat_open(logic [SLOTS-1:0] open, mhj_pkg::slot_state_t state[SLOTS],
+                                     mhj_pkg::job_tag_t tag);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tag.slot == mhj_pkg::slot_t'(slot)) begin
+        result = open[slot] && mhj_pkg::beat_live(state[slot], tag.epoch);
+      end
+    end
+    return result;
+  endfunction
+
+  a_norm_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_norm_valid |-> beat_open(i_slot_open, i_slot_state, i_norm_hdr.tag));
+
   a_norm_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_norm_valid && !o_norm_ready |=> i_norm_valid && $stable(
+      i_norm_valid && !o_norm_ready |=> $stable(
       i_norm_hdr
-  ));
+  ) && (i_norm_valid || !beat_open(
+      i_slot_open, i_slot_state, i_norm_hdr.tag
+  )));
 
   a_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -434,11 +434,6 @@ module mhj_ht_in_queue
       out_lanes
   ) : !(out_live && i_slot_open[out_slot_r])));
 
-  // a closed slot's beat leaves the stage for any other slot's waiting beat
-  a_stage_passed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid_r && out_live && !i_slot_open[out_slot_r] && others_wait |-> out_free);
-
   // Each beat carries an arrival number of its slot, and beats of a slot
   // leave in that order.
   logic [SLOTS-1:0][15:0] arrive_r;

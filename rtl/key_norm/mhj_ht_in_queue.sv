@@ -170,7 +170,7 @@ module mhj_ht_in_queue
   end
 
   assign others_wait = (waiting & ~here) != '0;
-  assign request     = waiting & ~(here & {SLOTS{park}});
+  assign request     = waiting & ~(here &{SLOTS{park}});
 
   mhj_rr_arb #(
       .N(SLOTS)

@@ -128,8 +128,9 @@ module mhj_ht_beat_arb #(
   endfunction
 
   a_norm_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_norm_valid |-> beat_open(i_slot_open, i_slot_state, i_norm_hdr.tag));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_norm_valid |-> beat_open(
+      i_slot_open, i_slot_state, i_norm_hdr.tag
+  ));
 
   a_norm_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

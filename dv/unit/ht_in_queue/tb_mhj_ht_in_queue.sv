@@ -48,15 +48,15 @@ module tb_mhj_ht_in_queue
 
   logic                    in_valid = 1'b0;
   beat_hdr_t               in_hdr = '0;
-  norm_lane_t              in_lane     [LANES];
+  norm_lane_t              in_lane          [LANES];
   logic                    out_valid;
   logic                    out_ready = 1'b0;
   logic                    out_take;
   beat_hdr_t               out_hdr;
-  norm_lane_t              out_lane    [LANES];
+  norm_lane_t              out_lane         [LANES];
   logic        [SLOTS-1:0] slot_open = '1;
   logic        [SLOTS-1:0] credit;
-  slot_state_t             slot_state  [SLOTS];
+  slot_state_t             slot_state       [SLOTS];
   logic        [SLOTS-1:0] slot_idle;
 
   mhj_ht_in_queue #(
@@ -87,24 +87,24 @@ module tb_mhj_ht_in_queue
   int     open_pct = 100;
   int     kill_pct = 0;
   int     stale_pct = 0;
-  bit     slot_on          [SLOTS];
-  bit     slot_stuck       [SLOTS];
-  int     to_send          [SLOTS];
-  longint sent             [SLOTS];
-  longint taken            [SLOTS];
-  longint dropped          [SLOTS];
-  longint returned         [SLOTS];
+  bit     slot_on           [SLOTS];
+  bit     slot_stuck        [SLOTS];
+  int     to_send           [SLOTS];
+  longint sent              [SLOTS];
+  longint taken             [SLOTS];
+  longint dropped           [SLOTS];
+  longint returned          [SLOTS];
   longint first_take = -1;
   longint last_take = -1;
   longint takes_counted = 0;
   int     next_id = 0;
-  beat_t  exp_q            [SLOTS][$];
+  beat_t  exp_q             [SLOTS] [$];
 
   // ===========================================================================
   // Credits, as kept at the column reader's pick
   // ===========================================================================
 
-  int held[SLOTS];
+  int     held              [SLOTS];
 
   function automatic int shared_used();
     int used = 0;
@@ -115,15 +115,14 @@ module tb_mhj_ht_in_queue
   endfunction
 
   function automatic bit credit_ok(int slot);
-    return held[slot] < TABLE_FLOOR ||
-        (held[slot] < DEST_CREDITS && shared_used() < TABLE_SHARED);
+    return held[slot] < TABLE_FLOOR || (held[slot] < DEST_CREDITS && shared_used() < TABLE_SHARED);
   endfunction
 
   // ===========================================================================
   // Driver
   // ===========================================================================
 
-  pending_t pend_q[$];
+  pending_t pend_q        [$];
   int       pick_next = 0;
 
   function automatic beat_t make_beat(int slot);
@@ -157,7 +156,7 @@ module tb_mhj_ht_in_queue
             pending_t entry;
             held[slot]++;
             to_send[slot]--;
-            entry.due = cycle + PUSH_LAG;
+            entry.due  = cycle + PUSH_LAG;
             entry.beat = make_beat(slot);
             pend_q.push_back(entry);
             pick_next = (slot + 1) % SLOTS;
@@ -249,12 +248,18 @@ module tb_mhj_ht_in_queue
           break;
         end
         if (live(exp_q[slot][n].hdr))
-          $fatal(1, "slot %0d: beat %0d offered ahead of live beat %0d", slot, n,
-                 exp_q[slot][n].id);
+          $fatal(
+              1, "slot %0d: beat %0d offered ahead of live beat %0d", slot, n, exp_q[slot][n].id
+          );
       end
       if (found < 0)
-        $fatal(1, "slot %0d: offered beat (epoch %0d) was never sent or already taken, %0d waiting",
-               slot, out_hdr.tag.epoch, exp_q[slot].size());
+        $fatal(
+            1,
+            "slot %0d: offered beat (epoch %0d) was never sent or already taken, %0d waiting",
+            slot,
+            out_hdr.tag.epoch,
+            exp_q[slot].size()
+        );
       if (out_take) begin
         dropped[slot] += found;
         for (int n = 0; n <= found; n++) void'(exp_q[slot].pop_front());
@@ -270,13 +275,14 @@ module tb_mhj_ht_in_queue
   // An offered beat that is not taken is offered unchanged in the next cycle,
   // unless its slot has closed or its job has ended in between.
   beat_hdr_t  last_hdr;
-  norm_lane_t last_lane[LANES];
+  norm_lane_t last_lane     [LANES];
   longint     withdrawn = 0;
 
   always @(posedge clk) begin
     if (rst_n && offered) begin
       if (!out_valid) begin
-        if (hdr_open(last_hdr) && live(last_hdr)) $fatal(1, "offered beat of an open slot withdrawn");
+        if (hdr_open(last_hdr) && live(last_hdr))
+          $fatal(1, "offered beat of an open slot withdrawn");
         withdrawn++;
       end else if (out_hdr != last_hdr || out_lane != last_lane) begin
         $fatal(1, "offered beat changed");
@@ -317,7 +323,7 @@ module tb_mhj_ht_in_queue
   task automatic drain();
     int waited = 0;
     close_pct = 0;
-    kill_pct = 0;
+    kill_pct  = 0;
     ready_pct = 100;
     for (int slot = 0; slot < SLOTS; slot++) slot_stuck[slot] = 1'b0;
     forever begin
@@ -334,13 +340,20 @@ module tb_mhj_ht_in_queue
     repeat (4) @(posedge clk);
     for (int slot = 0; slot < SLOTS; slot++) begin
       foreach (exp_q[slot][n]) begin
-        if (live(exp_q[slot][n].hdr)) $fatal(1, "slot %0d: live beat %0d lost", slot, exp_q[slot][n].id);
+        if (live(exp_q[slot][n].hdr))
+          $fatal(1, "slot %0d: live beat %0d lost", slot, exp_q[slot][n].id);
       end
       dropped[slot] += exp_q[slot].size();
       exp_q[slot].delete();
       if (taken[slot] + dropped[slot] != sent[slot])
-        $fatal(1, "slot %0d: %0d sent, %0d taken, %0d dropped", slot, sent[slot], taken[slot],
-               dropped[slot]);
+        $fatal(
+            1,
+            "slot %0d: %0d sent, %0d taken, %0d dropped",
+            slot,
+            sent[slot],
+            taken[slot],
+            dropped[slot]
+        );
       if (returned[slot] != sent[slot])
         $fatal(1, "slot %0d: %0d credits returned for %0d beats", slot, returned[slot], sent[slot]);
     end
@@ -363,11 +376,11 @@ module tb_mhj_ht_in_queue
 
   // random slots, ready, open bits, kills and stale beats
   task automatic test_random();
-    send_pct = 80;
+    send_pct  = 80;
     ready_pct = 70;
     close_pct = 20;
-    open_pct = 5;
-    kill_pct = 20;
+    open_pct  = 5;
+    kill_pct  = 20;
     stale_pct = 5;
     load(3000);
     drain();
@@ -377,14 +390,14 @@ module tb_mhj_ht_in_queue
   // at least its floor of credits whatever the closed ones hold, so it moves
   // TABLE_FLOOR beats a loop at the least.
   task automatic test_closed();
-    send_pct = 100;
+    send_pct  = 100;
     ready_pct = 100;
     for (int round = 0; round < 8; round++) begin
       int waited = 0;
       int bound = 0;
       bit done;
       for (int slot = 0; slot < SLOTS; slot++) slot_stuck[slot] = ($urandom_range(1) == 0);
-      slot_stuck[$urandom_range(SLOTS - 1)] = 1'b0;
+      slot_stuck[$urandom_range(SLOTS-1)] = 1'b0;
       load(400);
       for (int slot = 0; slot < SLOTS; slot++) begin
         int need;
@@ -412,10 +425,10 @@ module tb_mhj_ht_in_queue
   // within the bound of test_closed, and the closed one once it opens.
   task automatic test_shown_close();
     for (int round = 0; round < 2 * SLOTS; round++) begin
-      int  target;
-      int  waited;
-      int  bound;
-      bit  done;
+      int target;
+      int waited;
+      int bound;
+      bit done;
       target = round % SLOTS;
       send_pct = 100;
       ready_pct = 40;
@@ -445,11 +458,17 @@ module tb_mhj_ht_in_queue
         end
       end while (!done && waited < bound);
       if (!done)
-        $fatal(1, "round %0d: slot %0d closed with its beat shown, the others did not finish in %0d cycles",
-               round, target, bound);
+        $fatal(
+            1,
+            "round %0d: slot %0d closed with its beat shown, the others did not finish in %0d cycles",
+            round,
+            target,
+            bound
+        );
       if (held[target] == 0) $fatal(1, "round %0d: closed slot %0d holds no beat", round, target);
-      $display("shown_close: round %0d, slot %0d closed with %0d beats held, the others finished in %0d cycles",
-               round, target, held[target], waited);
+      $display(
+          "shown_close: round %0d, slot %0d closed with %0d beats held, the others finished in %0d cycles",
+          round, target, held[target], waited);
       slot_stuck[target] = 1'b0;
       drain();
     end
@@ -459,11 +478,11 @@ module tb_mhj_ht_in_queue
 
   // kills with beats of the killed jobs in the queue, some of them offered
   task automatic test_kill();
-    send_pct = 100;
+    send_pct  = 100;
     ready_pct = 40;
     close_pct = 50;
-    open_pct = 10;
-    kill_pct = 100;
+    open_pct  = 10;
+    kill_pct  = 100;
     stale_pct = 10;
     load(3000);
     drain();
@@ -499,10 +518,10 @@ module tb_mhj_ht_in_queue
 
   // reset in mid-traffic, then traffic again from an empty queue
   task automatic test_reset();
-    send_pct = 90;
+    send_pct  = 90;
     ready_pct = 50;
     close_pct = 20;
-    open_pct = 10;
+    open_pct  = 10;
     for (int round = 0; round < 4; round++) begin
       load(300);
       repeat ($urandom_range(50, 400)) @(posedge clk);
@@ -542,9 +561,10 @@ module tb_mhj_ht_in_queue
     endcase
 
     if (sum(taken) == 0) $fatal(1, "no beat was taken");
-    if (test_name inside {"random", "kill"} && sum(dropped) == 0) $fatal(1, "no dead beat was dropped");
-    $display("%s: %0d beats sent, %0d taken, %0d dropped", test_name, sum(sent), sum(taken),
-             sum(dropped));
+    if (test_name inside {"random", "kill"} && sum(dropped) == 0)
+      $fatal(1, "no dead beat was dropped");
+    $display("%s: %0d beats sent, %0d taken, %0d dropped", test_name, sum(sent), sum(taken), sum(
+             dropped));
     $display("TEST PASSED");
     $finish;
   end

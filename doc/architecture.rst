@@ -1524,41 +1524,80 @@ An output overflow closes the slot's burst at once, because its later beats
 are dropped.
 
 Closed bursts wait in one list a slot, kept as a queue of segment numbers,
-and the descriptor of each burst is held by its segment. Each cycle a round
-robin over the slots picks the burst to queue for sending among the list
-heads whose slot is below its cap (18 on the large build and 7 on the
-small build, two below the client cap), and the heads of dead jobs are dropped at
-once. A slot counts its requests from the pick until their write responses
-return, so a slot whose responses are held stops at its cap (interface
-specification, section 14.2) while the other slots keep their turns. Every
-request is sent with ``above_floor`` at 0. A
-closed burst is queued
-for sending while fewer than two queued bursts wait to be read out of the
-buffer. Its request is offered to the memory port once
-its first beat has been read, or earlier while at least two beats of older
-bursts wait in the four-beat W queue and its read stage. From then on the
-buffer reads stay ahead of the W pulls up to the burst's last beat, so W never
-waits on the buffer once a request is taken. The next request therefore
-reaches the port while the burst before it streams, which hides the port's
-request path (about seven cycles from request to the first data pull), and W
-carries a beat every cycle from one burst to the next.
+and the descriptor of each burst is held by its segment. The heads of dead
+jobs are dropped at once. The writer keeps the floor flag and the count above
+the floor of each slot in a write share module of the same kind as the chain
+log's (``u_share``), fed by the port's acceptance and by the response, whose
+user field carries the ``above_floor`` bit beside the slot and epoch. A list
+head may be sent as a floor request while its slot's flag is clear, and
+above the floor while the share allows it (interface specification, section
+14.2). A round robin over the slots picks among the heads that may be sent
+as floor requests, or among those that may be sent above the floor when
+there is none, and the pick is loaded into a request register
+(``offer_r``) that drives the port. The offered slot takes no part in the
+pick until its request is accepted or withdrawn. The head stays in its list
+until the port accepts the request, and only then is it popped and its
+burst queued in the read-ahead queue (``u_sent``) and the check queue, so
+the W order is the order of acceptance. A floor request stays on the port
+until it is accepted. A request above the floor is replaced in any cycle in
+which the pick holds a floor request of another slot, and it is dropped when
+its job dies or its own slot's floor flag clears, so a request that waits
+for the port's shared part never stands ahead of another request. The
+register is loaded only while the read-ahead and check queues have room,
+which no other push can take while the request waits, and it is not loaded
+in the cycle of an acceptance, so the share's counts are up to date for
+every pick. One request can therefore leave every other cycle.
+
+The read-ahead reads an accepted burst's beats from the buffer into the
+four-beat W queue and stays ahead of the W pulls up to the burst's last
+beat. A burst's first beat reaches the W queue three cycles after its
+request is accepted, ahead of the port's first data pull, which comes about
+seven cycles after the request. A burst accepted while the one before it
+streams is read on at once, so W carries a beat every cycle from one burst
+to the next.
 
 The writer's input is shared by every slot, so a beat that waited in it for
-a segment held by a slot's unqueued bursts would stop all slots. The writer
+a segment held by a slot's unsent bursts would stop all slots. The writer
 therefore reports a room flag a slot (``o_slot_room``), registered, that the
-hash table and the result multiplexer use to admit that slot's results. A
-slot's demand (``demand``) is its requests counted against the cap plus its
-closed bursts in the list plus its open burst. Its room is set while the
-demand is at most the cap less ``ROOM_BURSTS`` (5 on the large build, 4 on
-the small build), or while the slot's job is not live. ``ROOM_BURSTS``
-follows from ``ROOM_UNITS``, the result units of a slot that can still reach
-the buffer once its room is withdrawn, the chain engine's pairs past its
-node step included. Those units fill at most
-``ROOM_BEATS`` beats (47 and 41), which touch one 1 KiB window more than
-they fill, and one burst more covers the register's cycle. Every burst a
-slot closes then finds a request below its cap at once, so the segments of
-the buffer are only ever held by open bursts, at most one a slot, and by
-bursts on their way out.
+hash table and the result multiplexer use to admit that slot's results. The
+above-floor demand of a slot (``above_demand``) is its count above the floor
+plus its closed bursts in the list plus its open burst, less one while its
+floor flag is clear and it has a burst, because that burst will take the
+floor. The room of a live join slot is set while the sum of these demands
+over the slots is at most the writer's requests above the floors less
+``ROOM_BURSTS`` (11 on the large build and 3 on the small build), and that
+of a sort slot while it is at most that share less ``SORT_ROOM_BURSTS`` (13
+and 4). The room of a slot is also set while it holds no request and no
+closed burst, or while its job is not live.
+
+``ROOM_BURSTS`` (5 on the large build, 4 on the small build) follows from
+``ROOM_UNITS``, the result units of a join slot that can still reach the
+buffer once its room is withdrawn, the chain engine's pairs past its node
+step included. Those units fill at most ``ROOM_BEATS`` beats (47 and 41),
+which touch one 1 KiB window more than they fill, and one burst more covers
+the register's cycle. A sort slot's records meet the room at the
+multiplexer, so only two beats in its record buffer, two in the packer's
+input queue, the split register and the packer's three beats follow a
+falling room, 104 units on the large build and 32 on the small build, and
+``SORT_ROOM_BURSTS`` follows from them in the same way. A sort at 3.5
+records a cycle keeps about 12 output writes in flight, which the join's
+figure of 11 above the floor would not leave it. A slot's above-floor demand
+can thus grow by its own figure after its room falls, which the sum leaves
+free. A held slot reaches at most the writer's whole above-floor share, so
+each burst it closes is accepted once the other slots' requests return, and
+its segments are only its open burst and bursts on their way out. While the
+sum is above the limit, a slot that holds nothing takes results until its
+first burst closes, and those results, at most ``ROOM_BURSTS`` bursts, leave
+through its floor one request at a time.
+
+The results past the gates of several join slots share the dispatch window,
+the result credits and the stages to the writer, so together they fill few
+more bursts than one slot's ``ROOM_UNITS``, about one more for each further
+slot for the windows they touch. Two held slots whose rooms fall together
+can thus leave about two bursts in the buffer beyond the requests above the
+floors, and those wait there, beside the held slots' open bursts, until the
+responses return. On the large build the remaining segments still give each
+other slot its open burst.
 
 The record path waits at the multiplexer's input: a record beat enters its
 buffer only while its slot has room. The merge tree serves one sort at a

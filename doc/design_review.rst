@@ -493,9 +493,14 @@ listed below.
        floors (17 on the large build, 8 on the small build). A slot holding
        its floor queues a burst only while the writer's requests above the
        floors leave room, and such a request carries ``above_floor``. The
-       output room is recomputed from the new caps. Not built in this
-       revision
-     - Top ``held_two_slots`` (large build), failing and listed
+       output room is summed over the slots from the new caps, with a
+       figure of its own for a sort. The writer offers one request at a time
+       and fixes the W order only at the port's acceptance, so a request
+       above a floor that waits for the port's shared part is withdrawn for
+       another slot's floor request (interface, section 14.2, and
+       architecture, section 11)
+     - Result writer ``held_slots``, ``held_shared`` and
+       ``small_held_shared``, top ``held_two_slots`` (large build)
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its

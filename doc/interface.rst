@@ -1333,11 +1333,10 @@ window check is settled. A kill therefore frees none of the requests it
 leaves in the port (section 15.2). The shared part of a direction is its ID
 count less the sum of its floors.
 
-A request carries the ``above_floor`` bit. The chain log and the match bytes
-give each slot a floor of their own, and they set the bit on a request of a
-slot that already holds its slot floor. The result writer has a port floor
-of one request a slot for the same rule but does not yet set the bit. Every other request,
-and every read, is sent with the bit at 0, and the port reads the bit only
+A request carries the ``above_floor`` bit. The result writer, the chain log
+and the match bytes give each slot a floor of their own, and they set the
+bit on a request of a slot that already holds its slot floor. Every other
+request, and every read, is sent with the bit at 0, and the port reads the bit only
 from the result writer, the chain log and the match bytes. The port accepts a request in one of two ways:
 
 * in the floor, when ``above_floor`` is 0 and the client's floor count is
@@ -1482,38 +1481,81 @@ floors, one a slot. The shared part holds 16 write IDs on the large build and
      - 9
      -
 
-The result writer serves every slot, and it keeps a cap of its own on the
-requests of each slot: 18 on the large build and 7 on the small build, two
-below its client cap. It sends every request with ``above_floor`` at 0, so
-the port counts its requests in its floor first and then in the shared part.
-A request counts against its slot from the cycle the writer queues it for
-the port until its write response reaches the writer, and the count of a
-slot restarts at the slot clear. A slot at its cap queues no further burst.
-The writer queues the bursts of the slots below their caps in round-robin
-order of the slots, and those of one slot in address order. Slots have no
-floor of their own at the writer, so two slots whose responses are held can
-take every request of the writer (known issues, section 6.2).
+The result writer divides its requests among the slots in the way the port
+divides its IDs among the clients. Each slot has a floor of one request that
+no other slot uses and a slot cap of the client cap less the other slots'
+floors, 17 on the large build and 8 on the small build. A slot that holds no
+floor request sends its next burst as its floor request, with
+``above_floor`` at 0. A slot that holds its floor request sends a burst only
+while it holds fewer requests than its slot cap and the writer's requests
+above the floors number fewer than the client cap less its port floor (16
+on the large build and 7 on the small build), and that request carries
+``above_floor`` at 1. The user field carries the bit back with the
+response. A request counts against its slot from its acceptance by the port
+until its write response reaches the writer. The port discards the response
+of a killed job, so its request stays counted until the slot clear, which
+restarts the counts of the slot and comes only once the port holds none of
+the slot's requests (section 15.1).
 
-The writer also gives each slot room for its results. A slot has room while
-its requests counted against the cap, its closed bursts not yet queued and
-its open burst number at most 13 together on the large build and 3 on the
-small build, or while its slot holds no live job. The room is a register
-that follows these counts one cycle later. A slot without room takes no
-further beats into the hash table and no further record beats from the merge
-tree, and the outer scan issues no lookup for it. The chain engine steps no chain
-node that would emit a pair of a slot without room, and it grants such a
-slot no log scan burst. The node is read again once the room returns, and a
-node that emits nothing is stepped as usual. The results of the slot that
-are already past those points number at most 361 result units on the large
-build and 157 on the small build. These are two input beats, the dispatch
-window, the result credits of every port, the stages between the table and
-the burst buffer, and 33 chain pairs (the node stepped as the room falls,
-five nodes and one pair in the chain engine's serializer, and the table's
-queue of eight chain pairs). They fill at most ``ROOM_BURSTS`` bursts (5 on
-the large build and 4 on the small build), and the writer takes all of them
-without waiting for the slot's write responses. A closed burst of a live job
-therefore never waits for an ID of its slot, and a job whose output writes
-wait for their responses holds back only its own results and bursts.
+The writer offers one request at a time. Its write data follow the order in
+which the port accepts its requests, so a request takes its place in the
+data order only when it is accepted, and a request that waits holds no
+place. A request with ``above_floor`` at 0 is held on the port until it is
+accepted. A request with ``above_floor`` at 1 is withdrawn in the first
+cycle in which another slot has a floor request ready, its job is no longer
+live, or its own slot's floor request has returned. Floor requests are
+offered ahead of requests above the floors, and the slots take turns in
+round-robin order within each kind. The bursts of one slot are sent in
+address order. A request above a floor can therefore wait at the port for as
+long as other clients hold the shared part, but the floor request of every
+other slot goes ahead of it. A slot whose floor request is ready has it
+accepted once at most the floor requests of the other slots have been
+accepted before it, each within the 8 cycles stated above.
+
+The writer also gives each slot room for its results. The writer's demand
+above the floors is summed over the slots. A slot adds its requests above
+its floor, its closed bursts not yet accepted and its open burst, less one
+while it holds no floor request and has a burst, because that burst will
+take the floor. A slot has room while the sum leaves ``ROOM_BURSTS`` (5 on
+the large build and 4 on the small build) of the writer's 16 (7) requests
+above the floors, so while the sum is at most 11 on the large build and 3 on
+the small build. The room of a slot whose job is a sort leaves
+``SORT_ROOM_BURSTS`` (3 on both builds) instead, so the sum may reach 13 on
+the large build and 4 on the small build while it runs. A slot also has room
+while it holds no request and no closed burst, or while it holds no live
+job. The room is a register that follows these counts one cycle later.
+
+A slot without room takes no further beats into the hash table and no
+further record beats from the merge tree, and the outer scan issues no
+lookup for it. The chain engine steps no chain node that would emit a pair
+of a slot without room, and it grants such a slot no log scan burst. The
+node is read again once the room returns, and a node that emits nothing is
+stepped as usual. The results of a join slot that are already past those
+points number at most 361 result units on the large build and 157 on the
+small build. These are two input beats, the dispatch window, the result
+credits of every port, the stages between the table and the burst buffer,
+and 33 chain pairs (the node stepped as the room falls, five nodes and one
+pair in the chain engine's serializer, and the table's queue of eight chain
+pairs). They fill at most ``ROOM_BURSTS`` bursts. The records of a sort
+slot that are past the multiplexer's gate number at most 104 result units
+on the large build and 32 on the small build (the multiplexer's record
+buffer, the packer's input queue and split register, and the packer's
+partial beats), and they fill at most ``SORT_ROOM_BURSTS`` bursts.
+
+A slot's demand above the floors can therefore grow by its own figure after
+its room falls, which the sum leaves free. A slot whose responses are held
+reaches at most the writer's requests above the floors, and each burst it
+closes is accepted once the requests of the other slots return, so it holds
+no segment of the burst buffer beyond its open burst and bursts on their way
+out. A slot that has room only because it holds nothing takes results until
+its first burst closes, and those results leave through its floor request,
+one burst for each write response. A job whose output writes wait for their
+responses therefore holds back only its own results and bursts, and every
+other slot keeps at least its floor of the writer's requests. The results
+of several join slots share the table's stages, so slots whose rooms fall
+together add about one burst more each than one slot's ``ROOM_BURSTS``, and
+the room counts the writer's requests above the floors, not the port's
+shared part (known issues, section 6.2).
 
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine

@@ -1434,7 +1434,24 @@ the writer as the result producers do. A slot's beats are offered while its
 room flag is set, and after the flag falls at most 361 further result units (157 on the small build). Slot 0's responses are held while it sends 16
 bursts more than its cap, so its room must fall and stay low. Slot 1's job
 of 1,500 pairs must then be written within the stall limit, and slot 0's job
-must complete in full once its responses are released. The tests ``window`` and ``small_window`` end most jobs
+must complete in full once its responses are released.
+
+The testbench's port takes the writer's requests by the rules of the
+interface specification, section 14.2, with a port floor of one request a
+slot and a floor count and a shared count. It fails a test when a slot holds
+two requests below the floor, when a request below the floor is withdrawn or
+changed while it waits, or when W stays low for more than 4 cycles with a
+burst taken. In ``held_slots`` (large build) the responses of slots 0 and 1
+are held while each sends 16 bursts more than the client cap, and once both
+rooms have fallen slots 2 and 3 must each write two jobs of 1,500 pairs
+within four times the stall limit, while the held slots take no further
+unit. In ``held_shared`` and ``small_held_shared`` the port's shared part is
+left to other clients, so no request above a floor is accepted, and slot 0's
+responses are held while it sends two bursts more than the port floor. A
+request above the floor must be seen waiting, and slot 1's job of 1,500
+pairs must be written through its floor within the stall limit.
+
+The tests ``window`` and ``small_window`` end most jobs
 with a window that stops at a 4 KiB boundary inside their output. The
 testbench's port refuses every burst that passes the boundary and kills the
 job, and the job's rows must equal the units written, all at the start of

@@ -12,6 +12,7 @@ rtl/common/models/fakeram7_256x256.sv
 rtl/common/models/fakeram7_256x32.sv
 rtl/common/models/fakeram7_64x256.sv
 rtl/result_writer/mhj_result_writer_pack.sv
+rtl/hash_table/mhj_ht_write_share.sv
 rtl/result_writer/mhj_result_writer_burst.sv
 rtl/result_writer/mhj_result_writer.sv
 dv/unit/result_writer/tb_mhj_result_writer_env.sv

@@ -59,6 +59,8 @@ module tb_mhj_result_writer_env
   int                         window_pct = 10;
   bit                         held_test = 1'b0;
   bit                         room_test = 1'b0;
+  bit                         slots_test = 1'b0;
+  bit                         shared_test = 1'b0;
   bit                         sort_jobs = 1'b0;
   bit                         resets = 1'b0;
   bit                         throughput = 1'b0;
@@ -163,10 +165,16 @@ module tb_mhj_result_writer_env
   bit           req_taken = 1'b0;
   int           flush_done_seen                       [ SLOTS];
 
-  // The port model holds at most the writer's cap of requests (interface
-  // specification, section 14.2), from the take until the response is passed
-  // on or discarded. A refused burst is drained and answered with an error.
+  // The port model takes the writer's requests as the interface
+  // specification, section 14.2, states, with a port floor of one request a
+  // slot. A request is held from the take until its response is passed on or
+  // discarded. A refused burst is drained and answered with an error.
+  // shared_free is the part of the port's shared IDs that other clients leave
+  // free.
   localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, mhj_pkg::WR_RESULT);
+  localparam int PORT_FLOOR = SLOTS;
+  localparam int W_WAIT_LIMIT = 4;
+  int shared_free = CLIENT_CAP - PORT_FLOOR;
 
   // write bursts taken by the port model, waiting for their W beats
   typedef struct {
@@ -176,6 +184,8 @@ module tb_mhj_result_writer_env
     int          data_at;
     bit          write;
     logic [15:0] user;
+    bit          in_floor;
+    bit          above;
   } burst_t;
 
   typedef struct {
@@ -190,12 +200,21 @@ module tb_mhj_result_writer_env
     logic [15:0] user;
     int          job;
     bit          err;
+    bit          in_floor;
+    bit          above;
   } resp_t;
 
   burst_t bursts         [$];
   check_t checks         [$];
   resp_t  resps          [$];
   int     client_held = 0;
+  int     floor_held = 0;
+  int     shared_held = 0;
+  // floor requests held by job tag, as {slot, epoch}
+  int     tag_floor_held [int];
+  int     above_waits = 0;
+  int     w_wait = 0;
+  mem_req_t waiting_req;
   int     responses_owed [int];
   int     refusals       [int];
   bit     hold_resp      [SLOTS];
@@ -239,9 +258,13 @@ module tb_mhj_result_writer_env
         end
       end
 
-      // W must stay valid for every burst already taken
-      if (bursts.size() != 0 && !wr_data_valid) begin
-        $fatal(1, "cycle %0d: W valid low with %0d bursts taken", cycle, bursts.size());
+      // W follows every burst taken within a few cycles, ahead of the port's
+      // first data pull
+      if (bursts.size() != 0 && !wr_data_valid) w_wait++;
+      else w_wait = 0;
+      if (w_wait > W_WAIT_LIMIT) begin
+        $fatal(1, "cycle %0d: W valid low for %0d cycles with %0d bursts taken", cycle, w_wait,
+               bursts.size());
       end
 
       if (wr_data_valid && wr_data_ready) begin
@@ -270,7 +293,8 @@ module tb_mhj_result_writer_env
         bursts[0].beats_left--;
         if (bursts[0].beats_left == 0) begin
           resps.push_back('{due: cycle + $urandom_range(2, 60), user: bursts[0].user, job: job,
-                            err: !bursts[0].write || random_pct(5) != 0});
+                            err: !bursts[0].write || random_pct(5) != 0,
+                            in_floor: bursts[0].in_floor, above: bursts[0].above});
           void'(bursts.pop_front());
         end
         w_beats++;
@@ -299,13 +323,31 @@ module tb_mhj_result_writer_env
         begin
           bit pass;
           int due;
+          bit in_floor;
+          in_floor = !wr_req.above_floor && floor_held < PORT_FLOOR;
+          if (!in_floor && shared_held >= CLIENT_CAP - PORT_FLOOR) begin
+            $fatal(1, "port model took a request above the shared limit");
+          end
+          if (wr_req.above_floor != wr_req.user[EPOCH_W+SLOT_W]) begin
+            $fatal(1, "above_floor and the user field's floor bit differ");
+          end
+          if (in_floor) floor_held++;
+          else shared_held++;
+          if (!wr_req.above_floor) begin
+            int tag;
+            tag = int'(wr_req.user[EPOCH_W+SLOT_W-1:0]);
+            if (!tag_floor_held.exists(tag)) tag_floor_held[tag] = 0;
+            tag_floor_held[tag]++;
+            if (tag_floor_held[tag] > 1) $fatal(1, "slot %0d holds two floor requests", slot);
+          end
           pass = !(jobs[job].mode == MODE_WINDOW &&
                    wr_req.addr + addr_t'((int'(wr_req.len) + 1) * BEAT_BYTES) > jobs[job].window_end);
           due = cycle + $urandom_range(1, 3);
           if (checks.size() != 0 && checks[$].due > due) due = checks[$].due;
           checks.push_back('{due: due, pass: pass, user: wr_req.user, job: job});
           bursts.push_back('{addr: wr_req.addr, beats_left: int'(wr_req.len) + 1, job: job,
-                             data_at: cycle + req_to_data, write: pass, user: wr_req.user});
+                             data_at: cycle + req_to_data, write: pass, user: wr_req.user,
+                             in_floor: in_floor, above: wr_req.above_floor});
           client_held++;
           responses_owed[job]++;
           if (client_held > CLIENT_CAP) $fatal(1, "port model above the client cap");
@@ -323,8 +365,15 @@ module tb_mhj_result_writer_env
           $fatal(1, "job %0d: request raised %0d cycles after kill", job, cycle - kill_cycle[job]);
         end
       end
+      // A request below the floor stays on the port until it is taken, and
+      // only one above the floor may be withdrawn.
+      if (req_waiting && !waiting_req.above_floor && (!wr_req_valid || wr_req != waiting_req)) begin
+        $fatal(1, "cycle %0d: a floor request was withdrawn or changed while it waited", cycle);
+      end
+      if (wr_req_valid && !wr_req_ready && wr_req.above_floor) above_waits++;
       req_waiting = wr_req_valid && !wr_req_ready;
       req_taken   = wr_req_valid && wr_req_ready;
+      waiting_req = wr_req;
 
       if (res_valid && res_ready) begin
         int slot;
@@ -382,7 +431,9 @@ module tb_mhj_result_writer_env
   endfunction
 
   always @(negedge i_clk) begin
-    wr_req_ready  = rst_n && client_held < CLIENT_CAP &&
+    wr_req_ready  = rst_n &&
+        ((!wr_req.above_floor && floor_held < PORT_FLOOR) ||
+         (shared_held < CLIENT_CAP - PORT_FLOOR && shared_held < shared_free)) &&
         (throughput || random_pct(aw_ready_pct) != 0);
     // A burst's data is pulled req_to_data cycles after its request at the
     // earliest, as the memory port's firewall and ID stages delay it.
@@ -414,6 +465,9 @@ module tb_mhj_result_writer_env
           wr_resp_user  = resps[index].user;
           responses_owed[resps[index].job]--;
           client_held--;
+          if (resps[index].in_floor) floor_held--;
+          else shared_held--;
+          if (!resps[index].above) tag_floor_held[int'(resps[index].user[EPOCH_W+SLOT_W-1:0])]--;
           resps.delete(index);
           break;
         end
@@ -957,6 +1011,130 @@ module tb_mhj_result_writer_env
     finish_job(0, held_job, gen, aborted);
   endtask
 
+  // The first half of the slots have their responses held while each sends
+  // far more than the client cap. Once their rooms have fallen, every other
+  // slot runs two jobs in turn, which must be written in full beside them.
+  task automatic run_held_slots(int gen);
+    localparam int BURST_UNITS = MAX_WR_BYTES / 8;
+    localparam int HELD_SLOTS = SLOTS / 2;
+    bit   aborted;
+    int   waited;
+    bit   busy;
+    int   units_before[HELD_SLOTS];
+    job_t held_jobs   [HELD_SLOTS];
+
+    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
+      hold_resp[slot] = 1'b1;
+      held_jobs[slot] = start_job(slot, (CLIENT_CAP + 16) * BURST_UNITS, next_region);
+    end
+
+    // held slots until every room has fallen
+    waited = 0;
+    do begin
+      busy = beat_held;
+      for (int slot = 0; slot < HELD_SLOTS; slot++) begin
+        if (slot_room[slot] || (beat_queue[slot].size() != 0 &&
+                                beat_units(beat_queue[slot][0]) <= room_slack[slot])) begin
+          busy = 1'b1;
+        end
+      end
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) $fatal(1, "held slots kept their room");
+    end while (busy);
+    repeat (500) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+    end
+    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
+      if (beat_queue[slot].size() == 0) begin
+        $fatal(1, "slot %0d sent its whole job beside held responses", slot);
+      end
+      units_before[slot] = accepted_units[held_jobs[slot].id];
+    end
+    $display("held_slots: %0d requests held, %0d in the floor and %0d shared, at cycle %0d",
+             client_held, floor_held, shared_held, cycle);
+
+    // the other slots, two jobs each
+    for (int slot = HELD_SLOTS; slot < SLOTS; slot++) begin
+      automatic int index = slot;
+      fork
+        begin
+          bit   stopped;
+          job_t job;
+          stopped = 1'b0;
+          for (int round = 0; round < 2 && !stopped; round++) begin
+            job = start_job(index, 1500, next_region + addr_t'(BEAT_BYTES * $urandom_range(127)));
+            finish_job(index, job, gen, stopped);
+          end
+        end
+      join_none
+    end
+    waited = 0;
+    while (jobs_done < 2 * (SLOTS - HELD_SLOTS)) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > 4 * STALL_LIMIT) $fatal(1, "other slots not done beside held slots");
+    end
+
+    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
+      if (slot_room[slot]) $fatal(1, "slot %0d regained its room with its responses held", slot);
+      if (accepted_units[held_jobs[slot].id] != units_before[slot]) begin
+        $fatal(1, "slot %0d took %0d units without room", slot,
+               accepted_units[held_jobs[slot].id] - units_before[slot]);
+      end
+      $display("held_slots: slot %0d stopped at %0d units, %0d written", slot,
+               accepted_units[held_jobs[slot].id], written_units[held_jobs[slot].id]);
+    end
+    $display("held_slots: %0d jobs of the other slots done at cycle %0d", jobs_done, cycle);
+
+    for (int slot = 0; slot < HELD_SLOTS; slot++) hold_resp[slot] = 1'b0;
+    for (int slot = 0; slot < HELD_SLOTS; slot++) begin
+      finish_job(slot, held_jobs[slot], gen, aborted);
+      if (aborted) return;
+    end
+  endtask
+
+  // Other clients hold the port's whole shared part, and slot 0's responses
+  // are held while it sends two bursts more than the port floor. Its
+  // requests above its floor wait at the port, and slot 1's job must still be
+  // written in full through slot 1's floor.
+  task automatic run_held_shared(int gen);
+    localparam int BURST_UNITS = MAX_WR_BYTES / 8;
+    bit   aborted;
+    int   waited;
+    int   waits_before;
+    job_t held_job;
+    job_t other_job;
+
+    shared_free  = 0;
+    hold_resp[0] = 1'b1;
+    held_job = start_job(0, (PORT_FLOOR + 2) * BURST_UNITS, next_region);
+    waited = 0;
+    while (beat_queue[0].size() != 0 || beat_held) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+      if (++waited > STALL_LIMIT) $fatal(1, "slot 0 stream stalled");
+    end
+    repeat (500) begin
+      wait_cycle(gen, aborted);
+      if (aborted) return;
+    end
+    waits_before = above_waits;
+
+    other_job = start_job(1, 1500, next_region + addr_t'(BEAT_BYTES * $urandom_range(127)));
+    finish_job(1, other_job, gen, aborted);
+    if (aborted) return;
+    if (above_waits == waits_before) $fatal(1, "no request above a floor waited beside slot 1");
+    $display("held_shared: slot 1 done at cycle %0d, slot 0 %0d of %0d units written, %0d cycles of requests above the floor waiting",
+             cycle, written_units[held_job.id], accepted_units[held_job.id],
+             above_waits - waits_before);
+
+    shared_free  = CLIENT_CAP - PORT_FLOOR;
+    hold_resp[0] = 1'b0;
+    finish_job(0, held_job, gen, aborted);
+  endtask
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -980,6 +1158,10 @@ module tb_mhj_result_writer_env
     checks.delete();
     resps.delete();
     client_held = 0;
+    floor_held  = 0;
+    shared_held = 0;
+    tag_floor_held.delete();
+    shared_free = CLIENT_CAP - PORT_FLOOR;
     foreach (hold_resp[slot]) hold_resp[slot] = 1'b0;
     repeat (cycles) @(negedge i_clk);
     rst_n = 1'b1;
@@ -1037,6 +1219,15 @@ module tb_mhj_result_writer_env
         held_test = 1'b1;
         room_test = 1'b1;
       end
+      "held_slots": begin
+        held_test  = 1'b1;
+        room_test  = 1'b1;
+        slots_test = 1'b1;
+      end
+      "held_shared", "small_held_shared": begin
+        held_test   = 1'b1;
+        shared_test = 1'b1;
+      end
       "backpressure": begin
         aw_ready_pct = 15;
         w_ready_pct  = 20;
@@ -1068,10 +1259,12 @@ module tb_mhj_result_writer_env
       int gen;
       gen = reset_gen;
       fork
-        if (room_test) run_held_room(gen);
+        if (slots_test) run_held_slots(gen);
+        else if (shared_test) run_held_shared(gen);
+        else if (room_test) run_held_room(gen);
         else run_held(gen);
       join_none
-      while (jobs_done < 2) @(negedge i_clk);
+      while (jobs_done < (slots_test ? 2 * SLOTS - SLOTS / 2 : 2)) @(negedge i_clk);
     end else begin
       int gen;
       gen = reset_gen;

@@ -64,17 +64,19 @@ module mhj_result_writer_burst
   localparam int BURSTS_W = $clog2(SEGMENTS + 1);
   localparam int SLOT_INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int W_DEPTH = 4;
-  localparam int REQ_DEPTH = 4;
   localparam int SENT_DEPTH = 2;
   localparam int COUNT_W = $clog2(W_DEPTH + 1);
   localparam int CREDIT_W = $clog2(W_DEPTH + SENT_DEPTH + 2);
   localparam int CHECK_DEPTH = 4;
   localparam int CHECK_W = $clog2(CHECK_DEPTH + 1);
 
-  // Requests a slot may hold, two below the writer's cap at the memory port
-  localparam int SLOT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT) - 2;
+  // Write IDs of the client, shared among the slots as the port shares its
+  // IDs among the clients. A slot has a floor of one request, and its cap is
+  // the client cap less the other slots' floors.
+  localparam int CLIENT_CAP = mhj_mem_port_pkg::wr_credit(BUILD, WR_RESULT);
+  localparam int SLOT_CAP = CLIENT_CAP - (SLOTS - 1);
+  localparam int ABOVE_CAP = CLIENT_CAP - SLOTS;
   localparam int HELD_W = $clog2(SLOT_CAP + 1);
-  localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(SLOT_CAP);
 
   // Result units of a slot that can still reach the buffer once its room is
   // withdrawn: two input beats ahead of the hash table, its dispatch window,
@@ -91,13 +93,23 @@ module mhj_result_writer_burst
   // than they fill, and the room register adds the burst of one cycle.
   localparam int ROOM_BEATS = (ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
   localparam int ROOM_BURSTS = (ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
-  localparam int ROOM_LIMIT = SLOT_CAP - ROOM_BURSTS;
-  localparam int DEMAND_W = $clog2(SLOT_CAP + SEGMENTS + 2);
+  localparam int ROOM_LIMIT = ABOVE_CAP - ROOM_BURSTS;
+
+  // A sort's record beats meet the room at the result multiplexer, so fewer
+  // units follow a falling room: two beats in its record buffer, two in the
+  // packer's input queue, the split register, and the packer's piece, output
+  // and partial beats.
+  localparam int SORT_ROOM_UNITS = 5 * num_lanes(BUILD) * OUT_UNITS + 3 * BEAT_UNITS;
+  localparam int SORT_ROOM_BEATS = (SORT_ROOM_UNITS + BEAT_UNITS - 1) / BEAT_UNITS + 1;
+  localparam int SORT_ROOM_BURSTS = (SORT_ROOM_BEATS + SEG_BEATS - 1) / SEG_BEATS + 2;
+  localparam int SORT_ROOM_LIMIT = ABOVE_CAP - SORT_ROOM_BURSTS;
+  localparam int DEMAND_W = $clog2(SLOTS * (ABOVE_CAP + SEGMENTS + 1) + 1);
 
   typedef logic [DEMAND_W-1:0] demand_t;
 
-  // The request's user field is {slot, epoch}.
+  // The request's user field is {above_floor, slot, epoch}.
   localparam int USER_SLOT_LSB = EPOCH_W;
+  localparam int USER_ABOVE = EPOCH_W + SLOT_W;
 
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -121,12 +133,6 @@ module mhj_result_writer_burst
     logic                  last;
     slot_t                 slot;
   } w_entry_t;
-
-  typedef struct packed {
-    mem_req_t           req;
-    logic [UNITS_W-1:0] unit_count;
-    slot_t              slot;
-  } req_entry_t;
 
   typedef struct packed {
     slot_t              slot;
@@ -245,23 +251,30 @@ module mhj_result_writer_burst
 
   // Each closed burst holds one segment, so its descriptor is kept by segment
   // and the lists carry segment numbers only.
-  burst_t                                desc_r        [SEGMENTS];
-  burst_t                                list_head     [   SLOTS];
-  seg_t                                  list_seg      [   SLOTS];
-  logic   [       SLOTS-1:0]             list_valid;
-  logic   [       SLOTS-1:0]             list_ready;
-  logic   [       SLOTS-1:0]             list_pop;
-  logic   [       SLOTS-1:0]             list_dead;
-  logic   [       SLOTS-1:0]             list_eligible;
-  logic   [       SLOTS-1:0]             close_slot;
-  logic   [       SLOTS-1:0]             pick_grant;
-  logic   [SLOT_INDEX_W-1:0]             pick_index;
-  logic                                  pick_valid;
-  logic   [       SLOTS-1:0][HELD_W-1:0] held_r;
-  logic                                  raise;
-  logic                                  req_ready;
-  logic                                  sent_ready;
-  logic                                  check_ready;
+  burst_t                    desc_r      [SEGMENTS];
+  burst_t                    list_head   [   SLOTS];
+  seg_t                      list_seg    [   SLOTS];
+  logic   [       SLOTS-1:0] list_valid;
+  logic   [       SLOTS-1:0] list_ready;
+  logic   [       SLOTS-1:0] list_pop;
+  logic   [       SLOTS-1:0] list_dead;
+  logic   [       SLOTS-1:0] list_drop;
+  logic   [       SLOTS-1:0] list_open;
+  logic   [       SLOTS-1:0] floor_ready;
+  logic   [       SLOTS-1:0] above_ready;
+  logic   [       SLOTS-1:0] pick_req;
+  logic   [       SLOTS-1:0] close_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // the index names the pick
+  logic   [       SLOTS-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [SLOT_INDEX_W-1:0] pick_index;
+  logic                      pick_valid;
+  logic                      floor_waits;
+  logic   [       SLOTS-1:0] floor_held;
+  logic   [      HELD_W-1:0] held        [   SLOTS];
+  logic   [       SLOTS-1:0] id_ok;
+  logic                      sent_ready;
+  logic                      check_ready;
 
   always_ff @(posedge i_clk) begin
     if (close_push) desc_r[close_burst.seg] <= close_burst;
@@ -289,57 +302,138 @@ module mhj_result_writer_burst
     );
   end
 
-  // Dead heads leave at once. A live head takes part in the pick only while
-  // its slot is below its cap.
+  // ===========================================================================
+  // Floor and share a slot
+  // ===========================================================================
+
+  logic offer_valid_r;
+  logic offer_above_r;
+  slot_t offer_slot_r;
+  logic [SLOT_INDEX_W-1:0] offer_index;
+  logic fire;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the slot and floor bit of the user field
+  mem_req_t offer_req_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic resp_above;
+  slot_t resp_slot;
+
+  assign offer_index = offer_slot_r[SLOT_INDEX_W-1:0];
+  assign resp_slot   = i_wr_resp_user[USER_SLOT_LSB+:SLOT_W];
+  assign resp_above  = i_wr_resp_user[USER_ABOVE];
+
+  mhj_ht_write_share #(
+      .SLOTS     (SLOTS),
+      .CLIENT_CAP(CLIENT_CAP),
+      .COUNT_W   (HELD_W)
+  ) u_share (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_slot_clear(i_slot_clear),
+      .i_take      (fire),
+      .i_take_slot (offer_index),
+      .i_take_above(offer_above_r),
+      .i_resp      (i_wr_resp_valid),
+      .i_resp_slot (resp_slot[SLOT_INDEX_W-1:0]),
+      .i_resp_above(resp_above),
+      .o_floor_held(floor_held),
+      .o_held      (held),
+      .o_id_ok     (id_ok)
+  );
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+
+  // Dead heads leave at once, except the offered one, which waits for its
+  // request to be accepted or withdrawn. The offered slot takes no part in
+  // the pick, and floor requests go ahead of requests above the floors.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       list_head[slot] = desc_r[list_seg[slot]];
       list_dead[slot] = list_valid[slot] && !beat_live(i_slot_state[slot], list_head[slot].epoch);
-      list_eligible[slot] = list_valid[slot] && !list_dead[slot] && (held_r[slot] < HELD_CAP);
+      list_open[slot] = !(offer_valid_r && offer_slot_r == slot_t'(slot));
+      list_drop[slot] = list_dead[slot] && list_open[slot];
+      floor_ready[slot] = list_valid[slot] && !list_dead[slot] && list_open[slot] &&
+          !floor_held[slot];
+      above_ready[slot] = list_valid[slot] && !list_dead[slot] && list_open[slot] &&
+          floor_held[slot] && id_ok[slot];
     end
   end
+
+  assign floor_waits = |floor_ready;
+  assign pick_req    = floor_waits ? floor_ready : above_ready;
+
+  // ===========================================================================
+  // Request register
+  // ===========================================================================
+
+  // A request takes its place in the W order only once the port accepts it,
+  // so a request above a floor can be withdrawn while it waits for the
+  // port's shared part. It is withdrawn for another slot's floor request, for
+  // a dead job, and when its own slot's floor request has returned. A floor
+  // request stays until accepted, and so does any request of a dead job that
+  // the port may already have seen.
+  burst_t offer_burst_r;
+  logic   offer_dead;
+  logic   withdraw;
+  logic   offer_load;
+
+  assign fire = offer_valid_r && i_wr_req_ready;
+  assign offer_dead = !beat_live(i_slot_state[offer_index], offer_burst_r.epoch);
+  assign withdraw = offer_valid_r && offer_above_r && !i_wr_req_ready &&
+      (floor_waits || offer_dead || !floor_held[offer_index]);
+
+  // The register is not loaded in the cycle of an acceptance, so the share's
+  // counts already hold every accepted request when the next one is picked.
+  assign offer_load = pick_valid && (!offer_valid_r || withdraw) && sent_ready && check_ready;
+  assign list_pop = list_drop | ({SLOTS{fire}} & ~list_open);
 
   mhj_rr_arb #(
       .N(SLOTS)
   ) u_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (list_eligible),
-      .i_advance  (raise),
+      .i_req      (pick_req),
+      .i_advance  (offer_load),
       .o_grant    (pick_grant),
       .o_grant_idx(pick_index),
       .o_valid    (pick_valid)
   );
 
-  // ===========================================================================
-  // Request raise, ahead of the data
-  // ===========================================================================
-
-  // A burst is sent or dropped when its request would be raised. After that
-  // it always goes out whole, because the port may already have seen the
-  // request. Raising the next request while the burst before it streams hides
-  // the port's request path, so W carries a beat every cycle across bursts.
-  burst_t     closed_head;
-  req_entry_t raise_req;
-  ctx_t       raise_ctx;
-
-  assign closed_head = list_head[pick_index];
-  assign raise_ctx   = i_slot_job[pick_index].ctx;
-  assign raise       = pick_valid && req_ready && sent_ready;
-  assign list_pop    = list_dead | (pick_grant & {SLOTS{raise}});
-
-  always_comb begin
-    raise_req.req.addr    = closed_head.addr;
-    raise_req.req.len     = MEM_LEN_W'(closed_head.last);
-    raise_req.req.tag     = '{slot: closed_head.slot, epoch: closed_head.epoch};
-    raise_req.req.ctx     = raise_ctx;
-    raise_req.req.host    = 1'b0;
-    raise_req.req.scratch = 1'b0;
-    raise_req.req.above_floor = 1'b0;
-    raise_req.req.user    = MEM_USER_W'({closed_head.slot, closed_head.epoch});
-    raise_req.unit_count  = closed_head.unit_count;
-    raise_req.slot        = closed_head.slot;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else if (offer_load) begin
+      offer_valid_r <= 1'b1;
+    end else if (fire || withdraw) begin
+      offer_valid_r <= 1'b0;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_load) begin
+      offer_slot_r <= slot_t'(pick_index);
+      offer_above_r <= floor_held[pick_index];
+      offer_burst_r <= list_head[pick_index];
+      offer_req_r.addr <= list_head[pick_index].addr;
+      offer_req_r.len <= MEM_LEN_W'(list_head[pick_index].last);
+      offer_req_r.tag <= '{slot: list_head[pick_index].slot, epoch: list_head[pick_index].epoch};
+      offer_req_r.ctx <= i_slot_job[pick_index].ctx;
+      offer_req_r.host <= 1'b0;
+      offer_req_r.scratch <= 1'b0;
+      offer_req_r.above_floor <= floor_held[pick_index];
+      offer_req_r.user <= MEM_USER_W'({
+        floor_held[pick_index], list_head[pick_index].slot, list_head[pick_index].epoch
+      });
+    end
+  end
+
+  assign o_wr_req_valid = offer_valid_r && i_rst_n;
+  assign o_wr_req       = offer_req_r;
+
+  // ===========================================================================
+  // Accepted bursts
+  // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */  // its epoch and count went with the request
   burst_t head;
@@ -357,9 +451,9 @@ module mhj_result_writer_burst
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(raise),
+      .i_valid(fire),
       .o_ready(sent_ready),
-      .i_data (closed_head),
+      .i_data (offer_burst_r),
       .o_valid(head_valid),
       .i_ready(head_pop),
       .o_data (head),
@@ -375,7 +469,6 @@ module mhj_result_writer_burst
   logic                     head_last;
   logic                     w_room;
   logic                     read_valid_r;
-  logic                     read_first_r;
   logic                     read_last_r;
   logic    [BEAT_UNITS-1:0] read_mask_r;
   slot_t                    read_slot_r;
@@ -402,7 +495,6 @@ module mhj_result_writer_burst
 
   always_ff @(posedge i_clk) begin
     if (head_read) begin
-      read_first_r <= (read_beat_r == '0);
       read_last_r <= head_last;
       read_mask_r <= ((read_beat_r == '0) ? head.first_mask : '1) &
                      (head_last ? head.last_mask : '1);
@@ -411,21 +503,15 @@ module mhj_result_writer_burst
   end
 
   // ===========================================================================
-  // W queue and request queue
+  // W queue
   // ===========================================================================
 
-  w_entry_t                  w_in;
-  w_entry_t                  w_head;
-  logic                      w_valid;
-  logic                      w_ready;
-  logic                      w_pop;
-  req_entry_t                req_head;
-  logic                      req_valid;
-  logic                      req_fire;
-  /* verilator lint_off UNUSEDSIGNAL */  // readiness is enough
-  logic       [ COUNT_W-1:0] req_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [CREDIT_W-1:0] credit_r;
+  w_entry_t                w_in;
+  w_entry_t                w_head;
+  logic                    w_valid;
+  logic                    w_ready;
+  logic                    w_pop;
+  logic     [CREDIT_W-1:0] credit_r;
 
   assign w_in = '{data: ram_rd_data, mask: read_mask_r, last: read_last_r, slot: read_slot_r};
 
@@ -445,54 +531,6 @@ module mhj_result_writer_burst
       .o_count(w_count)
   );
 
-  mhj_fifo #(
-      .WIDTH($bits(req_entry_t)),
-      .DEPTH(REQ_DEPTH)
-  ) u_req_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(raise),
-      .o_ready(req_ready),
-      .i_data (raise_req),
-      .o_valid(req_valid),
-      .i_ready(req_fire),
-      .o_data (req_head),
-      .o_count(req_count)
-  );
-
-  // A request is offered once its burst's first beat has been read, or while
-  // two beats wait in the W queue and its read stage. From then on the read
-  // stage stays ahead of the W pulls up to the burst's last beat, so W never
-  // waits on the buffer once the request is taken. The second case lets the
-  // request go out while the burst before it streams.
-  localparam int LEAD_W = $clog2(REQ_DEPTH + SENT_DEPTH + 2) + 1;
-
-  typedef logic signed [LEAD_W-1:0] lead_t;
-
-  // bursts started less requests taken
-  lead_t started_ahead_r;
-  logic  req_started;
-  logic  beats_ahead;
-  logic  req_offered_r;
-
-  assign req_started = started_ahead_r > 0;
-  assign beats_ahead = (w_count + count_t'(read_valid_r)) >= count_t'(2);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_ahead_r <= '0;
-      req_offered_r   <= 1'b0;
-    end else begin
-      started_ahead_r <= started_ahead_r + lead_t'(read_valid_r && read_first_r) - lead_t'(req_fire);
-      req_offered_r <= o_wr_req_valid && !i_wr_req_ready;
-    end
-  end
-
-  assign o_wr_req_valid  = req_valid && check_ready && (req_started || beats_ahead || req_offered_r) &&
-      i_rst_n;
-  assign o_wr_req = req_head.req;
-  assign req_fire = o_wr_req_valid && i_wr_req_ready;
   assign o_wr_data_valid = w_valid && (credit_r != '0) && i_rst_n;
   assign o_wr_data = w_head.data;
   assign w_pop = o_wr_data_valid && i_wr_data_ready;
@@ -505,7 +543,7 @@ module mhj_result_writer_burst
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) credit_r <= '0;
-    else credit_r <= credit_r + CREDIT_W'(req_fire) - CREDIT_W'(w_pop && w_head.last);
+    else credit_r <= credit_r + CREDIT_W'(fire) - CREDIT_W'(w_pop && w_head.last);
   end
 
   // ===========================================================================
@@ -519,7 +557,7 @@ module mhj_result_writer_burst
   logic         [CHECK_W-1:0] check_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign check_in = '{slot: req_head.slot, unit_count: req_head.unit_count};
+  assign check_in = '{slot: offer_slot_r, unit_count: offer_burst_r.unit_count};
 
   mhj_fifo #(
       .WIDTH($bits(check_entry_t)),
@@ -528,7 +566,7 @@ module mhj_result_writer_burst
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(req_fire),
+      .i_valid(fire),
       .o_ready(check_ready),
       .i_data (check_in),
       .o_valid(check_valid),
@@ -541,15 +579,12 @@ module mhj_result_writer_burst
   // Segment, burst and unit bookkeeping
   // ===========================================================================
 
-  logic  [   SLOTS-1:0][BURSTS_W-1:0] bursts_r;
-  logic  [   SLOTS-1:0][        63:0] units_written_r;
-  logic  [   SLOTS-1:0][ CHECK_W-1:0] checks_r;
-  logic  [   SLOTS-1:0]               refused_r;
-  logic  [SEGMENTS-1:0]               free_nxt;
-  logic  [   SLOTS-1:0]               open_release;
-  slot_t                              resp_slot;
-
-  assign resp_slot = i_wr_resp_user[USER_SLOT_LSB+:SLOT_W];
+  logic [   SLOTS-1:0][BURSTS_W-1:0] bursts_r;
+  logic [   SLOTS-1:0][        63:0] units_written_r;
+  logic [   SLOTS-1:0][ CHECK_W-1:0] checks_r;
+  logic [   SLOTS-1:0]               refused_r;
+  logic [SEGMENTS-1:0]               free_nxt;
+  logic [   SLOTS-1:0]               open_release;
 
   // An open segment of a dead job or a cleared slot goes back to the pool.
   always_comb begin
@@ -562,7 +597,7 @@ module mhj_result_writer_burst
     if (beat_write && !beat_open) free_nxt[free_seg] = 1'b0;
     if (head_pop) free_nxt[head.seg] = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (list_dead[slot]) free_nxt[list_seg[slot]] = 1'b1;
+      if (list_drop[slot]) free_nxt[list_seg[slot]] = 1'b1;
       if (open_release[slot]) free_nxt[open_seg_r[slot]] = 1'b1;
     end
   end
@@ -580,21 +615,14 @@ module mhj_result_writer_burst
         units_written_r[slot] <= '0;
         checks_r[slot]        <= '0;
         refused_r[slot]       <= 1'b0;
-        held_r[slot]          <= '0;
       end else begin
         bursts_r[slot] <= bursts_r[slot]
             + BURSTS_W'(close_push && close_burst.slot == slot_t'(slot))
-            - BURSTS_W'(list_dead[slot])
+            - BURSTS_W'(list_drop[slot])
             - BURSTS_W'(w_pop && w_head.last && w_head.slot == slot_t'(slot));
 
-        // A response is passed on only while its job is live, and the slot
-        // clear restarts the count of a job that ended with writes discarded.
-        held_r[slot] <= held_r[slot]
-            + HELD_W'(raise && pick_grant[slot])
-            - HELD_W'(i_wr_resp_valid && resp_slot == slot_t'(slot));
-
         checks_r[slot] <= checks_r[slot]
-            + CHECK_W'(req_fire && req_head.slot == slot_t'(slot))
+            + CHECK_W'(fire && offer_slot_r == slot_t'(slot))
             - CHECK_W'(i_check_valid && check_head.slot == slot_t'(slot));
 
         // rows stop at the first refusal
@@ -608,7 +636,6 @@ module mhj_result_writer_burst
         if (i_slot_clear[slot]) begin
           units_written_r[slot] <= '0;
           refused_r[slot]       <= 1'b0;
-          held_r[slot]          <= '0;
         end
 
         if (open_release[slot]) open_valid_r[slot] <= 1'b0;
@@ -642,15 +669,26 @@ module mhj_result_writer_burst
   // Room by slot
   // ===========================================================================
 
-  // A slot has room while every burst its results can still open finds a
-  // request below its cap, so no closed burst of a live job waits for an ID.
-  demand_t [SLOTS-1:0] demand;
+  // Slots have room while the bursts their results can still open find
+  // requests above the floors. A slot that holds nothing also has room,
+  // because its results then leave through its own floor.
+  demand_t [SLOTS-1:0] pending;
+  demand_t [SLOTS-1:0] room_limit;
+  demand_t [SLOTS-1:0] above_demand;
+  demand_t             demand_sum;
+  logic    [SLOTS-1:0] slot_empty;
   logic    [SLOTS-1:0] room_r;
 
   always_comb begin
+    demand_sum = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      demand[slot] = demand_t'(held_r[slot]) + demand_t'(list_count[slot]) +
-          demand_t'(open_valid_r[slot]);
+      pending[slot] = demand_t'(list_count[slot]) + demand_t'(open_valid_r[slot]);
+      above_demand[slot] = demand_t'(held[slot]) - demand_t'(floor_held[slot]) + pending[slot] -
+          demand_t'(!floor_held[slot] && pending[slot] != '0);
+      slot_empty[slot] = held[slot] == '0 && list_count[slot] == '0;
+      room_limit[slot] = (i_slot_job[slot].plan.op == OP_SORT) ? demand_t'(SORT_ROOM_LIMIT) :
+          demand_t'(ROOM_LIMIT);
+      demand_sum = demand_sum + above_demand[slot];
     end
   end
 
@@ -659,7 +697,7 @@ module mhj_result_writer_burst
       room_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        room_r[slot] <= (demand[slot] <= demand_t'(ROOM_LIMIT)) ||
+        room_r[slot] <= (demand_sum <= room_limit[slot]) || slot_empty[slot] ||
             !beat_live(i_slot_state[slot], i_slot_state[slot].epoch);
       end
     end
@@ -683,29 +721,39 @@ module mhj_result_writer_burst
   a_closed_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (close_slot & ~list_ready) == '0);
 
-  a_raise_below_cap :
+  a_load_in_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      raise |-> held_r[pick_index] < HELD_CAP && !list_dead[pick_index]);
+      offer_load |-> id_ok[pick_index] && !list_dead[pick_index] && list_open[pick_index]);
+
+  a_offer_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_valid_r |-> list_valid[offer_index] && list_seg[offer_index] == offer_burst_r.seg);
+
+  a_floor_offer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_valid_r && !offer_above_r && !i_wr_req_ready |=> offer_valid_r && !offer_above_r &&
+      $stable(offer_slot_r));
+
+  a_floor_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_load && floor_held[pick_index] |-> !floor_waits);
 
   a_check_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
 
-  if (ROOM_LIMIT < 1) begin : g_room_check
-    $error("the room of a slot leaves no request for its results");
+  if (ROOM_LIMIT < 0 || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
+    $error("the room leaves fewer requests than the results past its gates");
   end
 
-  a_req_check_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> check_ready);
+  a_fire_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> check_ready && sent_ready);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
-    a_held_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_r[slot]) <= SLOT_CAP);
-
     a_resp_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wr_resp_valid && resp_slot == slot_t'(slot) && !i_slot_clear[slot] |->
-        held_r[slot] != '0);
+        held[slot] != '0);
 
     a_clear_checked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -715,16 +763,25 @@ module mhj_result_writer_burst
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> w_ready);
 
-  a_w_continuous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r != '0 |-> o_wr_data_valid);
+  // The first beat of an accepted burst reaches W three cycles after the
+  // acceptance, ahead of the port's first data pull.
+  localparam int W_WAIT_MAX = 3;
+  int w_wait_r;
 
-  a_started_ahead_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(started_ahead_r) >= -(SENT_DEPTH + 1) && int'(started_ahead_r) <= REQ_DEPTH);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || credit_r == '0 || o_wr_data_valid) w_wait_r <= 0;
+    else w_wait_r <= w_wait_r + 1;
+  end
+
+  a_w_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_wait_r < W_WAIT_MAX);
+
+  a_w_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid |-> credit_r != '0);
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(credit_r) <= W_DEPTH + SENT_DEPTH + 1);
+      int'(credit_r) <= W_DEPTH + SENT_DEPTH);
 
   a_seg_free_on_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -743,7 +800,8 @@ module mhj_result_writer_burst
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(o_wr_req));
+      o_wr_req_valid && !i_wr_req_ready && !o_wr_req.above_floor |=>
+      o_wr_req_valid && $stable(o_wr_req));
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1597,9 +1597,9 @@ every pick. One request can therefore leave every other cycle.
 
 The read-ahead reads an accepted burst's beats from the buffer into the
 four-beat W queue and stays ahead of the W pulls up to the burst's last
-beat. A burst's first beat reaches the W queue three cycles after its
-request is accepted, ahead of the port's first data pull, which comes about
-seven cycles after the request. A burst accepted while the one before it
+beat. A burst's first beat is presented on W three cycles after its request
+is accepted, ahead of the port's first data pull, which comes about seven
+cycles after the request (``a_w_soon``). A burst accepted while the one before it
 streams is read on at once, so W carries a beat every cycle from one burst
 to the next.
 

@@ -502,7 +502,8 @@ listed below.
        another slot's floor request (interface, section 14.2, and
        architecture, section 11)
      - Result writer ``held_slots``, ``held_shared`` and
-       ``small_held_shared``, top ``held_two_slots`` (large build)
+       ``small_held_shared``, top ``held_two_slots`` (large build), failing
+       and listed for the rate of the other slots
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its

@@ -85,10 +85,11 @@ following table.
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
        a full outer join the build also waits for its log scan. The drop of
-       the full outer join to 0.919 was not traced. This revision also
-       lowers the small build's room limit from 6 to 5 (interface
-       specification, section 14.2), and its run made no chain node read
-       beyond the model's, so no walk or scan node was read again
+       the full outer join to 0.919 was not traced. Its run made no chain
+       node read beyond the model's, so no walk or scan node was read
+       again. The result writer's room is now summed over the slots
+       (interface specification, section 14.2), and the probe rate tests
+       have not been run with it
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
@@ -250,12 +251,13 @@ failed for the first time and are listed below.
        the differential measure sees a hold. The large build's test passes.
        The cause has not been traced
    * - ``top/held_two_slots``
-     - Contexts 0 and 1 held 13 and 7 output writes, all 20 of the result
-       writer's client IDs, and the joins of contexts 2 and 3 then wrote no
-       output burst and did not complete within 14,636 cycles. This is the
-       case of design review R5-1, whose slot floors at the writer are not
-       built (section 6.2). Where their bursts waited was not traced on
-       this revision
+     - Contexts 0 and 1 held 12 and 1 output writes. With the result
+       writer's slot floors the joins of contexts 2 and 3 wrote all their 16
+       output bursts beside them, and context 2 completed in 14,228 cycles,
+       but context 3 did not complete within its bound of 14,616 cycles
+       (6,308 alone). The room summed over the slots holds every other slot
+       to its floor request while the held slots' demand above the floors
+       (12) is over the join limit of 11 (section 6.2)
 
 4 Waived and incomplete checks
 ==============================
@@ -567,34 +569,41 @@ The weaknesses of isolation and progress are listed in the following table.
        32,077 cycles and the partition reader 53,445 short of blocks or
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
-   * - Client IDs beside held output writes
-     - On the large build two slots held at once can take all 20 of the
-       result writer's client IDs (18 and 2), and the request of a third
-       slot then waits at the head of the writer's request queue (design
-       review, R5-1). ``held_two_slots`` is listed as failing for it. Slot
-       floors at the writer, with the room summed over the slots, were
-       built and not taken into this revision, because with them the large
-       build's ``held_out_writes`` failed: the other context wrote one
-       output burst in 10,758 cycles beside the held writes. There a beat
-       of the held context, offered before its room fell, stood in the hash
-       table input queue's output stage until the release, which the queue
-       no longer allows (architecture, section 6). With it gone,
-       ``held_two_slots`` now fails only at the writer. The chain pairs
-       of a held join are bounded by its output room (design review, R5-6),
-       which the ht_chain unit test ``room_hold`` and the top-level test
-       ``held_walk_pairs`` cover
+   * - Other slots beside held output writes
+     - The result writer's room is summed over the slots (interface
+       specification, section 14.2). A slot whose responses are held keeps
+       its demand above the floors, and once the sum is over the limit every
+       other slot has room only while it holds no request and no closed
+       burst, so its output leaves one burst a write response through its
+       floor. Beside one held slot the other context's join of 60 by 4,000
+       rows took 8,764 cycles against 5,389 alone on the large build, with
+       its bound at 10,778 (``held_out_writes``), and 9,137 against 5,483
+       on the small build, with its bound at 10,966. Before the slot floors
+       it took 5,611 and 5,481 cycles. Beside two held slots the joins of
+       contexts 2 and 3 took 14,228 cycles and more than 14,616
+       (``held_two_slots``, section 3). A looser room for a slot that holds
+       only its floor request was not tried
+   * - Result writer room against the port's shared part
+     - The room counts the writer's 16 requests above the floors (7 on the
+       small build), not the port's shared part of the write IDs. While
+       other clients hold that shared part, for example a partitioned join
+       whose spill responses are held (design review, R5-2), the writer's
+       requests above the floors wait at the port, and slots that have room
+       can close bursts until the burst buffer's segments are full. Those
+       bursts then leave through the slots' floors, one a write response,
+       and the writer's input waits for a segment meanwhile. The unit tests
+       ``held_shared`` and ``small_held_shared`` hold the shared part only
+       while the held slot's bursts fit in the buffer, and no test holds it
+       longer
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked
-       ``above_floor`` in the shared part only (design review, R5-2). The
-       chain log and the match bytes mark the writes of a slot past its
-       floor, and they withdraw such a write that waits at the port while
-       another slot waits below its floor. The result writer marks none of
-       its requests, so its requests fill its port floor first, and a slot
-       of the writer can still wait behind other slots' held requests
-       (R5-1). A marked request of the result writer could not be withdrawn
-       either, because the writer fixes the order of its write data when it
-       queues a request
+       ``above_floor`` in the shared part only (design review, R5-2). All
+       three mark the writes of a slot past its floor and withdraw such a
+       write that waits at the port while another slot has a floor write
+       ready. The result writer offers one request at a time and fixes the
+       order of its write data only when the port accepts a request, so a
+       withdrawn request holds no place (architecture, section 11)
    * - Write floors in ``id_floors``
      - The top-level test ``id_floors`` holds its own copy of the write
        floors and caps, which is still the table before the port's floor

@@ -1104,7 +1104,8 @@ mostly reads one node a burst, as soon as an entry is free. The floors and caps 
 Places and entries are each counted by an instance of ``mhj_ht_share``,
 which gives a registered flag for each size of take its decisions ask about
 (one and two beats of probes for places, bursts of one to eight nodes for
-entries).
+entries). The sizes double from the first, which each instance sets as a
+parameter, so no instance takes a list of sizes.
 Registers hold the count of each slot and the part of it above the slot's
 floor. They are updated from the takes and returns of each cycle, so a count
 held is never formed over the walk store or the engine entries. Only the

@@ -783,8 +783,8 @@ must charge no sweep hold, and the measure of section 3.1 applies.
 3.6 Hash table isolation at the unit
 ------------------------------------
 
-Seven tests of the hash table's own testbench and three of the chain
-engine's check the sweep wait, the floors, caps and count of walk places and
+Tests of the hash table's own testbench and of the chain engine's check
+the sweep wait, the floors, caps and count of walk places and
 chain engine entries, and the floors and slot caps of the chain log and match
 byte writes (architecture, section 8.3). The testbench chooses a beat only of a slot whose
 ``o_slot_open`` bit is set, or of a killed job, and fails when the table
@@ -812,6 +812,13 @@ finds no walk places for a live beat it offers. The tests are listed below.
        exactly and hold between its cap of places less two beats and that
        cap. While slot 0 holds its cap, no other slot may hold more than its
        floor of entries, and walks of every other slot must enter the engine
+   * - ``scan_shared``
+     - Slot 0 walks a chain of 400 equal keys with four probes fewer than
+       its cap of entries (54 on the large build, 24 on the small), which
+       leaves slot 1 room for 6 and 8 entries. Slot 1 then runs a right and
+       a full outer join of one-node chains. Its log scans must take bursts
+       while slot 0's walks still hold their entries, and the entries held
+       past the floors may never exceed the shared part (56 and 24)
    * - ``iso_walks``
      - The same long walks of slot 0, then a join of one-node chains on
        slot 1, which must complete and be checked while slot 0's probes are
@@ -901,6 +908,14 @@ finds no walk places for a live beat it offers. The tests are listed below.
        build, 28 on the small). Slot 1 then runs a right outer join of 64
        nodes, and its log scan must end within 30,000 cycles while slot 0
        still holds its cap, in bursts of at most its floor of entries
+
+These two testbenches and the top-level testbench also check at time zero
+that every ``mhj_ht_share`` instance has the take sizes of the architecture, sections 8.3 and 8.4
+(``LANES`` and twice ``LANES`` probes for walk places, 1, 2, 4 and 8 nodes
+for chain engine entries). The memory port's testbench checks in the same
+way that its arbiters, reorder buffer and write path see the floors and
+caps that it sets, and the memory port modules assert from the first clock
+that each of their array parameters has one value for each client.
 
 3.7 Sizes
 ---------

@@ -1910,6 +1910,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_held.svh"
 `include "tb_mhj_top_held_slots.svh"
 `include "tb_mhj_top_misc_faults.svh"
+`include "tb_mhj_top_params.svh"
 
   /* verilator lint_on IMPURE */
 

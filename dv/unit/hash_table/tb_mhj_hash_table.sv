@@ -248,6 +248,35 @@ module tb_mhj_hash_table #(
   );
 
   // ===========================================================================
+  // Take sizes of the share instances
+  // ===========================================================================
+
+  // Walk places are taken for one and two beats of probes, and chain engine
+  // entries for log scan bursts of 1, 2, 4 and 8 nodes (architecture, sections
+  // 8.3 and 8.4). Each instance must see exactly these sizes.
+  localparam int PLACE_TAKES[2] = '{LANES, 2 * LANES};
+  localparam int ENTRY_TAKES[4] = '{1, 2, 4, 8};
+
+  initial begin
+    for (int need = 0; need < 2; need++) begin
+      if (int'(u_dut.u_walks.u_share.NEED[need]) != PLACE_TAKES[need]) begin
+        $fatal(1, "take sizes: walk places flag %0d is for %0d, not %0d", need,
+               int'(u_dut.u_walks.u_share.NEED[need]), PLACE_TAKES[need]);
+      end
+    end
+    if (u_dut.u_chain.u_share.NEEDS != 4) begin
+      $fatal(1, "take sizes: chain engine entries have %0d flags, not 4",
+             u_dut.u_chain.u_share.NEEDS);
+    end
+    for (int need = 0; need < 4; need++) begin
+      if (int'(u_dut.u_chain.u_share.NEED[need]) != ENTRY_TAKES[need]) begin
+        $fatal(1, "take sizes: chain engine entries flag %0d is for %0d, not %0d", need,
+               int'(u_dut.u_chain.u_share.NEED[need]), ENTRY_TAKES[need]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Random numbers
   // ===========================================================================
 
@@ -1624,6 +1653,96 @@ module tb_mhj_hash_table #(
     end
   endtask
 
+  // Slot 0's walks hold all but four of the entries its cap allows, which
+  // leaves slot 1 room for six entries on the large build and eight on the
+  // small one. Slot 1's log scans then run beside them.
+  localparam int SCAN_HOLD = ENTRY_CAP - 4;
+  localparam int ENTRY_SHARED = mhj_ht_chain_pkg::chain_entries(BUILD) - SLOTS * ENTRY_FLOOR;
+
+  int scan_hold = -1;
+  int scan_beside [SLOTS];
+  int scan_burst_peak [SLOTS];
+  int shared_peak = 0;
+  int shared_excess = 0;
+
+  // Entries held past the floors, against the shared part, and the scan
+  // bursts taken while slot 0 holds exactly scan_hold entries
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int shared;
+      shared = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        int held;
+        held = int'(u_dut.u_chain.slot_held[slot]);
+        if (held > ENTRY_FLOOR) shared += held - ENTRY_FLOOR;
+      end
+      if (shared > shared_peak) shared_peak = shared;
+      if (shared > ENTRY_SHARED) shared_excess++;
+      if (u_dut.u_chain.scan_alloc_grant && int'(u_dut.u_chain.slot_held[0]) == scan_hold) begin
+        int slot;
+        int nodes;
+        slot  = int'(u_dut.u_chain.scan_alloc_tag.slot);
+        nodes = int'(u_dut.u_chain.scan_grant_nodes);
+        scan_beside[slot]++;
+        if (nodes > scan_burst_peak[slot]) scan_burst_peak[slot] = nodes;
+      end
+    end
+  end
+
+  // Slot 0 walks SCAN_HOLD probes down a chain of 400 equal keys. Slot 1 then
+  // runs a right and a full outer join of short chains, whose log scans must
+  // take bursts while slot 0's walks hold their entries. The entries held
+  // past the floors may never exceed the shared part.
+  task automatic test_scan_shared();
+    job_cfg_t walker;
+    int       waited;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      scan_beside[slot]     = 0;
+      scan_burst_peak[slot] = 0;
+    end
+    shared_peak            = 0;
+    shared_excess          = 0;
+    stall_pct              = 0;
+    backpressure_pct       = 0;
+    u_mem.rd_lat_min       = 100;
+    u_mem.rd_lat_max       = 200;
+    walker                 = default_cfg(0, JT_INNER);
+    walker.build_rows      = 0;
+    walker.full_key_copies = 400;
+    walker.probe_rows      = SCAN_HOLD;
+    walker.match_pct       = 100;
+    walker.old_pct         = 0;
+    walker.never_pct       = 0;
+    submit(walker);
+    waited = 0;
+    while (int'(u_dut.u_chain.slot_held[0]) != SCAN_HOLD && !abort_all) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        $fatal(1, "slot 0 holds %0d entries, not %0d", u_dut.u_chain.slot_held[0], SCAN_HOLD);
+      end
+    end
+
+    scan_hold = SCAN_HOLD;
+    for (int round = 0; round < 2; round++) begin
+      job_cfg_t cfg;
+      cfg           = short_chain_cfg(1);
+      cfg.join_type = (round == 0) ? JT_RIGHT : JT_FULL;
+      submit(cfg);
+    end
+    while ((worker_busy[1] || job_q[1].size() != 0) && !abort_all) @(negedge clk);
+    scan_hold = -1;
+
+    $display("scan_shared: slot 1 took %0d scan bursts beside slot 0's %0d entries, of at most %0d nodes; at most %0d of %0d shared entries held",
+             scan_beside[1], SCAN_HOLD, scan_burst_peak[1], shared_peak, ENTRY_SHARED);
+    if (done_seen[0][KIND_PROBE]) $fatal(1, "slot 0's walks ended before slot 1's joins");
+    if (scan_beside[1] == 0) $fatal(1, "slot 1 took no scan burst beside slot 0's walks");
+    if (shared_excess != 0) begin
+      $fatal(1, "the slots held %0d shared entries, more than the shared part of %0d, on %0d cycles",
+             shared_peak, ENTRY_SHARED, shared_excess);
+    end
+  endtask
+
   // Slot 1 probes a table without chains while slot 0's walks hold all the
   // places it may take. Its probe beats must still enter about one a cycle,
   // as they do with the table to itself.
@@ -2755,6 +2874,7 @@ module tb_mhj_hash_table #(
       "scan_empty":           test_scan_empty();
       "walk_floors":          test_walk_floors();
       "iso_walks":            test_iso_walks();
+      "scan_shared":          test_scan_shared();
       "iso_walk_rate":        test_iso_walk_rate();
       "iso_window_rate":      test_iso_window_rate();
       "iso_sweep":            test_iso_sweep();
@@ -2770,7 +2890,7 @@ module tb_mhj_hash_table #(
     if (test_name inside {"spill", "chain_walk", "filter", "log_scan", "all_equal", "chain_order",
                           "build_rate", "walk_floors", "iso_walks", "iso_walk_rate",
                           "iso_window_rate", "log_hold", "log_floors", "log_kill_held",
-                          "chain_bound"} &&
+                          "chain_bound", "scan_shared"} &&
         (u_mem.log_writes == 0 || u_mem.chain_reads == 0)) begin
       $fatal(1, "no chain was written or read");
     end

@@ -206,6 +206,23 @@ module tb_mhj_ht_chain #(
       .i_next_resp_page (next_resp_page)
   );
 
+  // Chain engine entries are taken for log scan bursts of 1, 2, 4 and 8 nodes
+  // (architecture, section 8.4), and the share instance must see exactly
+  // these sizes.
+  localparam int ENTRY_TAKES[4] = '{1, 2, 4, 8};
+
+  initial begin
+    if (u_dut.u_share.NEEDS != 4) begin
+      $fatal(1, "take sizes: chain engine entries have %0d flags, not 4", u_dut.u_share.NEEDS);
+    end
+    for (int need = 0; need < 4; need++) begin
+      if (int'(u_dut.u_share.NEED[need]) != ENTRY_TAKES[need]) begin
+        $fatal(1, "take sizes: chain engine entries flag %0d is for %0d, not %0d", need,
+               int'(u_dut.u_share.NEED[need]), ENTRY_TAKES[need]);
+      end
+    end
+  end
+
   // ===========================================================================
   // Test knobs
   // ===========================================================================

@@ -215,6 +215,28 @@ module tb_mhj_mem_port
       .i_axi_rlast     (rlast)
   );
 
+  // Every instance must see the floors and caps the testbench sets
+  initial begin
+    for (int client = 0; client < NRD; client++) begin
+      if (u_dut.u_rd_arb.FLOORS[client] != RD_FLOORS[client] ||
+          u_dut.u_rd_arb.CAPS[client] != RD_CREDITS[client] ||
+          u_dut.u_rob.RD_CREDITS[client] != RD_CREDITS[client]) begin
+        $fatal(1, "credits: read client %0d has floor %0d and caps %0d and %0d, not %0d and %0d",
+               client, u_dut.u_rd_arb.FLOORS[client], u_dut.u_rd_arb.CAPS[client],
+               u_dut.u_rob.RD_CREDITS[client], RD_FLOORS[client], RD_CREDITS[client]);
+      end
+    end
+    for (int client = 0; client < NWR; client++) begin
+      if (u_dut.u_wr_arb.FLOORS[client] != WR_FLOORS[client] ||
+          u_dut.u_wr_arb.CAPS[client] != WR_CREDITS[client] ||
+          u_dut.u_wr.WR_CREDITS[client] != WR_CREDITS[client]) begin
+        $fatal(1, "credits: write client %0d has floor %0d and caps %0d and %0d, not %0d and %0d",
+               client, u_dut.u_wr_arb.FLOORS[client], u_dut.u_wr_arb.CAPS[client],
+               u_dut.u_wr.WR_CREDITS[client], WR_FLOORS[client], WR_CREDITS[client]);
+      end
+    end
+  end
+
   mem_port_axi_model #(
       .DW  (DW),
       .ID_W(6)

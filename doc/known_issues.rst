@@ -690,3 +690,23 @@ revision.
        been synthesized
    * - Run generator on the small build
      - Keeps the same 12,500 flops as on the large build
+
+6.4 Array parameters in simulation
+----------------------------------
+
+Once any instance of a module overrides an array parameter with an
+assignment pattern, Verilator 5.052 gives that parameter the size of its
+default in every instance of the module, and its values repeat. slang and
+Yosys elaborate the values as written. The hash table's share instances no
+longer take an array parameter. The memory port, its arbiter, its reorder
+buffer and its write path still take their floors and caps as unpacked
+arrays, overridden only by named arrays, and elaborate them as written on
+this revision (memory port unit tests, both builds). The arbiter is built
+for six clients against a default of two, so an assignment pattern given
+to either arbiter instance stops the Verilator build on the arbiter's
+elaboration check of its floors and caps, as a copy of the memory port with
+its write arbiter's caps given as ``'{default: 4}`` showed. The reorder
+buffer and the write path have defaults of the sizes they are built with.
+Each of these modules also asserts from the first clock that every array
+parameter has one value for each client (``a_param_size``), which no run
+of this revision has seen fail.

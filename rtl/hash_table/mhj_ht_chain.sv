@@ -744,20 +744,18 @@ module mhj_ht_chain
   assign take_count = walk_keep ? burst_nodes_t'(1) : scan_grant_nodes;
 
   // One flag for each burst size, from one node to SCAN_BURST_NODES
-  localparam int SCAN_NEED[SCAN_SIZES] = '{1, 2, 4, 8};
-
-  if (SCAN_SIZES != 4 || SCAN_BURST_NODES != 8) begin : g_bad_sizes
-    $error("mhj_ht_chain: SCAN_NEED does not list every burst size");
+  if (SCAN_BURST_NODES != 1 << (SCAN_SIZES - 1)) begin : g_bad_sizes
+    $error("mhj_ht_chain: burst sizes do not double up to SCAN_BURST_NODES");
   end
 
   mhj_ht_share #(
-      .TOTAL (ENTRIES),
-      .SLOTS (SLOTS),
-      .FLOOR (entry_floor(BUILD)),
-      .CAP   (entry_cap(BUILD)),
-      .TAKE_W($bits(burst_nodes_t)),
-      .NEEDS (SCAN_SIZES),
-      .NEED  (SCAN_NEED)
+      .TOTAL     (ENTRIES),
+      .SLOTS     (SLOTS),
+      .FLOOR     (entry_floor(BUILD)),
+      .CAP       (entry_cap(BUILD)),
+      .TAKE_W    ($bits(burst_nodes_t)),
+      .NEEDS     (SCAN_SIZES),
+      .FIRST_NEED(1)
   ) u_share (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -3,15 +3,15 @@
 // =============================================================================
 
 module mhj_ht_share #(
-    parameter  int TOTAL       = 64,
-    parameter  int SLOTS       = 4,
-    parameter  int FLOOR       = 8,
-    parameter  int CAP         = 40,
-    parameter  int TAKE_W      = 3,
-    // sizes of take whose room each flag tells
-    parameter  int NEEDS       = 2,
-    parameter  int NEED[NEEDS] = '{4, 8},
-    localparam int COUNT_W     = $clog2(TOTAL + 1)
+    parameter  int TOTAL      = 64,
+    parameter  int SLOTS      = 4,
+    parameter  int FLOOR      = 8,
+    parameter  int CAP        = 40,
+    parameter  int TAKE_W     = 3,
+    // flag n tells room for a take of FIRST_NEED << n
+    parameter  int NEEDS      = 2,
+    parameter  int FIRST_NEED = 4,
+    localparam int COUNT_W    = $clog2(TOTAL + 1)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -30,6 +30,22 @@ module mhj_ht_share #(
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [MARGIN_W-1:0] margin_t;
+
+  // The take sizes are formed here from the first one and never passed in as
+  // an array parameter. Verilator 5.052 gives an array parameter the size of
+  // its default in every instance once any instance overrides it with an
+  // assignment pattern, and the values then repeat.
+  function automatic logic [NEEDS-1:0][COUNT_W-1:0] need_sizes();
+    for (int need = 0; need < NEEDS; need++) begin
+      need_sizes[need] = COUNT_W'(unsigned'(FIRST_NEED << need));
+    end
+  endfunction
+
+  localparam logic [NEEDS-1:0][COUNT_W-1:0] NEED = need_sizes();
+
+  if (FIRST_NEED < 1 || (FIRST_NEED << (NEEDS - 1)) > TOTAL) begin : g_bad_need
+    $error("mhj_ht_share: take sizes out of range");
+  end
 
   localparam margin_t ZERO_M = margin_t'(0);
   localparam margin_t FLOOR_M = margin_t'(FLOOR);
@@ -183,7 +199,7 @@ module mhj_ht_share #(
       end else begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           ref_fits_r[need][slot] <= mhj_ht_pkg::share_fits(
-              taken[slot], taken_over, FLOOR, CAP, SHARED, NEED[need]
+              taken[slot], taken_over, FLOOR, CAP, SHARED, int'(NEED[need])
           );
         end
       end

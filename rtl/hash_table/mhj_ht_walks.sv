@@ -131,13 +131,13 @@ module mhj_ht_walks
   logic [SLOTS-1:0] fits[2];
 
   mhj_ht_share #(
-      .TOTAL (PLACES),
-      .SLOTS (SLOTS),
-      .FLOOR (FLOOR),
-      .CAP   (CAP),
-      .TAKE_W(LANE_W),
-      .NEEDS (2),
-      .NEED  ('{LANES, 2 * LANES})
+      .TOTAL     (PLACES),
+      .SLOTS     (SLOTS),
+      .FLOOR     (FLOOR),
+      .CAP       (CAP),
+      .TAKE_W    (LANE_W),
+      .NEEDS     (2),
+      .FIRST_NEED(LANES)
   ) u_share (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

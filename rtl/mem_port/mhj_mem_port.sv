@@ -620,6 +620,15 @@ module mhj_mem_port #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Once any instance overrides an array parameter with an assignment
+  // pattern, the simulator (Verilator 5.052) gives the parameter the size of
+  // its default in every instance. The sizes are therefore checked from the
+  // first clock, in reset as well.
+  a_param_size :
+  assert property (@(posedge i_clk)
+      $size(RD_CREDITS) == NRD && $size(RD_FLOORS) == NRD &&
+      $size(WR_CREDITS) == NWR && $size(WR_FLOORS) == NWR);
+
   localparam int PAGE_BYTES = mhj_pkg::PAGE_BYTES;
 
   logic [RD_IDS-1:0] rd_out_r;

@@ -315,6 +315,13 @@ module mhj_mem_port_arb #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Once any instance overrides an array parameter with an assignment
+  // pattern, the simulator (Verilator 5.052) gives the parameter the size of
+  // its default in every instance. The sizes are therefore checked from the
+  // first clock, in reset as well.
+  a_param_size :
+  assert property (@(posedge i_clk) $size(FLOORS) == N && $size(CAPS) == N);
+
   // Packed copy, because $stable of an unpacked array element fails in Verilator.
   mhj_pkg::mem_req_t [N-1:0] held_req;
 

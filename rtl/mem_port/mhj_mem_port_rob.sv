@@ -627,6 +627,13 @@ module mhj_mem_port_rob #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Once any instance overrides an array parameter with an assignment
+  // pattern, the simulator (Verilator 5.052) gives the parameter the size of
+  // its default in every instance. The sizes are therefore checked from the
+  // first clock, in reset as well.
+  a_param_size :
+  assert property (@(posedge i_clk) $size(RD_CREDITS) == NRD);
+
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> queue_room[i_alloc_client]);

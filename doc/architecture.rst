@@ -682,7 +682,8 @@ beat of. The signals of the table's input are listed below.
      - SLOTS
      - Bit s is set while slot s holds walk places for two more beats and
        chain log room, and its chained window entries allow a beat (section
-       8.2). Registered except for the port term of a serial slot
+       8.2). Registered except for the close in the cycle a beat is
+       written with a chained lookup
 
 The table takes a beat when its window has room and the beat's slot holds
 walk places for one beat, or when the beat's epoch is no longer live, in
@@ -698,9 +699,10 @@ Only the table takes places from a slot, and it takes at most one beat a
 cycle, so a beat chosen in cycle t while its slot's bit is set still finds
 places for one beat in cycle t + 1, even if a beat of the same slot was taken
 in cycle t. An upstream that registers its choice, as the beat arbiter does,
-therefore has its beat taken as soon as the window has room. A serial slot
-(section 8.2) is also closed while its beat is offered, which only keeps a
-second beat of it upstream. A slot without
+therefore has its beat taken as soon as the window has room. A slot near
+its bound of chained lookups (section 8.2) is also closed in the cycle its
+beat is written with one, which only keeps a second beat of it upstream. A
+slot without
 places stops only its own beats. The beat arbiter applies the rule to the
 beats of both its sources, and the table's input queue keeps a list a slot
 and chooses only among the slots whose bit is set, so the beats of other
@@ -930,19 +932,28 @@ slot with a chained entry is closed until it has none. The count and its
 flag are registered, so the issue pick gains no logic.
 
 The upstream picks its next beat in the cycle the port takes the last one,
-before the flag can show that beat, so a second beat could follow. The table
-therefore closes a slot in the cycle its beat is written with a chained
-lookup, from the window's unregistered count of the cycle's new chained
-entries. A slot that has held chained entries is also serial until it takes
-a beat with none, and while a serial slot's beat waits at the port the table
-closes the slot. A serial slot reopens for one beat at a time. Its beats
-never wait at the port for these rules, because the port's ready does not
-check them. A slot therefore holds at most four chained entries, one beat
-past the flag (``a_chained_bound``), and other slots keep at least eight
-entries, two beats on the large build, which a stream of one beat a cycle
-needs when its lookups issue in the cycle after they enter. The close puts
-the window's same-bucket compare of the new lookups on the path to
-``o_slot_open``, next to the port term of a serial slot.
+before the flag can show that beat, so a second beat could follow. A second
+registered flag (``chain_near_r``) is set while the count is within two
+beats of the bound, that is while it exceeds four less 2 x LANES (always on
+the large build, and from three chained entries on the small build). While
+it is set, the table closes the slot in the cycle its beat is written with a
+chained lookup, from the window's unregistered count of the cycle's new
+chained entries. While it is clear, the beat chosen in that cycle still fits
+within the bound, and the flag counts the written beat one cycle later.
+A beat chosen in cycle t is therefore written on top of at most 4 - LANES
+chained entries, and a slot never holds more than four
+(``a_chained_bound``). Its beats never wait at the port for these rules,
+because the port's ready does not check them. Other slots keep at least
+eight entries, two beats on the large build, which a stream of one beat a
+cycle needs when its lookups issue in the cycle after they enter. The close
+puts the window's same-bucket compare of the new lookups on the path to
+``o_slot_open``.
+
+A probe of a right or full outer join is a writer because it may set a
+match bit, so a probe whose bucket holds an older probe in the window is
+chained. With uniform keys few probes are, and on the small build such a
+probe closes its slot only while the slot already holds three chained
+entries.
 
 8.3 Overflow chains
 -------------------
@@ -1164,13 +1175,20 @@ read ID and an aligned group of engine entries of its size, one entry for
 each of its nodes, and its beats go to the entry of their node. Walks take
 the lowest free entry and the scan takes the highest free group, so walks
 reach the scan's groups last. The size is chosen at the grant (section
-8.3), so a scan with entries to spare reads eight nodes a burst. The scan's
-entries lie in at most five aligned groups of eight (two on the small
-build), and a group counts against the scan until the last of its scan
-nodes has been processed. The scan therefore holds at most 40 engine
-entries (16 on the small build) and one read ID for each burst, within the
-chain engine's read cap, and the entries bound it to about 40 nodes in
-flight.
+8.3), so a scan with entries to spare reads eight nodes a burst. A group
+counts against the scan until the last of its scan nodes has been
+processed. The scan's entries lie in at most five aligned groups of eight
+on the large build. On the small build they lie in at most three groups
+while no other slot has a walk in the engine or on offer at its input, and
+in at most two otherwise. The scan then takes no further group until it
+holds fewer than two, so the third group drains with its burst. The scan
+therefore holds at most 40 engine entries (24 on the small build) and one
+read ID for each burst, within the chain engine's read cap and the slot's
+entry cap. A node read holds its entry for about 270 cycles at 200 cycles
+of latency, so 16 entries scan a node every 16 cycles and 24 a node every
+11 cycles. Another slot whose walks start while the scan holds three groups
+has its floor of four entries and four of the shared part until the third
+group drains, at most one burst read later.
 
 Each bank keeps a mark for every group of two buckets, 128 marks a bank in
 flops (2,048 on the large build and 512 on the small build). An insert sets

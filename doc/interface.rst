@@ -1952,10 +1952,10 @@ enter their bucket about one every three cycles. A lookup that waits on an
 older write of its bucket is chained, and the table takes a slot's next beat
 only while its chained lookups leave room for that beat within 4 entries
 (architecture, section 8.2). A beat written with a chained lookup closes its
-slot in the same cycle, and a slot holding chained lookups has one beat at a
-time offered to the table. A slot therefore never holds more than 4 chained
-lookups, every other slot keeps at least 8 entries, and the table takes the
-beats of other contexts beside the build. The hash table unit tests
+slot in the same cycle while its chained lookups are within two beats of
+that bound. A slot therefore never holds more than 4 chained lookups, every
+other slot keeps at least 8 entries, and the table takes the beats of other
+contexts beside the build. The hash table unit tests
 ``iso_window_rate`` and ``chain_bound`` and the top-level test
 ``walk_beat_rate`` measure this.
 

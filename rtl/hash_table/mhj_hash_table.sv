@@ -221,9 +221,7 @@ module mhj_hash_table
   logic    [SLOTS-1:0] walks_open;
   logic    [SLOTS-1:0] log_open;
   logic    [SLOTS-1:0] chain_open;
-  logic    [SLOTS-1:0] chain_serial;
-  logic    [SLOTS-1:0] chain_write;
-  logic    [SLOTS-1:0] port_slot;
+  logic    [SLOTS-1:0] chain_close;
   logic    [SLOTS-1:0] window_open;
 
   // A slot is open to its upstream while it has walk places for two beats,
@@ -231,17 +229,10 @@ module mhj_hash_table
   // result writer, and few enough lookups waiting on older writes of their
   // buckets. A slot whose log or output writes wait therefore keeps its beats
   // upstream, and the results it has inside the table still fit the writer's
-  // room. A serial slot is also closed while its beat waits at the port, and
-  // any slot in the cycle its beat is written with a chained lookup, so that
-  // the upstream's next pick of it cannot follow before the window counts
-  // that beat.
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      port_slot[slot] = i_beat_valid && i_beat_hdr.tag.slot == mhj_pkg::slot_t'(slot);
-    end
-  end
-
-  assign window_open = chain_open & ~(chain_serial & port_slot) & ~chain_write;
+  // room. A slot near its bound of chained lookups is also closed in the
+  // cycle its beat is written with a chained lookup, so that the upstream's
+  // next pick of it cannot follow before the window counts that beat.
+  assign window_open = chain_open & ~chain_close;
   assign o_slot_open = walks_open & log_open & window_open & i_out_room;
   drop_count_t probe_drop[SLOTS];
 
@@ -266,8 +257,7 @@ module mhj_hash_table
       .o_bank_port   (bank_port),
       .o_slot_busy   (window_busy),
       .o_chain_open  (chain_open),
-      .o_chain_serial(chain_serial),
-      .o_chain_write (chain_write),
+      .o_chain_close (chain_close),
       .o_dead_held   (dead_held),
       .o_sweep_held  (sweep_held),
       .o_probe_drop  (probe_drop)

@@ -71,7 +71,8 @@ module mhj_ht_chain
   localparam int GROUPS = ENTRIES / SCAN_BURST_NODES;
   localparam int BURST_BIT = ENTRY_W + GEN_W;
   localparam int SCAN_GROUPS = scan_entries(BUILD) / SCAN_BURST_NODES;
-  localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS + 2);
+  localparam int SCAN_GROUPS_ALONE = scan_entries_alone(BUILD) / SCAN_BURST_NODES;
+  localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS_ALONE + 2);
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -151,6 +152,10 @@ module mhj_ht_chain
   burst_nodes_t                          scan_grant_nodes;
   logic               [       SLOTS-1:0] walk_fits;
   logic               [       SLOTS-1:0] scan_fits        [SCAN_SIZES];
+  logic               [       SLOTS-1:0] walk_busy_r;
+  logic               [       SLOTS-1:0] entry_busy_r;
+  logic                                  scan_alone;
+  logic               [SCAN_GROUP_W-1:0] scan_limit;
 
   function automatic logic slot_flag(logic [SLOTS-1:0] flags, mhj_pkg::slot_t slot);
     logic result;
@@ -252,6 +257,17 @@ module mhj_ht_chain
     end
   end
 
+  // A scan takes its further groups only while no other slot has walks in
+  // the engine or on offer, and it gives them up as they drain once one
+  // does.
+  always_comb begin
+    scan_alone = !(i_walk_valid && i_walk.tag.slot != scan_alloc_tag.slot);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (walk_busy_r[slot] && scan_alloc_tag.slot != mhj_pkg::slot_t'(slot)) scan_alone = 1'b0;
+    end
+    scan_limit = SCAN_GROUP_W'(scan_alone ? SCAN_GROUPS_ALONE : SCAN_GROUPS);
+  end
+
   // Every entry is free after reset, so entry 0 is offered in the first cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,7 +285,7 @@ module mhj_ht_chain
       alloc_idx_r   <= free_idx;
       span_avail_r  <= span_free;
       span_base_r   <= span_base;
-      scan_room_r   <= int'(scan_held) + int'(scan_alloc_grant) < SCAN_GROUPS;
+      scan_room_r   <= int'(scan_held) + int'(scan_alloc_grant) < int'(scan_limit);
       if (walk_take) scan_turn_r <= 1'b1;
       else if (scan_alloc_grant) scan_turn_r <= 1'b0;
       if (scan_alloc_grant) scan_gen_r <= scan_gen_r + 1'b1;
@@ -701,8 +717,6 @@ module mhj_ht_chain
   // Log scan
   // ===========================================================================
 
-  logic [SLOTS-1:0] walk_busy_r;
-  logic [SLOTS-1:0] entry_busy_r;
   logic [SLOTS-1:0] scan_busy;
   logic [SLOTS-1:0] slot_quiet;
 

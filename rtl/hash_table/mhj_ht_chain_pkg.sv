@@ -45,6 +45,13 @@ package mhj_ht_chain_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 16 : 40;
   endfunction
 
+  // Entries a log scan may hold while no other slot walks. The small build's
+  // 16 entries scan only one node every 16 cycles, which makes the scan the
+  // tail of a full outer join.
+  function automatic int scan_entries_alone(mhj_pkg::build_e build);
+    return (build == mhj_pkg::BUILD_SMALL) ? 24 : 40;
+  endfunction
+
   // Log scan bursts: 1, 2, 4 or 8 nodes on an aligned group of entries
   localparam int SCAN_BURST_NODES = 8;
   localparam int SCAN_BURST_W = $clog2(SCAN_BURST_NODES);

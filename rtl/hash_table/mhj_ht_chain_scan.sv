@@ -38,7 +38,7 @@ module mhj_ht_chain_scan
 );
 
   localparam int SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int LIMIT = scan_entries(BUILD);
+  localparam int LIMIT = scan_entries_alone(BUILD);
   localparam int INFLIGHT_W = $clog2(LIMIT + 1);
   localparam int PAGE_NODES = mhj_pkg::NODES_PER_PAGE;
 

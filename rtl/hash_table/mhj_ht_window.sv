@@ -28,8 +28,7 @@ module mhj_ht_window
     output port_t                            o_bank_port   [BANKS],
     output logic                 [SLOTS-1:0] o_slot_busy,
     output logic                 [SLOTS-1:0] o_chain_open,
-    output logic                 [SLOTS-1:0] o_chain_serial,
-    output logic                 [SLOTS-1:0] o_chain_write,
+    output logic                 [SLOTS-1:0] o_chain_close,
     output logic                 [SLOTS-1:0] o_dead_held,
     output logic                 [SLOTS-1:0] o_sweep_held,
     output drop_count_t                      o_probe_drop  [SLOTS]
@@ -390,20 +389,16 @@ module mhj_ht_window
   // chained entries, counted as the room is, leave room for a beat within
   // CHAIN_CAP. Only granted entries are taken as leaving, because a winner
   // past the grant count stays and the bound must hold. The count is
-  // registered, so the grant reaches only a flop here. A slot that has held
-  // chained entries stays serial until it takes another beat, and the table
-  // then closes it while one of its beats waits at the port, so it reopens
-  // for one beat at a time.
+  // registered, so the grant reaches only a flop here.
   entry_mask_t              in_slot        [SLOTS];
   chain_count_t             chained_held   [SLOTS];
   chain_count_t             chained_left   [SLOTS];
   chain_count_t             chained_new    [SLOTS];
   chain_count_t             chained_next   [SLOTS];
-  logic         [SLOTS-1:0] slot_alloc;
   logic         [SLOTS-1:0] chain_open_nxt;
   logic         [SLOTS-1:0] chain_open_r;
-  logic         [SLOTS-1:0] serial_nxt;
-  logic         [SLOTS-1:0] serial_r;
+  logic         [SLOTS-1:0] chain_near_nxt;
+  logic         [SLOTS-1:0] chain_near_r;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -414,39 +409,40 @@ module mhj_ht_window
       chained_left[slot] = chain_count_t'($countones(grant & chained_r & in_slot[slot]));
 
       chained_new[slot]  = '0;
-      slot_alloc[slot]   = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (i_alloc_valid[lane] && i_alloc[lane].tag.slot == mhj_pkg::slot_t'(slot)) begin
-          slot_alloc[slot] = 1'b1;
-          if (|new_dep_all[lane]) chained_new[slot] = chained_new[slot] + 1'b1;
+        if (i_alloc_valid[lane] && i_alloc[lane].tag.slot == mhj_pkg::slot_t'(slot) &&
+            |new_dep_all[lane]) begin
+          chained_new[slot] = chained_new[slot] + 1'b1;
         end
       end
 
       chained_next[slot] = chained_held[slot] - chained_left[slot] + chained_new[slot];
       chain_open_nxt[slot] = chained_next[slot] + chain_count_t'(LANES) <= chain_count_t'(CHAIN_CAP);
-      serial_nxt[slot] = chained_next[slot] != '0 || (serial_r[slot] && !slot_alloc[slot]);
+      chain_near_nxt[slot] = chained_next[slot] + chain_count_t'(2 * LANES) > chain_count_t'(CHAIN_CAP);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chain_open_r <= '1;
-      serial_r     <= '0;
+      chain_near_r <= '0;
     end else begin
       chain_open_r <= chain_open_nxt;
-      serial_r     <= serial_nxt;
+      chain_near_r <= chain_near_nxt;
     end
   end
 
-  // A beat written with a chained lookup closes its slot in the same cycle,
-  // before the registered flag can, because the upstream picks its next beat
-  // in the cycle it hands this one over.
+  // The upstream picks its next beat in the cycle it hands this one over,
+  // before the flag counts this one. A beat written with a chained lookup
+  // therefore closes its slot in that cycle while the count is within two
+  // beats of CHAIN_CAP, where the flag alone would let a beat past the bound.
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) o_chain_write[slot] = chained_new[slot] != '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_chain_close[slot] = chained_new[slot] != '0 && chain_near_r[slot];
+    end
   end
 
-  assign o_chain_open   = chain_open_r;
-  assign o_chain_serial = serial_r;
+  assign o_chain_open = chain_open_r;
 
   // ===========================================================================
   // Issue ports

@@ -77,18 +77,19 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.917 to 0.919 as a
-       full outer join, on this revision. The full outer join measured 0.93
-       before the outer scan's bucket marks, the chained-write close and the
-       chain engine held by the output room, and the drop has not been traced
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.946 as a full
+       outer join on this revision (0.942 to 0.946 on the key sets of
+       ``probe_rate_full_floor`` and ``probe_rate_full_floor_s1`` to
+       ``_s5``)
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
-       a full outer join the build also waits for its log scan. The drop of
-       the full outer join to 0.919 was not traced. This revision also
-       lowers the small build's room limit from 6 to 5 (interface
-       specification, section 14.2), and its run made no chain node read
-       beyond the model's, so no walk or scan node was read again
+       a full outer join the probe phase ends about 2,380 cycles after its
+       last beat enters the table, bound by the log scan's 24 chain engine
+       entries (architecture, section 8.4). Within the probe stream its
+       slot is closed for walk places in about 340 cycles, and its input
+       queue stage is empty in about 770 more. The run made no chain node
+       read beyond the model's, so no walk or scan node was read again
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
@@ -219,7 +220,7 @@ failed for the first time and are listed below.
        (2.427 to 2.570), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.95
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of

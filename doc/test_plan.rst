@@ -106,6 +106,13 @@ named in each unit's ``tests.txt``.
        ``+key_seed=1`` to ``4`` (a nonzero seed reseeds the random
        generator before the keys are drawn). The target must hold on every
        key set
+   * - ``probe_rate_full_floor``, ``probe_rate_full_floor_s1`` to
+       ``probe_rate_full_floor_s5`` (small build)
+     - The small build's ``probe_rate_full`` against a floor of 0.93 probes
+       a cycle, on the default key set and on those of ``+key_seed=1`` to
+       ``5``. The floor is the figure this join held before the dispatch
+       window's chained count and is kept so that the join does not fall
+       below it again while the one-probe target is missed
    * - ``equal_keys``
      - All build keys equal (3,000 rows and more) in one long chain, every
        join type, with random output backpressure
@@ -1117,6 +1124,10 @@ same feature. A test is on both builds unless the table says otherwise.
      - The probe target on four more key sets each, with 8-byte keys and as
        a full outer join
      - ``probe_rate_k8`` (the probe target)
+   * - ``probe_rate_full_floor_s1`` to ``probe_rate_full_floor_s5`` (small
+       build)
+     - The full outer join's floor on five more key sets, 11 s each
+     - ``probe_rate_full_floor``
    * - ``sort_rate_equal``, ``sort_rate_presorted`` (large build)
      - Rate variants of the sort target
      - ``sort_rate_random``

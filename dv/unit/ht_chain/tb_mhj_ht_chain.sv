@@ -19,7 +19,7 @@ module tb_mhj_ht_chain #(
   localparam int POOL_PAGES = 2048;
   localparam page_t SCRATCH_BASE = 52'h0_0000_0004_2000;
   localparam int BURST_NODES = 8;
-  localparam int SCAN_NODES = SMALL ? 16 : 40;
+  localparam int SCAN_NODES = SMALL ? 24 : 40;
   localparam int ENTRY_CAP = SMALL ? 28 : 58;
   localparam int ENTRY_FLOOR = SMALL ? 4 : 2;
 

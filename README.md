@@ -129,7 +129,7 @@ figure says otherwise.
 |---|---|---|---|
 | Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.990 to 3.218 on this revision, 3.212 on the default key set (missed by 0.01 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
 | The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.74, 2.40 and 2.427 to 2.572 on this revision (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.917 on this revision (missed) | `make test` (top_small `probe_rate_k8`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.99, 0.99, 0.99 and 0.946 on this revision (missed) | `make test` (top_small `probe_rate_k8`, `probe_rate_full_floor`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`) |
 | Records a cycle at the merge root, 64 runs of 1,024, 200-cycle latency, random keys | at least 3.5 | 3.52 (met), with 0.864 read and 0.881 write beats a cycle over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.64 and 3.64 on this revision (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 1 small in `iso_commit`, 1 and 1 in `abort_reclaim`, 3 and 1 in run A of `iso_diff` on this revision; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |

@@ -265,7 +265,7 @@ module mhj_ht_chain
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (walk_busy_r[slot] && scan_alloc_tag.slot != mhj_pkg::slot_t'(slot)) scan_alone = 1'b0;
     end
-    scan_limit = SCAN_GROUP_W'(scan_alone ? SCAN_GROUPS_ALONE : SCAN_GROUPS);
+    scan_limit = SCAN_GROUP_W'(unsigned'(scan_alone ? SCAN_GROUPS_ALONE : SCAN_GROUPS));
   end
 
   // Every entry is free after reset, so entry 0 is offered in the first cycle.

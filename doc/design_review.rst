@@ -456,9 +456,9 @@ when the join of R4-13 was traced beside the build of that walk's equal keys.
        at 0.253 a cycle against 0.355 alone
      - Medium
      - A slot's lookups that wait on an older write of their bucket may
-       hold at most 4 entries with the next beat, and a slot holding such
-       lookups is offered one beat at a time (interface, section 19.1, and
-       architecture, section 8.2)
+       hold at most 4 entries with the next beat, and a beat written with
+       such a lookup closes its slot in that cycle while the slot is near
+       the bound (interface, section 19.1, and architecture, section 8.2)
      - Hash table unit ``iso_window_rate`` (both builds), top
        ``walk_beat_rate`` (both builds)
 
@@ -607,7 +607,8 @@ listed below.
        (section 19.1) gives every other slot
      - Low
      - A slot is closed in the cycle its beat is written with a chained
-       lookup, through the same unregistered port term that closes a
-       serial slot, so no second beat follows and ``a_chained_bound``
-       becomes 4
+       lookup, through an unregistered term of ``o_slot_open``, so no
+       second beat follows and ``a_chained_bound`` becomes 4. On the small
+       build the close applies only while the slot holds three or more
+       chained entries, where a second beat could pass the bound
      - Hash table unit ``chain_bound`` (both builds)

@@ -619,6 +619,15 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build
+   * - Third log scan group on the small build
+     - The small build's log scan takes a third group of eight chain engine
+       entries while no other slot walks (architecture, section 8.4).
+       Another slot whose walks start meanwhile keeps its floor of four
+       entries and four of the shared part until that group drains, about
+       one burst read. The ht_chain unit test bounds the scan's nodes in
+       flight by 24 only, so no test checks that the scan keeps to two
+       groups while another slot walks, and no test measures the other
+       slot's walk rate beside a scan
 
 6.3 Rate and size
 -----------------

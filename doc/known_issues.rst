@@ -93,9 +93,9 @@ following table.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,776
-       against 20,743), and 43 on the small build, on beat 1,284 of the
-       join output (cycle 23,779 against 23,736), each for the commit of a
+       build, on beat 2,216 of context 0's probe column (cycle 20,831
+       against 20,798), and 40 on the small build, on beat 1,316 of the
+       join output (cycle 23,910 against 23,870), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
        ``iso_diff`` passes on both builds in the CI run of this revision,
@@ -225,7 +225,7 @@ failed for the first time and are listed below.
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 33 cycles on
-       the large build and 43 on the small, over 32, on this revision. The
+       the large build and 40 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash
        table's write port, mostly its bucket scan. No stage held a beat of

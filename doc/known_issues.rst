@@ -77,25 +77,25 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.917 to 0.919 as a
-       full outer join, on this revision. The full outer join measured 0.93
-       before the outer scan's bucket marks, the chained-write close and the
-       chain engine held by the output room, and the drop has not been traced
+     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.946 as a full
+       outer join on this revision (0.942 to 0.946 on the key sets of
+       ``probe_rate_full_floor`` and ``probe_rate_full_floor_s1`` to
+       ``_s5``)
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
-       a full outer join the build also waits for its log scan. The drop of
-       the full outer join to 0.919 was not traced. Its run made no chain
-       node read beyond the model's, so no walk or scan node was read
-       again. The result writer's room is now summed over the slots
-       (interface specification, section 14.2), and the probe rate tests
-       have not been run with it
+       a full outer join the probe phase ends about 2,380 cycles after its
+       last beat enters the table, bound by the log scan's 24 chain engine
+       entries (architecture, section 8.4). Within the probe stream its
+       slot is closed for walk places in about 340 cycles, and its input
+       queue stage is empty in about 770 more. The run made no chain node
+       read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,776
-       against 20,743), and 43 on the small build, on beat 1,284 of the
-       join output (cycle 23,779 against 23,736), each for the commit of a
+       build, on beat 2,216 of context 0's probe column (cycle 20,831
+       against 20,798), and 40 on the small build, on beat 1,316 of the
+       join output (cycle 23,910 against 23,870), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
        ``iso_diff`` passes on both builds in the CI run of this revision,
@@ -220,12 +220,12 @@ failed for the first time and are listed below.
        (2.427 to 2.570), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.92
+     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.95
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
        10 by 20 rows behind a running join of context 1 with 33 cycles on
-       the large build and 43 on the small, over 32, on this revision. The
+       the large build and 40 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash
        table's write port, mostly its bucket scan. No stage held a beat of
@@ -615,6 +615,15 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build
+   * - Third log scan group on the small build
+     - The small build's log scan takes a third group of eight chain engine
+       entries while no other slot walks (architecture, section 8.4).
+       Another slot whose walks start meanwhile keeps its floor of four
+       entries and four of the shared part until that group drains, about
+       one burst read. The ht_chain unit test bounds the scan's nodes in
+       flight by 24 only, so no test checks that the scan keeps to two
+       groups while another slot walks, and no test measures the other
+       slot's walk rate beside a scan
 
 6.3 Rate and size
 -----------------

@@ -1909,6 +1909,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_stream.svh"
 `include "tb_mhj_top_held.svh"
 `include "tb_mhj_top_held_slots.svh"
+`include "tb_mhj_top_held_clients.svh"
 `include "tb_mhj_top_misc_faults.svh"
 
   /* verilator lint_on IMPURE */
@@ -2019,6 +2020,11 @@ module tb_mhj_top;
   `MHJ_TEST("held_walk_pairs", test_held_walk_pairs)
   `MHJ_TEST("held_log_floors", test_held_log_floors)
   `MHJ_TEST("kill_held_log", test_kill_held_log)
+  `MHJ_TEST("held_sort_out", test_held_sort_out)
+  `MHJ_TEST("held_part_spill", test_held_part_spill)
+  `MHJ_TEST("held_match_bytes", test_held_match_bytes)
+  `MHJ_TEST("held_half_slots", test_held_half_slots)
+  `MHJ_TEST("share_long_chains", test_share_long_chains)
   `MHJ_TEST("walk_beat_rate", test_walk_beat_rate)
   `MHJ_TEST("iso_diff_abort", test_iso_diff_abort)
   `MHJ_TEST("iso_diff_commit", test_iso_diff_commit)

@@ -495,7 +495,8 @@ listed below.
        floors leave room, and such a request carries ``above_floor``. The
        output room is recomputed from the new caps. Not built in this
        revision
-     - Top ``held_two_slots`` (large build), failing and listed
+     - Top ``held_two_slots`` and ``held_half_slots`` (large build), failing
+       and listed
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its

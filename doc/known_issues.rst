@@ -255,6 +255,15 @@ failed for the first time and are listed below.
        cycles, because a shown table beat of context 0 held the hash table
        input queue's output (section 6.2). Behind that, two held slots can
        take all 20 of the result writer's client IDs (design review, R5-1)
+   * - ``top/held_half_slots``
+     - A sort of 4,096 records on context 0 held 13 output writes and a
+       join of 16 chain walks on context 1 held 7, together the 20 client
+       IDs of the result writer. The streams of three joins on contexts 2
+       and 3 then wrote no output burst in 43,288 cycles, twice their time
+       alone plus 2,000, and completed only after the release. While
+       several jobs are held every other job must still move (interface
+       specification, section 19.1). The result writer has no slot floors
+       (section 6.2, design review R5-1)
 
 4 Waived and incomplete checks
 ==============================
@@ -570,7 +579,10 @@ The weaknesses of isolation and progress are listed in the following table.
      - On the large build two slots held at once can take all 20 of the
        result writer's client IDs (18 and 2), and the request of a third
        slot then waits at the head of the writer's request queue (design
-       review, R5-1). ``held_two_slots`` is listed as failing for it. Slot
+       review, R5-1). ``held_two_slots`` is listed as failing for it, and
+       ``held_half_slots`` shows it at the port: a held sort with 13 writes
+       and a held join of chain walks with 7 take all 20, and the other two
+       slots write no output until the release. Slot
        floors at the writer, with the room summed over the slots, were
        built and not taken into this revision, because with them the large
        build's ``held_out_writes`` failed: the other context wrote one

@@ -386,6 +386,72 @@ named in each unit's ``tests.txt``.
        (interface specification, sections 14.2, 15.1 and 15.2). Context 0
        must end ST_ABORTED and context 1 complete once released, and every
        scratch page must be back in the pool
+   * - ``held_sort_out``
+     - Context 1 runs an inner on-chip join of 60 build and 4,000 probe
+       rows alone. Context 0 then runs a sort of 4,096 records (1,024 on
+       the small build) whose output write responses the memory model
+       holds from the start, and once they have settled as in
+       ``held_two_slots`` context 1 runs its join again. It must complete
+       within twice its time alone plus 2,000 cycles while the sort still
+       has writes held and no completion (interface specification, section
+       19.1). The sort must then complete once released, and every scratch
+       page must be back in the pool
+   * - ``held_part_spill``
+     - Context 1 runs the join of ``held_sort_out`` alone. Context 0 then
+       runs a partitioned inner join of 4,000 build and 4,000 probe rows
+       (2,000 and 2,000 on the small build) at fan-out 16 whose partition
+       records the memory model holds by their key prefix, as in
+       ``held_log_floors``. Once they have settled, context 1 runs its join
+       again and 20 cycles later context 2 submits a partitioned join of
+       the same size with another key prefix, whose partition records are
+       held in the same way. The join of context 1 must complete within
+       twice its time alone plus 2,000 cycles. 2,000 cycles later context
+       2 must hold no partition record and have no completion, because a
+       job of another slot waits to start its partitioning while the held
+       job keeps the partitioner (interface specification, section 14.2).
+       Both partitioned joins must complete once released
+   * - ``held_match_bytes``
+     - Context 1 runs a sort of 4,096 records (1,024 on the small build)
+       alone. Context 0 then runs a right outer join of 48,000 distinct
+       build keys (40,000 on the small build), whose chain log passes the
+       8,192 nodes that keep their match bits on chip, with 3,000 probes.
+       Half the probes draw build keys that lie past node 8,448 in the
+       testbench's insert order and the others absent keys. The scratch
+       pages that the join writes before its first probe read are its log,
+       and once its log writes are answered the memory model holds every
+       write to those pages, which are then the match byte writes. Once
+       they have settled, context 1 runs its sort again and context 2
+       submits an inner on-chip join. The sort must complete within twice
+       its time alone plus 2,000 cycles. The join of context 2 must not
+       complete, because the held join holds every bank (interface
+       specification, section 13.3). All three must complete once
+       released
+   * - ``held_half_slots``
+     - The output write responses of half the slots are held while the
+       other half stream. Contexts 2 and 3 (context 1 on the small build)
+       each run three joins in turn, alone: an inner on-chip join of 60 by
+       2,000 rows, a right outer join of 200 build rows of one key (chain
+       log and log scan) and a full outer on-chip join of 100 by 1,000
+       rows. Context 0 then runs a sort of 4,096 records (1,024 on the
+       small build) and, on the large build only, context 1 an inner join
+       of 16 probes down 1,000 equal build keys, each with every output
+       response held and each settled before the next. The streams then
+       run again, and each must complete within twice the longest time
+       alone plus 2,000 cycles while the held jobs have writes held and no
+       completion (interface specification, section 19.1). The held jobs
+       must complete once released
+   * - ``share_long_chains``
+     - Contexts 0 and 1 each run four joins in turn, in two rounds
+       (``+rounds``), at random latency of 50 to 400 cycles with W ready on
+       30% and AW ready on 50% of cycles and every other ready high. Each join has 100 to 700 build rows of one or two
+       distinct 8-byte keys, so its chains are long, and 4 to 40 probe rows
+       of which 70% draw a build key. Its join type is random, so right and
+       full outer joins run their log scan, and the fourth join of each
+       context is partitioned at fan-out 4. Every output is checked against
+       the models, and every scratch page must be back in the pool after
+       each round. The chain engine's entries are bounded to 64 (32 on the
+       small build) by its shares (interface specification, section 19.1),
+       which the design's own assertions check on the way
    * - ``walk_beat_rate``
      - An inner on-chip join on context 0 whose 1,500 build rows hold one
        8-byte key, with 100 probes of that key (1,024 build rows on the
@@ -1186,6 +1252,13 @@ same feature. A test is on both builds unless the table says otherwise.
      - A walk of 64 probes down 2,000 equal keys, about 245,000 cycles and
        82 s (23 s on the small build)
      - ``walk_beat_rate`` (a join beside a walk)
+   * - ``held_match_bytes`` (large build)
+     - A build of 48,000 rows, whose scan after the release makes the
+       test take 74 s of CPU
+     - ``held_match_bytes`` on the small build, ``held_part_spill``
+   * - ``share_long_chains_s3``, ``share_long_chains_s4``
+     - Extra seeds, three rounds each
+     - ``share_long_chains``
    * - ``chaos_s2``, ``chaos_s3``, ``chaos_s4``
      - Extra seeds
      - ``chaos``

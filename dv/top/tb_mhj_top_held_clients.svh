@@ -35,7 +35,6 @@
   // Key prefixes of the two partitioned joins of held_part_spill
   localparam bit [63:0] HCL_SECOND_MARK = 64'hC0DE_5EED_B600_0000;
 
-  localparam int SLC_ROUNDS = 3;
   localparam int SLC_JOBS = 4;
   localparam int SLC_CTXS = 2;
   localparam int SLC_FANOUT = 4;
@@ -576,12 +575,15 @@
     /* verilator no_inline_task */
     job_expect e;
     longint    from;
+    int        rounds = 2;
+    void'($value$plusargs("rounds=%d", rounds));
     chain_scratch(CHAIN_BUILD_PAGES);
     for (int c = 0; c < SLC_CTXS; c++) chain_open(c);
     u_mem.set_latency(50, 400);
+    u_mem.set_ready(100);
     u_mem.awready_pct = 50;
     u_mem.wready_pct = 30;
-    for (int round = 0; round < SLC_ROUNDS; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       for (int n = 0; n < SLC_JOBS; n++)
         for (int c = 0; c < SLC_CTXS; c++) chain_submit(c, slc_job(c, n == SLC_JOBS - 1), e);
       from = cycle;

@@ -255,18 +255,6 @@ failed for the first time and are listed below.
        cycles, because a shown table beat of context 0 held the hash table
        input queue's output (section 6.2). Behind that, two held slots can
        take all 20 of the result writer's client IDs (design review, R5-1)
-   * - ``top/share_long_chains``, ``top/share_long_chains_s3``,
-       ``top/share_long_chains_s4``
-     - The chain engine's assertion ``a_shared_total`` fires on the large
-       build in round 1 of seeds 2 and 3 and round 2 of seed 4, with
-       contexts 0 and 1 running joins of 100 to 700 build rows of one or
-       two keys, right and full outer joins among them, at AW ready 50% and
-       W ready 30%. The slots then hold more chain engine entries than the
-       engine's 64 (interface specification, section 19.1). The cause given
-       for it is that the simulator elaborates the chain engine's burst
-       sizes of its log scan wrongly, so a scan takes eight entries on a
-       flag meant for two. The testbench has not traced it. The small
-       build passes all three
    * - ``top/held_half_slots``
      - A sort of 4,096 records on context 0 held 13 output writes and a
        join of 16 chain walks on context 1 held 7, together the 20 client

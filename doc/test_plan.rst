@@ -1269,7 +1269,7 @@ same feature. A test is on both builds unless the table says otherwise.
      - ``walk_beat_rate`` (a join beside a walk)
    * - ``held_match_bytes`` (large build)
      - A build of 48,000 rows, whose scan after the release makes the
-       test take 74 s of CPU
+       test take 74 s of CPU (``dv/run_tests.sh`` with ``FAST_BUILD=1``)
      - ``held_match_bytes`` on the small build, ``held_part_spill``
    * - ``share_long_chains_s3``, ``share_long_chains_s4``
      - Extra seeds, three rounds each

@@ -258,6 +258,15 @@ failed for the first time and are listed below.
        (6,308 alone). The room summed over the slots holds every other slot
        to its floor request while the held slots' demand above the floors
        (12) is over the join limit of 11 (section 6.2)
+   * - ``top/held_half_slots``
+     - A sort of 4,096 records on context 0 held 13 output writes and a
+       join of 16 chain walks on context 1 held 7, together the 20 client
+       IDs of the result writer. The streams of three joins on contexts 2
+       and 3 then wrote no output burst in 43,288 cycles, twice their time
+       alone plus 2,000, and completed only after the release. While
+       several jobs are held every other job must still move (interface
+       specification, section 19.1). The result writer has no slot floors
+       (section 6.2, design review R5-1)
 
 4 Waived and incomplete checks
 ==============================

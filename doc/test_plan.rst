@@ -413,6 +413,16 @@ named in each unit's ``tests.txt``.
        rows while an on-chip join of its own runs, so that both commit
        behind it. The largest charge must not exceed 32 cycles, judged
        after the end-of-test checks (section 3.3)
+   * - ``iso_diff_queued``, ``iso_diff_queued_empty``, and the key sets
+       ``_s1`` to ``_s3`` of each (``regress``)
+     - The differential measure with jobs queued behind a running right
+       outer join of context 1 while context 0 streams an inner on-chip
+       join and then a left outer join partitioned with fan-out 8. In
+       ``iso_diff_queued`` a sort of zero records and a full outer join of
+       10 by 20 rows are queued, and in ``iso_diff_queued_empty`` the sort
+       alone. The event is their doorbell, and each request of context 0
+       is also charged by its address (section 3.3). The largest charge
+       must not exceed 32 cycles
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
        joins and context 3 sorts: a job refused at commit whose completion
@@ -685,10 +695,11 @@ The large build makes nine runs of about 190,000 cycles in all, which took
 12 s on the small build. The time with coverage built in has not been
 measured.
 
-The tests ``iso_diff_abort`` and ``iso_diff_commit`` apply the same runs,
-windows and charges to events of context 1, while context 0 streams an
-on-chip join and then a partitioned join of fan-out 8 from cycle 1,500 of
-each run. Context 1's jobs and events are listed below.
+The tests ``iso_diff_abort``, ``iso_diff_commit`` and ``iso_diff_queued``
+apply the same runs, windows and charges to events of context 1, while
+context 0 streams an on-chip join and then a partitioned join of fan-out 8,
+from cycle 1,500 of each run unless stated. Context 1's jobs and events are
+listed below.
 
 * ``iso_diff_abort``: six sorts of 500 records, the first rung at cycle
   3,000. The abort of sort k (from 0) is placed in the run without that
@@ -711,6 +722,19 @@ each run. Context 1's jobs and events are listed below.
   A comes first, and each run without a commit stops at the end of that
   commit's window.
 
+* ``iso_diff_queued`` and ``iso_diff_queued_empty``: context 1 rings a
+  right outer join at cycle 1,500 and its queued jobs right after it, so
+  that they are granted as its shadow and commit when it ends. Context 0
+  rings its inner join and its partitioned join 700 cycles later, which
+  places the shadow load of the first queued job just ahead of the
+  descriptor read of context 0's first job. ``+isocase_lead=N`` sets the
+  lead (negative to ring context 0 first) and ``+key_seed=N`` the key set.
+  Run A comes first, and the run without the queued jobs stops at the end
+  of their window. Beside the charge by beat order, every AR and AW
+  request of context 0's watched ranges is matched by address, the n-th
+  request of an address in one run with the n-th in the other, and
+  charged its delay. The test judges the larger of the two charges.
+
 The sizes of these runs are listed in the following table. Rows are build
 and probe rows of one job.
 
@@ -730,6 +754,16 @@ and probe rows of one job.
    * - Running join of context 1 (``iso_diff_commit``)
      - 1,500 and 24,000
      - 500 and 8,000
+   * - On-chip inner join of context 0 (``iso_diff_queued``)
+     - 900 and 1,800
+     - 300 and 600
+   * - Partitioned left outer join of context 0, fan-out 8
+       (``iso_diff_queued``)
+     - 600 and 1,500
+     - 200 and 500
+   * - Running right outer join of context 1 (``iso_diff_queued``)
+     - 900 and 1,200
+     - 300 and 400
 
 Each event prints its window, its charge, the stream and beat of the charge
 with the cycles of that beat in both runs, the number of beats judged and

@@ -717,6 +717,124 @@
   endfunction
 
   // ===========================================================================
+  // Charge of one event by request address
+  // ===========================================================================
+
+  // Every AR and AW request that touches a watched stream is kept with its
+  // cycle. The n-th request of an address in the run without the event is
+  // matched with the n-th request of that address in the run with it, so a
+  // request that the event moves behind others of its stream is charged its
+  // own delay.
+  typedef struct packed {
+    bit     is_write;
+    u64_t   addr;
+    longint at;
+  } isodiff_req_t;
+
+  isodiff_req_t isodiff_reqs[ISODIFF_RUNS][$];
+  int           isodiff_req_run = -1;
+
+  function automatic bit isodiff_watched(u64_t addr, int len, bit is_write);
+    u64_t last;
+    last = addr + u64_t'(len + 1) * u64_t'(DW / 8) - 1;
+    foreach (isodiff_handles[j]) begin
+      int handle;
+      handle = isodiff_handles[j];
+      if (iso_write[handle] == is_write && last >= iso_lo[handle] && addr <= iso_hi[handle])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (isodiff_run_index < 0) begin
+      isodiff_req_run = -1;
+    end else if (rst_n) begin
+      if (isodiff_req_run != isodiff_run_index) begin
+        isodiff_reqs[isodiff_run_index].delete();
+        isodiff_req_run = isodiff_run_index;
+      end
+      if (axi_arvalid && axi_arready && isodiff_watched(axi_araddr, int'(axi_arlen), 1'b0))
+        isodiff_reqs[isodiff_run_index].push_back('{1'b0, axi_araddr, isodiff_now()});
+      if (axi_awvalid && axi_awready && isodiff_watched(axi_awaddr, int'(axi_awlen), 1'b1))
+        isodiff_reqs[isodiff_run_index].push_back('{1'b1, axi_awaddr, isodiff_now()});
+    end
+  end
+
+  typedef struct {
+    longint charge;
+    bit     is_write;
+    u64_t   addr;
+    longint with_at;
+    longint without_at;
+    bit     at_least;
+    int     judged;
+  } isodiff_req_charge_t;
+
+  function automatic isodiff_req_charge_t isodiff_req_charge(int with_run, int without_run,
+                                                             int event_index,
+                                                             longint window_end);
+    /* verilator no_inline_task */
+    isodiff_req_charge_t charge;
+    longint              from;
+    longint              with_at       [bit [80:0]];
+    int                  with_count    [bit [64:0]];
+    int                  without_count [bit [64:0]];
+    from = isodiff_event_at[with_run][event_index];
+    charge = '{charge: 0, is_write: 1'b0, addr: '0, with_at: -1, without_at: -1,
+               at_least: 1'b0, judged: 0};
+    foreach (isodiff_reqs[with_run][i]) begin
+      bit [64:0] name;
+      name = {isodiff_reqs[with_run][i].is_write, isodiff_reqs[with_run][i].addr};
+      if (!with_count.exists(name)) with_count[name] = 0;
+      with_at[{16'(with_count[name]), name}] = isodiff_reqs[with_run][i].at;
+      with_count[name]++;
+    end
+    foreach (isodiff_reqs[without_run][i]) begin
+      bit [64:0] name;
+      bit [80:0] key;
+      longint    without_at;
+      longint    at;
+      bit        at_least;
+      name = {isodiff_reqs[without_run][i].is_write, isodiff_reqs[without_run][i].addr};
+      if (!without_count.exists(name)) without_count[name] = 0;
+      key = {16'(without_count[name]), name};
+      without_count[name]++;
+      without_at = isodiff_reqs[without_run][i].at;
+      if (without_at < from || without_at > window_end) continue;
+      at_least = !with_at.exists(key);
+      at = at_least ? isodiff_stop_at[with_run] : with_at[key];
+      charge.judged++;
+      if (at - without_at > charge.charge) begin
+        charge.charge = at - without_at;
+        charge.is_write = name[64];
+        charge.addr = name[63:0];
+        charge.with_at = at;
+        charge.without_at = without_at;
+        charge.at_least = at_least;
+      end
+    end
+    return charge;
+  endfunction
+
+  function automatic void isodiff_req_show(int with_run, int event_index,
+                                           isodiff_req_charge_t charge);
+    string line;
+    string bound = "";
+    string kind = "read";
+    if (charge.at_least) bound = "at least ";
+    if (charge.is_write) kind = "write";
+    line = $sformatf("%s: %s in run %s: request charge %s%0d", test_name,
+                     isodiff_event_name(event_index), isodiff_run_name(with_run), bound,
+                     charge.charge);
+    if (charge.with_at >= 0)
+      line = {line, $sformatf(" on the %s at %h (cycle %0d, %0d without the event)", kind,
+                              charge.addr, charge.with_at, charge.without_at)};
+    line = {line, $sformatf(", %0d requests judged", charge.judged)};
+    $display("%s", line);
+  endfunction
+
+  // ===========================================================================
   // Judgement
   // ===========================================================================
 
@@ -860,5 +978,271 @@
     if (test_name == "iso_diff" || test_name == "iso_diff_plant") begin
       tests_started++;
       test_iso_diff(test_name == "iso_diff_plant");
+    end
+  end
+
+  // ===========================================================================
+  // Commits queued behind a running outer join
+  // ===========================================================================
+
+  // Context 0 streams an inner on-chip join and then a left outer join
+  // partitioned with fan-out 8. Context 1 runs a right outer join, and its
+  // queued jobs are rung right behind it, so they commit at its end. The
+  // event is the doorbell of the queued jobs, and its window ends with the
+  // completion write of the last of them. Context 1 rings ISOCASE_LEAD
+  // cycles ahead of context 0, which places the shadow load of its first
+  // queued job just ahead of the descriptor read of context 0's first job.
+  localparam int ISOCASE_STREAM_CTX = 0;
+  localparam int ISOCASE_EVENT_CTX = 1;
+  localparam int ISOCASE_FANOUT = 8;
+  localparam int ISOCASE_LEAD = 700;
+`ifdef MHJ_SMALL
+  localparam int ISOCASE_JOIN_BUILD = 300;
+  localparam int ISOCASE_JOIN_PROBE = 600;
+  localparam int ISOCASE_PART_BUILD = 200;
+  localparam int ISOCASE_PART_PROBE = 500;
+  localparam int ISOCASE_RUNNING_BUILD = 300;
+  localparam int ISOCASE_RUNNING_PROBE = 400;
+`else
+  localparam int ISOCASE_JOIN_BUILD = 900;
+  localparam int ISOCASE_JOIN_PROBE = 1800;
+  localparam int ISOCASE_PART_BUILD = 600;
+  localparam int ISOCASE_PART_PROBE = 1500;
+  localparam int ISOCASE_RUNNING_BUILD = 900;
+  localparam int ISOCASE_RUNNING_PROBE = 1200;
+`endif
+
+  desc_t isocase_join;
+  desc_t isocase_part;
+  desc_t isocase_running;
+  desc_t isocase_empty_sort;
+  desc_t isocase_full;
+  bit    isocase_with_full = 1'b0;
+
+  // On-chip join of distinct build keys of any join type
+  function automatic desc_t isocase_join_job(int c, bit [7:0] join_type, int build_rows,
+                                             int probe_rows);
+    /* verilator no_inline_task */
+    gen_t g;
+    g = gen_default(join_plan(join_type, CT_UNSIGNED, 4, 1'b0), build_rows, probe_rows);
+    g.unique_build = 1'b1;
+    g.match_pct = 50;
+    g.null_pct = 0;
+    g.special_pct = 0;
+    g.bitmap_pct = 0;
+    return jobs.make_join(c, g);
+  endfunction
+
+  // Partitioned left outer join of distinct build keys
+  function automatic desc_t isocase_part_job(int c, int build_rows, int probe_rows, int fanout);
+    /* verilator no_inline_task */
+    plan_t  plan;
+    tuple_t build[    $];
+    tuple_t probe[    $];
+    bit     used [key_t];
+    plan = join_plan(JT_LEFT, CT_UNSIGNED, 8, 1'b0);
+    plan.fanout = 16'(fanout);
+    chain_unique(plan, build_rows, build, used);
+    for (int r = 0; r < probe_rows; r++) begin
+      tuple_t tuple;
+      int     pick;
+      pick = $urandom_range(build.size() - 1);
+      if (roll(50)) tuple = build[pick];
+      else chain_random_tuple(plan, tuple);
+      probe.push_back(tuple);
+    end
+    return chain_lay(c, plan, build, probe, 1'b0);
+  endfunction
+
+  function automatic void isocase_make_jobs();
+    /* verilator no_inline_task */
+    gen_t g;
+    isocase_join = isocase_join_job(ISOCASE_STREAM_CTX, JT_INNER, ISOCASE_JOIN_BUILD,
+                                    ISOCASE_JOIN_PROBE);
+    isocase_part = isocase_part_job(ISOCASE_STREAM_CTX, ISOCASE_PART_BUILD, ISOCASE_PART_PROBE,
+                                    ISOCASE_FANOUT);
+    isocase_running = isocase_join_job(ISOCASE_EVENT_CTX, JT_RIGHT, ISOCASE_RUNNING_BUILD,
+                                       ISOCASE_RUNNING_PROBE);
+    isocase_empty_sort = iso_sort_job(ISOCASE_EVENT_CTX, 0);
+    g = gen_default(join_plan(JT_FULL, CT_UNSIGNED, 4, 1'b0), 10, 20);
+    g.null_pct = 0;
+    isocase_full = jobs.make_join(ISOCASE_EVENT_CTX, g);
+  endfunction
+
+  // Key columns and output of one job of context 0
+  function automatic void isocase_watch(string name, desc_t desc);
+    plan_t plan;
+    plan = image.read_plan(desc.plan_addr);
+    for (int side = 0; side < 2; side++) begin
+      column_ref_t entry;
+      u64_t        rows;
+      entry = image.read_column_ref(side == 0 ? desc.build_table : desc.probe_table, 0);
+      rows = u64_t'(side == 0 ? desc.build_rows : desc.probe_rows);
+      isodiff_stream(ISOCASE_STREAM_CTX, $sformatf("%s %s column", name,
+                                                   side == 0 ? "build" : "probe"),
+                     entry.data, entry.data + rows * u64_t'(plan.col_width[0]) - 1, 1'b0);
+    end
+    isodiff_stream(ISOCASE_STREAM_CTX, {name, " output"}, desc.out_addr,
+                   desc.out_addr + desc.out_size - 1, 1'b1);
+  endfunction
+
+  // A negative lead (+isocase_lead=N) rings context 0 first
+  int isocase_lead = ISOCASE_LEAD;
+  int isocase_open = ISODIFF_OPEN_AT;
+
+  task automatic isocase_ring_stream(int run);
+    /* verilator no_inline_task */
+    submit(ISOCASE_STREAM_CTX, isocase_join);
+    submit(ISOCASE_STREAM_CTX, isocase_part);
+  endtask
+
+  // The queued jobs commit when the running join ends
+  task automatic isocase_ring_events(int run, bit queued);
+    /* verilator no_inline_task */
+    mix_submit(ISOCASE_EVENT_CTX, KIND_JOIN, isocase_running);
+    if (!queued) return;
+    isodiff_event(0, isocase_with_full ? 2 : 1);
+    mix_submit(ISOCASE_EVENT_CTX, KIND_SORT, isocase_empty_sort);
+    if (isocase_with_full) mix_submit(ISOCASE_EVENT_CTX, KIND_JOIN, isocase_full);
+    if (isodiff_cpl_at[run].size() != 0)
+      $fatal(1, "%s: the running join of ctx %0d ended before its queued jobs were rung",
+             test_name, ISOCASE_EVENT_CTX);
+  endtask
+
+  // Run A rings the queued jobs and the run without them does not
+  task automatic isocase_run(int run, bit queued, longint stop_cycle);
+    /* verilator no_inline_task */
+    bit go;
+    bit busy;
+
+    // reset, then every register as in the other run
+    isodiff_run_index = -1;
+    isodiff_reset();
+    isodiff_run_index = run;
+    isodiff_start = cycle;
+    isodiff_skip = queued ? -1 : 0;
+    isodiff_stop_event = -1;
+    isodiff_stop_cycle = stop_cycle;
+    isodiff_cpl_count = cpl_writes[ISOCASE_EVENT_CTX];
+    isodiff_cpl_at[run].delete();
+    isodiff_log[run].delete();
+    for (int e = 0; e < ISODIFF_EVENTS; e++) begin
+      isodiff_event_at[run][e]  = -1;
+      isodiff_event_job[run][e] = -1;
+    end
+    isodiff_log_until = longint'(1) <<< 62;
+    iso_count = 0;
+    isodiff_handles.delete();
+    isodiff_stream_seen = 0;
+    rst_n <= 1'b0;
+    wait_cycles(8);
+    rst_n <= 1'b1;
+    u_mem.set_latency(200, 200);
+    u_mem.set_ready(100);
+    u_mem.interleave_pct = 0;
+    u_mem.in_order = 1'b1;
+    isodiff_poison(isocase_join);
+    isodiff_poison(isocase_part);
+    isodiff_poison(isocase_running);
+    isodiff_poison(isocase_empty_sort);
+    isodiff_poison(isocase_full);
+    iso_scratch();
+    ctx_open(ISOCASE_STREAM_CTX);
+    mix_open(ISOCASE_EVENT_CTX);
+
+    // context 0's streams and context 1's jobs, in the order of their cycles
+    isodiff_until(isocase_open, "first doorbell", go);
+    isocase_watch("join", isocase_join);
+    isocase_watch("partitioned join", isocase_part);
+    if (isocase_lead < 0) begin
+      isocase_ring_stream(run);
+      while (isodiff_now() < isocase_open - isocase_lead) @(posedge clk);
+    end
+    isocase_ring_events(run, queued);
+    if (isocase_lead >= 0) begin
+      while (isodiff_now() < isocase_open + isocase_lead) @(posedge clk);
+      isocase_ring_stream(run);
+    end
+
+    // every job completes and is checked, unless the run stops first
+    busy = 1'b1;
+    while (isodiff_now() < ISODIFF_RUN_LIMIT && !isodiff_stopped()) begin
+      busy = 1'b0;
+      for (int c = 0; c < CTXS; c++) busy |= sort_q[c].size() != 0 || exp_q[c].size() != 0;
+      if (!busy) break;
+      wait_cycles(50);
+    end
+    if (busy && isodiff_stop_cycle < 0)
+      $fatal(1, "%s: run %s still busy at cycle %0d", test_name, isodiff_run_name(run),
+             isodiff_now());
+    isodiff_stop_at[run] = isodiff_now();
+    isodiff_full[run] = !busy;
+    isodiff_left_busy = busy;
+    isodiff_collect(run);
+    $display("[%0d] %s: run %s %s at cycle %0d of the run (random fold %08h)", cycle, test_name,
+             isodiff_run_name(run), busy ? "stops" : "ends", isodiff_now(), isodiff_rng_fold);
+    for (int j = 0; j < isodiff_stream_count; j++)
+      $display("%s: run %s: %s: %0d beats, last at %0d", test_name, isodiff_run_name(run),
+               isodiff_stream_label[j], isodiff_beats[run][j].size(),
+               isodiff_beats[run][j].size() != 0 ? isodiff_beats[run][j][$] : -1);
+    if (!busy) isodiff_check_quiet(run);
+  endtask
+
+  // Run A first, then the run without the queued jobs to the end of their
+  // window. A key set other than the default is picked by +key_seed=N.
+  task automatic test_iso_queued(bit with_full);
+    /* verilator no_inline_task */
+    int                  key_seed = 0;
+    isodiff_charge_t     charge;
+    isodiff_req_charge_t requests;
+    longint              stall;
+    string               failures[$];
+    void'($value$plusargs("key_seed=%d", key_seed));
+    void'($value$plusargs("isocase_lead=%d", isocase_lead));
+    void'($value$plusargs("isocase_open=%d", isocase_open));
+    void'($value$plusargs("isodiff_trace=%s", isodiff_trace_prefix));
+    void'($value$plusargs("isodiff_trace_from=%d", isodiff_trace_from));
+    void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
+    if (key_seed != 0) void'($urandom(key_seed));
+    isodiff_ev_ctx = ISOCASE_EVENT_CTX;
+    isocase_with_full = with_full;
+    isodiff_names[0] = with_full ?
+        "commit of a sort of zero records and a full outer join of 10 by 20 rows behind a right outer join" :
+        "commit of a sort of zero records behind a right outer join";
+    isocase_make_jobs();
+    isocase_run(ISODIFF_RUN_A, 1'b1, -1);
+    if (isodiff_end(ISODIFF_RUN_A, 0) < 0)
+      $fatal(1, "%s: the queued jobs wrote no completion", test_name);
+    isocase_run(isodiff_without(0), 1'b0, isodiff_end(ISODIFF_RUN_A, 0) + ISODIFF_TAIL + 1);
+    isodiff_close();
+
+    // charge
+    isodiff_check_prefix(ISODIFF_RUN_A, isodiff_without(0), 0);
+    charge = isodiff_charge(ISODIFF_RUN_A, isodiff_without(0), 0);
+    isodiff_show(ISODIFF_RUN_A, isodiff_without(0), 0, charge);
+    requests = isodiff_req_charge(ISODIFF_RUN_A, isodiff_without(0), 0, charge.window_end);
+    isodiff_req_show(ISODIFF_RUN_A, 0, requests);
+    stall = charge.charge > requests.charge ? charge.charge : requests.charge;
+    $display("isolation diff stall=%0d at %s, key set %0d, lead %0d, limit=%0d", stall,
+             isodiff_event_name(0), key_seed, isocase_lead, ISO_STALL_LIMIT);
+    if (charge.judged == 0 || requests.judged == 0)
+      failures.push_back("the event met no beat of another context in its window");
+    if (stall > ISO_STALL_LIMIT)
+      failures.push_back($sformatf(
+          "%s delayed another context's beat by %0d cycles against the run without it, over %0d",
+          isodiff_event_name(0), stall, ISO_STALL_LIMIT));
+
+    // end of test
+    sort_wait_all();
+    wait_cycles(200);
+    sort_check_pages("end of test");
+    stream_finish(failures);
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "iso_diff_queued" || test_name == "iso_diff_queued_empty") begin
+      tests_started++;
+      test_iso_queued(test_name == "iso_diff_queued");
     end
   end

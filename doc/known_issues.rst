@@ -91,15 +91,16 @@ following table.
        beyond the model's, so no walk or scan node was read again
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,776
-       against 20,743), and 43 on the small build, on beat 1,284 of the
-       join output (cycle 23,779 against 23,736), each for the commit of a
-       full outer join of 10 by 20 rows behind a running join. Before the
-       outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds in the CI run of this revision,
-       with 32 cycles at most on the large build (commit 4, at the bound)
-       and 2 on the small build, and
+     - Missed on both builds, on this revision. 35 cycles on the large
+       build, on beat 2,224 of context 0's probe column (cycle 20,810
+       against 20,775), and 46 on the small build, on beat 1,284 of the
+       join output (cycle 23,782 against 23,736), each for the commit of a
+       full outer join of 10 by 20 rows behind a running join. The figures
+       were 33 and 43 before the memory model's write response moved from
+       the AW to the last W beat, and the rise has not been traced. Before
+       the outer scan's bucket marks the charges were 146 and 290. ``iso_diff``
+       passes on both builds on this revision, with 22 cycles at most on
+       the large build (commit 4) and 2 on the small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
@@ -142,10 +143,11 @@ following table.
        before the marks took 64 of four lookups each. The small build's
        charge also holds the committed join's own 30 beats, one a row, so
        it cannot fall to 32 through the scan alone. In
-       ``iso_diff_commit`` the commit of a sort of zero records was
-       charged 0 on both builds. Queued behind a running join as in
-       ``iso_diff_queued_empty`` (next row) it is charged up to 180 cycles
-       on the large build and 192 on the small build.
+       ``iso_diff_commit`` the commit of a sort of zero records is charged
+       1 cycle on the large build and 0 on the small build. Queued behind
+       a running join as in ``iso_diff_queued_empty`` (next row) it is
+       charged up to 182 cycles on the large build and 194 on the small
+       build.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
@@ -262,8 +264,8 @@ failed for the first time and are listed below.
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 33 cycles on
-       the large build and 43 on the small, over 32, on this revision. The
+       10 by 20 rows behind a running join of context 1 with 35 cycles on
+       the large build and 46 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash
        table's write port, mostly its bucket scan. No stage held a beat of

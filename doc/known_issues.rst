@@ -165,7 +165,8 @@ following table.
        the full outer join queued behind the sort of zero records, so the
        largest charge found for the commit of an empty job equals that for
        commits, 182 on the large build and 194 on the small build
-     - ``make test`` (default key set), ``make regress`` (key sets)
+     - ``make test`` (default key set), ``make regress`` (key sets, run
+       with the test binary on this revision)
      - The charge falls on context 0's first job before the queued jobs
        commit. The descriptor fetch reads one descriptor at a time for all
        contexts (architecture, section 5), and the queued sort's grant
@@ -174,20 +175,21 @@ following table.
        queued jobs (``+isodiff_trace``, large build, ``+isocase_lead=750
        +key_seed=2``, charge 154) the sort's descriptor read leaves at
        cycle 2,164, and context 0's descriptor read leaves at 2,379 once
-       that read has returned, against 2,264 without the sort. Every
-       later request of context 0's first job leaves 115 cycles late, and
-       against the changed phase of context 1's running join the delay
-       grows to 154 on the join's second output write (cycle 4,752
-       against 4,598). One hold bit was raised in the traced cycles (a
-       shadow load read, one cycle at 2,374), so the hold checker does not
-       see the wait. It is a wait before a job starts (architecture,
-       section 13.4), but the differential measure of the interface
-       specification, section 19.1, charges it. Where the shadow load does
+       that read has returned, against 2,264 without the sort. The plan,
+       chunk table and first column reads of context 0's first job then
+       leave 115 cycles late, and against the changed phase of context
+       1's running join the delay grows to 154 on the join's second output
+       write (cycle 4,752 against 4,598). The only hold bit raised in
+       the traced cycles was ``load`` of slot 1, into which context 0's
+       first job was being loaded, for one cycle at 2,374, so the hold
+       checker does not see the wait. It is a wait before a job starts
+       (architecture, section 13.4), but the differential measure of the
+       interface specification, section 19.1, charges it. Where the shadow load does
        not meet context 0's descriptor read (leads of -1,500 to 650 and 900
        to 3,000 cycles on the large build, -500 to 650 and 900 to 1,500 on
-       the small build, set by ``+isocase_lead``), the commits at the end of the
-       running join were charged 0 to 11 cycles on the large build and 0
-       to 18 on the small build. A descriptor fetch that keeps a read
+       the small build, set by ``+isocase_lead``), the commits at the end
+       of the running join were charged 0 to 11 cycles on the large build
+       and 0 to 18 on the small build. A descriptor fetch that keeps a read
        outstanding for each context would remove the wait. It is not built
    * - 400 MHz at the slow corner, large build
      - None

@@ -988,8 +988,8 @@
   // Context 0 streams an inner on-chip join and then a left outer join
   // partitioned with fan-out 8. Context 1 runs a right outer join, and its
   // queued jobs are rung right behind it, so they commit at its end. The
-  // event is the doorbell of the queued jobs, and its window ends with the
-  // completion write of the last of them. Context 1 rings ISOCASE_LEAD
+  // event is the doorbell of the queued jobs, and its window ends 500 cycles
+  // after the completion write of the last of them. Context 1 rings ISOCASE_LEAD
   // cycles ahead of context 0, which places the shadow load of its first
   // queued job just ahead of the descriptor read of context 0's first job.
   localparam int ISOCASE_STREAM_CTX = 0;
@@ -1086,11 +1086,12 @@
                    desc.out_addr + desc.out_size - 1, 1'b1);
   endfunction
 
-  // A negative lead (+isocase_lead=N) rings context 0 first
+  // Lead of context 1 over context 0 in cycles (+isocase_lead=N), where a
+  // negative lead rings context 0 first
   int isocase_lead = ISOCASE_LEAD;
   int isocase_open = ISODIFF_OPEN_AT;
 
-  task automatic isocase_ring_stream(int run);
+  task automatic isocase_ring_stream();
     /* verilator no_inline_task */
     submit(ISOCASE_STREAM_CTX, isocase_join);
     submit(ISOCASE_STREAM_CTX, isocase_part);
@@ -1155,13 +1156,13 @@
     isocase_watch("join", isocase_join);
     isocase_watch("partitioned join", isocase_part);
     if (isocase_lead < 0) begin
-      isocase_ring_stream(run);
+      isocase_ring_stream();
       while (isodiff_now() < isocase_open - isocase_lead) @(posedge clk);
     end
     isocase_ring_events(run, queued);
     if (isocase_lead >= 0) begin
       while (isodiff_now() < isocase_open + isocase_lead) @(posedge clk);
-      isocase_ring_stream(run);
+      isocase_ring_stream();
     end
 
     // every job completes and is checked, unless the run stops first

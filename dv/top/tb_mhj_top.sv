@@ -1897,6 +1897,7 @@ module tb_mhj_top;
 `include "tb_mhj_top_probe_stats.svh"
 `include "tb_mhj_top_sort_stats.svh"
 `include "tb_mhj_top_isodiff.svh"
+`include "tb_mhj_top_isodiff_abort.svh"
 `include "tb_mhj_top_host.svh"
 `include "tb_mhj_top_credits.svh"
 `include "tb_mhj_top_pending.svh"

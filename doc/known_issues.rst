@@ -148,6 +148,11 @@ following table.
        its abort points were being set (six and eight aborts on the small
        build, eight on the large). With its present abort points the small
        build and the large build charge all six aborts 0 on this revision.
+       ``iso_diff_abort_sweep`` aborts a sort of 500 records and an on-chip
+       join of context 1 every 50 cycles of its life. On this revision it
+       charges at most 2 cycles on the large build (sorts) and 0 on the
+       small build, by the stream measure and by context 0's requests
+       matched by address
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -615,6 +620,13 @@ The weaknesses of isolation and progress are listed in the following table.
        the write clients against those figures, and it derives each
        client's shared count from its held requests, not from the count
        the port now keeps with each ID
+   * - Abort charges between the sweep's points
+     - ``iso_diff_abort_sweep`` judges aborts every 50 cycles of a job's
+       life for one data set, one doorbell order and one pair of workloads
+       on each build. An abort that falls between two points, or beside
+       other data or other phases of context 0's streams, is not measured,
+       and a charge over 32 cycles there would not be seen. The plusargs
+       of the test (test plan, section 3.3) run further points by hand
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

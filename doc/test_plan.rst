@@ -413,6 +413,14 @@ named in each unit's ``tests.txt``.
        rows while an on-chip join of its own runs, so that both commit
        behind it. The largest charge must not exceed 32 cycles, judged
        after the end-of-test checks (section 3.3)
+   * - ``iso_diff_abort_sweep``
+     - The differential measure applied to aborts of context 1 swept over
+       the aborted job's life, beside an on-chip join and a partitioned left
+       outer join of context 0. The job is a sort of 500 records and then an
+       on-chip join, and each is aborted every 50 cycles from its doorbell
+       to its completion write. Each abort is charged by the stream measure
+       and by context 0's requests matched by address. No charge may exceed
+       32 cycles (section 3.3)
    * - ``ring_fault_cq``
      - Completion ring faults on context 0 while contexts 1 and 2 stream
        joins and context 3 sorts: a job refused at commit whose completion
@@ -730,6 +738,52 @@ and probe rows of one job.
    * - Running join of context 1 (``iso_diff_commit``)
      - 1,500 and 24,000
      - 500 and 8,000
+
+The test ``iso_diff_abort_sweep`` judges aborts of context 1 at every point
+of the aborted job's life. Context 0 rings an inner on-chip join and then a
+left outer join partitioned with fan-out 8 at cycle 300 of each run, and
+context 1 rings its job right after them. The job is a sort of 500 records of
+8-byte keys in one sweep and an inner on-chip join in the other. The run
+without the abort runs every job to its end and gives the span of context 1's
+job from its doorbell to its completion write. One run is then made for each
+abort cycle, every multiple of 50 inside the span, and on the small build
+also cycle 2,038 for the sort. A cycle is left out where context 0 moves no
+beat of its watched streams within 500 cycles of it in the run without the
+abort, because its window would judge nothing. Each run with an abort
+stops 1,000 cycles after the abort's completion write, and it must match the
+run without the abort on every handshake before the abort.
+
+Each abort has two charges over the window of section 3.3. The stream charge
+is that of ``iso_diff``. The request charge matches every AR and AW
+handshake of context 0's region by address and occurrence (the k-th request
+to an address in one run against the k-th in the other) and takes the
+largest delay. The larger of the two must not exceed 32 cycles, and an abort
+whose window holds no beat of context 0 fails the test. The plusargs
+``+isoabort_kinds=sort`` or ``join`` run one sweep, ``+isoabort_at=N`` makes
+the one abort at cycle N, ``+isoabort_step=N`` sets the step, and
+``+isoabort_stream_at`` and ``+isoabort_event_at`` move the two doorbells.
+The trace plusargs of ``iso_diff`` apply. The sizes are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job
+     - Large build
+     - Small build
+   * - On-chip join of context 0
+     - 900 and 1,800
+     - 300 and 600
+   * - Partitioned left outer join of context 0, fan-out 8
+     - 600 and 1,500
+     - 200 and 500
+   * - On-chip join of context 1, aborted
+     - 900 and 3,600
+     - 300 and 1,200
+   * - Sort of context 1, aborted
+     - 500 records
+     - 500 records
 
 Each event prints its window, its charge, the stream and beat of the charge
 with the cycles of that beat in both runs, the number of beats judged and

@@ -762,7 +762,12 @@ whose window holds no beat of context 0 fails the test. The plusargs
 ``+isoabort_kinds=sort`` or ``join`` run one sweep, ``+isoabort_at=N`` makes
 the one abort at cycle N, ``+isoabort_step=N`` sets the step, and
 ``+isoabort_stream_at`` and ``+isoabort_event_at`` move the two doorbells.
-The trace plusargs of ``iso_diff`` apply. The sizes are listed in the
+``+isoabort_plant=N`` holds every channel of the memory model for N cycles
+from each abort, as the planted hold of section 3.4 does, and is used by hand
+only. On the small build a hold of 64 cycles at the abort of the sort at
+cycle 2,050 is charged 64 cycles by the stream measure and 12 by the request
+measure, where the same abort without the hold is charged 0, and the test
+fails. The trace plusargs of ``iso_diff`` apply. The sizes are listed in the
 following table.
 
 .. list-table::

@@ -39,6 +39,7 @@
   longint isoabort_event_at = ISOABORT_OPEN_AT;
   int     isoabort_step = ISOABORT_STEP;
   bit     isoabort_on = 1'b0;
+  int     isoabort_plant = 0;
 
   // AR and AW handshakes of context 0 by address, a write with bit 63 set
   longint isoabort_req_with     [u64_t][$];
@@ -145,8 +146,10 @@
 
   function automatic void isoabort_req_show(isoabort_req_charge_t charge);
     string line;
-    line = $sformatf("%s: %s: request charge %s%0d", test_name, isodiff_event_name(0),
-                     charge.at_least ? "at least " : "", charge.charge);
+    string bound = "";
+    if (charge.at_least) bound = "at least ";
+    line = $sformatf("%s: %s: request charge %s%0d", test_name, isodiff_event_name(0), bound,
+                     charge.charge);
     if (charge.charge > 0)
       line = {line, $sformatf(" on %s %h (cycle %0d, %0d without the abort)",
                               charge.key[63] ? "AW" : "AR", {1'b0, charge.key[62:0]},
@@ -179,6 +182,10 @@
       exp_q[ISOABORT_EVENT_CTX][0].allow_ok = 1'b1;
     end
     isodiff_event(0, 0);
+    if (isoabort_plant > 0)
+      fork
+        isodiff_plant(isoabort_plant);
+      join_none
     reg_write(creg(ISOABORT_EVENT_CTX, CTX_CTRL), CTRL_ABORT);
     while ((sort_q[ISOABORT_EVENT_CTX].size() != 0 || exp_q[ISOABORT_EVENT_CTX].size() != 0) &&
            !isodiff_stopped())
@@ -387,6 +394,7 @@
     void'($value$plusargs("isoabort_stream_at=%d", isoabort_stream_at));
     void'($value$plusargs("isoabort_event_at=%d", isoabort_event_at));
     void'($value$plusargs("isoabort_step=%d", isoabort_step));
+    void'($value$plusargs("isoabort_plant=%d", isoabort_plant));
     isodiff_ev_ctx = ISOABORT_EVENT_CTX;
     isoabort_on = 1'b1;
     isoabort_make_jobs();

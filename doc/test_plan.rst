@@ -767,7 +767,8 @@ from each abort, as the planted hold of section 3.4 does, and is used by hand
 only. On the small build a hold of 64 cycles at the abort of the sort at
 cycle 2,050 is charged 64 cycles by the stream measure and 12 by the request
 measure, where the same abort without the hold is charged 0, and the test
-fails. The trace plusargs of ``iso_diff`` apply. The sizes are listed in the
+fails. On the large build the same hold at the abort of the sort at cycle
+1,200 is charged 64 against 0 without it. The trace plusargs of ``iso_diff`` apply. The sizes are listed in the
 following table.
 
 .. list-table::

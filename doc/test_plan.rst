@@ -136,9 +136,11 @@ named in each unit's ``tests.txt``.
        a run read and a run write, an abort during a merge pass, and a sort
        beside joins on other contexts
    * - ``sort_rate_random``, ``sort_rate_equal``, ``sort_rate_presorted``
-     - The sort target: 64 runs of 1,024 records at fixed 200-cycle latency,
-       records a cycle over the final pass from the bus (R2-5, R3-5, DR-9,
-       DR-10)
+     - The sort target: 65,536 records with a key of an 8-byte and a 4-byte
+       unsigned column, so 64 runs of 1,024 in the final pass, at fixed
+       200-cycle latency with every ready high and nothing reordered.
+       Records a cycle are counted from the first to the last W beat of the
+       job's output (R2-5, R3-5, DR-9, DR-10)
    * - ``part_f2``, ``part_f16``, ``part_fmax``
      - Partitioned joins of every join type at fan-outs 2, 16 and the build's
        largest (256, or 64 on the small build), random sizes, with partitions

@@ -845,28 +845,52 @@
     real       min_rate = 0.0;
     real       rate;
     sort_gen_t g;
+    plan_t     plan;
     tuple_t    keys[$];
     bit        valid[$][4];
     desc_t     desc;
     u64_t      constant;
+    u64_t      constant_low;
     void'($value$plusargs("sort_rows=%d", rows));
     void'($value$plusargs("min_rate=%f", min_rate));
     sort_scratch(SORT_MAX_PAGES);
     sort_open(0);
+
+    // fixed latency, every ready high, nothing reordered or interleaved
     u_mem.set_latency(200, 200);
     u_mem.set_ready(100);
-    g = sort_gen_default(sort_plan(CT_UNSIGNED, 8, 1'b0, 1'b0), rows);
+    u_mem.interleave_pct = 0;
+    u_mem.in_order = 1'b1;
+
+    // 12-byte key of an 8-byte and a 4-byte unsigned column
+    plan = sort_plan(CT_UNSIGNED, 8, 1'b0, 1'b0);
+    plan.keys = 2;
+    plan.col_type[1] = CT_UNSIGNED;
+    plan.col_width[1] = 8'd4;
+    plan.col_flags[1] = '0;
+    g = sort_gen_default(plan, rows);
     g.unaligned = 1'b0;
     g.bitmap_pct = 0;
     constant = rand64();
+    constant_low = u64_t'($urandom);
     for (int r = 0; r < rows; r++) begin
       u64_t key;
+      u64_t key_low;
       case (pattern)
-        0: key = rand64();
-        1: key = constant;
-        default: key = u64_t'(r) * 64'd977 + 64'd12345;
+        0: begin
+          key = rand64();
+          key_low = u64_t'($urandom);
+        end
+        1: begin
+          key = constant;
+          key_low = constant_low;
+        end
+        default: begin
+          key = u64_t'(r) * 64'd977 + 64'd12345;
+          key_low = u64_t'(r);
+        end
       endcase
-      keys.push_back('{key, 0, 0, 0});
+      keys.push_back('{key, key_low, 0, 0});
       valid.push_back('{1, 1, 1, 1});
     end
     desc = lay_sort(jobs, 0, g, keys, valid, u64_t'(REC_BYTES * rows));
@@ -885,8 +909,8 @@
     $display("%s: read channel %0.3f beats/cycle, write channel %0.3f beats/cycle", test_name,
              real'(meter_r_at_last) / real'(meter_last - meter_first + 1),
              real'(meter_w_at_last) / real'(meter_last - meter_first + 1));
-    $display("sort rate: %0.2f records/cycle", rate);
+    $display("sort rate: %0.3f records/cycle", rate);
     if (rate < min_rate)
-      miss_target($sformatf("%s: sort rate %0.2f below %0.2f", test_name, rate, min_rate));
+      miss_target($sformatf("%s: sort rate %0.3f below %0.2f", test_name, rate, min_rate));
     sort_finish();
   endtask

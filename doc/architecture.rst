@@ -1526,7 +1526,7 @@ are dropped.
 Closed bursts wait in one list a slot, kept as a queue of segment numbers,
 and the descriptor of each burst is held by its segment. Each cycle a round
 robin over the slots picks the burst to queue for sending among the list
-heads whose slot is below its cap (18 on the large build and 7 on the
+heads whose slot is below its cap (19 on the large build and 7 on the
 small build, two below the client cap), and the heads of dead jobs are dropped at
 once. A slot counts its requests from the pick until their write responses
 return, so a slot whose responses are held stops at its cap (interface
@@ -2090,7 +2090,11 @@ The targets and the way the design meets them are listed below.
        tree's read cap is 54, the least at which its own testbench reaches
        3.5 records a cycle under the port model (``make test``, merge tree
        ``rate_port_random``). 56 B
-       a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
+       a cycle of writes in 1 KiB bursts, each held about 218 cycles from
+       its acceptance to its response 200 cycles after its last W beat,
+       hold about 12 of the 32 write IDs. The result writer's cap of 21
+       gives a sort slot room for 14 requests and bursts together
+       (interface specification, section 14.2), so up to 13 are in flight.
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap

@@ -517,10 +517,11 @@ listed below.
        request marked ``above_floor`` goes only into the shared count, so
        the writes of slots above their own floors never fill the client's
        port floor, and a slot's floor write is accepted within 8 cycles
-       (interface, section 14.2). Caps and shared parts are recomputed: 16
-       shared write IDs on the large build and 7 on the small build, with
-       the partitioner's cap at 18 and 8 and the result writer's at 20 and
-       9. The chain log and the match bytes withdraw a write marked
+       (interface, section 14.2). Caps and shared parts are recomputed. The
+       partitioner's floor is 1 on both builds, which leaves 17 shared
+       write IDs on the large build and 7 on the small build, with the
+       partitioner's cap at 18 and 8 and the result writer's at 21 and 9.
+       The chain log and the match bytes withdraw a write marked
        ``above_floor`` that the port has not taken after 8 cycles while
        another slot waits below its floor (architecture, section 8.3)
      - Memory port unit ``above_floor``, hash table unit ``log_floors`` and

@@ -1434,7 +1434,7 @@ holds 53 read IDs on the large build and 23 on the small build.
 
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot
-floors, one a slot. The shared part holds 16 write IDs on the large build and
+floors, one a slot. The shared part holds 17 write IDs on the large build and
 7 on the small build.
 
 .. list-table::
@@ -1453,7 +1453,7 @@ floors, one a slot. The shared part holds 16 write IDs on the large build and
      - 4
    * - Result writer
      - 4
-     - 20
+     - 21
      - 2
      - 9
    * - Chain log
@@ -1472,18 +1472,26 @@ floors, one a slot. The shared part holds 16 write IDs on the large build and
      - 1
      - 8
    * - Partitioner
-     - 2
+     - 1
      - 18
      - 1
      - 8
    * - Sum of floors
-     - 16
+     - 15
      -
      - 9
      -
 
+The write IDs are spent mostly on output. A 1 KiB output burst holds its ID
+for about 218 cycles (its 16 W beats, the 200 cycles after the last of
+them and the port's stages), so a sort at 3.5 records a cycle keeps about 12 output writes in
+flight. Every write client that does not serve slots side by side therefore
+has a floor of one, which leaves the shared part as large as the slot
+floors allow, and the result writer's cap is its floor plus the whole
+shared part.
+
 The result writer serves every slot, and it keeps a cap of its own on the
-requests of each slot: 18 on the large build and 7 on the small build, two
+requests of each slot: 19 on the large build and 7 on the small build, two
 below its client cap. It sends every request with ``above_floor`` at 0, so
 the port counts its requests in its floor first and then in the shared part.
 A request counts against its slot from the cycle the writer queues it for
@@ -1496,7 +1504,7 @@ take every request of the writer (known issues, section 6.2).
 
 The writer also gives each slot room for its results. A slot has room while
 its requests counted against the cap, its closed bursts not yet queued and
-its open burst number at most 13 together on the large build and 3 on the
+its open burst number at most 14 together on the large build and 3 on the
 small build, or while its slot holds no live job. The room is a register
 that follows these counts one cycle later. A slot without room takes no
 further beats into the hash table and no further record beats from the merge

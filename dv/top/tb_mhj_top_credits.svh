@@ -15,8 +15,8 @@
 `ifdef MHJ_SMALL
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 3, 2, 1, 1};
   localparam int FLOOR_RD_CAP[6] = '{2, 2, 24, 20, 24, 8};
-  localparam int FLOOR_WR_FLOOR[6] = '{1, 1, 1, 1, 1, 1};
-  localparam int FLOOR_WR_CAP[6] = '{4, 11, 4, 4, 8, 11};
+  localparam int FLOOR_WR_FLOOR[6] = '{1, 2, 2, 2, 1, 1};
+  localparam int FLOOR_WR_CAP[6] = '{4, 9, 5, 5, 8, 8};
   localparam int HOLD_JOIN_BUILD = 1000;
   localparam int HOLD_JOIN_PROBE = 6000;
   localparam int HOLD_PART_BUILD = 2000;
@@ -28,7 +28,7 @@
   localparam int KILL_PART_PROBE = 4000;
   localparam int KILL_SORT_ROWS = 4096;
   localparam int FLOOR_RD_SHARED = 23;
-  localparam int FLOOR_WR_SHARED = 10;
+  localparam int FLOOR_WR_SHARED = 7;
   localparam int FLOOR_WALK_ROWS = 1024;
   localparam int FLOOR_JOIN_BUILD = 1000;
   localparam int FLOOR_JOIN_PROBE = 8000;
@@ -36,8 +36,8 @@
 `else
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 4, 3, 1, 1};
   localparam int FLOOR_RD_CAP[6] = '{2, 2, 48, 52, 54, 16};
-  localparam int FLOOR_WR_FLOOR[6] = '{1, 2, 1, 1, 1, 2};
-  localparam int FLOOR_WR_CAP[6] = '{4, 24, 8, 4, 16, 26};
+  localparam int FLOOR_WR_FLOOR[6] = '{1, 4, 4, 4, 1, 1};
+  localparam int FLOOR_WR_CAP[6] = '{4, 21, 11, 7, 16, 18};
   localparam int HOLD_JOIN_BUILD = 2000;
   localparam int HOLD_JOIN_PROBE = 16000;
   localparam int HOLD_PART_BUILD = 3000;
@@ -49,7 +49,7 @@
   localparam int KILL_PART_PROBE = 8000;
   localparam int KILL_SORT_ROWS = 8192;
   localparam int FLOOR_RD_SHARED = 53;
-  localparam int FLOOR_WR_SHARED = 24;
+  localparam int FLOOR_WR_SHARED = 17;
   localparam int FLOOR_WALK_ROWS = 2000;
   localparam int FLOOR_JOIN_BUILD = 2000;
   localparam int FLOOR_JOIN_PROBE = 16000;
@@ -402,7 +402,8 @@
   // client what the interface specification promises: a client below its
   // floor is granted within FLOOR_ACCEPT_LIMIT cycles, no client holds more
   // than its cap, and the requests held in one direction never exceed its
-  // IDs. Each client's waits are printed.
+  // IDs. A write marked above_floor has no such bound. Each client's waits
+  // are printed.
   localparam int FLOOR_RD = mhj_pkg::NUM_RD_CLIENTS;
   localparam int FLOOR_WR = mhj_pkg::NUM_WR_CLIENTS;
   localparam string FLOOR_RD_NAME[FLOOR_RD] = '{"host", "sched", "column", "chain", "merge",
@@ -466,9 +467,10 @@
   // A read whose reorder blocks are not free, or that waits behind another
   // read's block turn, is outside the promise, so such a cycle starts the
   // count again and is counted apart.
-  function automatic floor_stat_t floor_step(floor_stat_t st, bit ask, bit take, bit done,
-                                             int floor_ids, bit shared_full, bit blocked);
-    if (ask && !take && st.held < floor_ids && !blocked) st.below++;
+  function automatic floor_stat_t floor_step(floor_stat_t st, bit ask, bit marked, bit take,
+                                             bit done, int floor_ids, bit shared_full,
+                                             bit blocked);
+    if (ask && !marked && !take && st.held < floor_ids && !blocked) st.below++;
     else st.below = 0;
     if (floor_on && ask && !take && blocked) st.blocked++;
     if (floor_on && st.below > st.bworst) begin
@@ -603,7 +605,7 @@
       for (int i = 0; i < FLOOR_RD; i++) begin
         bit ask;
         ask = u_dut.u_mem_port.i_rd_req_valid[i];
-        floor_rd[i] = floor_step(floor_rd[i], ask, ask && u_dut.u_mem_port.o_rd_req_ready[i],
+        floor_rd[i] = floor_step(floor_rd[i], ask, 1'b0, ask && u_dut.u_mem_port.o_rd_req_ready[i],
                                  u_dut.u_mem_port.o_rd_valid[i] && u_dut.u_mem_port.o_rd_last,
                                  FLOOR_RD_FLOOR[i], rd_shared >= FLOOR_RD_SHARED,
                                  !u_dut.u_mem_port.u_rd_arb.block_ok[i]);
@@ -612,7 +614,8 @@
       for (int i = 0; i < FLOOR_WR; i++) begin
         bit ask;
         ask = u_dut.u_mem_port.i_wr_req_valid[i];
-        floor_wr[i] = floor_step(floor_wr[i], ask, ask && u_dut.u_mem_port.o_wr_req_ready[i],
+        floor_wr[i] = floor_step(floor_wr[i], ask, u_dut.u_mem_port.i_wr_req[i].above_floor,
+                                 ask && u_dut.u_mem_port.o_wr_req_ready[i],
                                  u_dut.u_mem_port.o_wr_resp_valid[i], FLOOR_WR_FLOOR[i],
                                  wr_shared >= FLOOR_WR_SHARED, 1'b0);
         wr_total += floor_wr[i].held;

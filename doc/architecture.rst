@@ -1597,9 +1597,9 @@ every pick. One request can therefore leave every other cycle.
 
 The read-ahead reads an accepted burst's beats from the buffer into the
 four-beat W queue and stays ahead of the W pulls up to the burst's last
-beat. A burst's first beat reaches the W queue three cycles after its
-request is accepted, ahead of the port's first data pull, which comes about
-seven cycles after the request. A burst accepted while the one before it
+beat. A burst's first beat is presented on W three cycles after its request
+is accepted, ahead of the port's first data pull, which comes about seven
+cycles after the request (``a_w_soon``). A burst accepted while the one before it
 streams is read on at once, so W carries a beat every cycle from one burst
 to the next.
 
@@ -1612,8 +1612,8 @@ plus its closed bursts in the list plus its open burst, less one while its
 floor flag is clear and it has a burst, because that burst will take the
 floor. The room of a live join slot is set while the sum of these demands
 over the slots is at most the writer's requests above the floors less
-``ROOM_BURSTS`` (12 on the large build and 3 on the small build), and that
-of a sort slot while it is at most that share less ``SORT_ROOM_BURSTS`` (14
+``ROOM_BURSTS`` (11 on the large build and 3 on the small build), and that
+of a sort slot while it is at most that share less ``SORT_ROOM_BURSTS`` (13
 and 4). The room of a slot is also set while it holds no request and no
 closed burst, or while its job is not live.
 
@@ -1628,7 +1628,7 @@ input queue, the split register and the packer's three beats follow a
 falling room, 104 units on the large build and 32 on the small build, and
 ``SORT_ROOM_BURSTS`` follows from them in the same way. A sort at 3.5
 records a cycle keeps about 12 output writes in flight, which the join's
-figure of 12 above the floor would leave it with no margin. A slot's above-floor demand
+figure of 11 above the floor would not leave it. A slot's above-floor demand
 can thus grow by its own figure after its room falls, which the sum leaves
 free. A held slot reaches at most the writer's whole above-floor share, so
 each burst it closes is accepted once the other slots' requests return, and
@@ -2181,9 +2181,9 @@ The targets and the way the design meets them are listed below.
        ``rate_port_random``). 56 B
        a cycle of writes in 1 KiB bursts, each held about 218 cycles from
        its acceptance to its response 200 cycles after its last W beat,
-       hold about 12 of the 32 write IDs. The result writer's cap of 21
-       lets a sort slot's requests, closed bursts and open burst reach 14
-       above its floor request (interface specification, section 14.2).
+       hold about 12 of the 32 write IDs. The result writer lets a sort
+       slot's requests, closed bursts and open burst reach 13 above its
+       floor request (interface specification, section 14.2).
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap

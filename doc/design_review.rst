@@ -492,7 +492,7 @@ listed below.
      - High
      - Each slot gets a floor of one request at the writer that no other
        slot uses, and a slot cap of the client cap less the other slots'
-       floors (18 on the large build, 8 on the small build). A slot holding
+       floors (17 on the large build, 8 on the small build). A slot holding
        its floor queues a burst only while the writer's requests above the
        floors leave room, and such a request carries ``above_floor``. The
        output room is summed over the slots from the new caps, with a
@@ -502,7 +502,8 @@ listed below.
        another slot's floor request (interface, section 14.2, and
        architecture, section 11)
      - Result writer ``held_slots``, ``held_shared`` and
-       ``small_held_shared``, top ``held_two_slots`` (large build)
+       ``small_held_shared``, top ``held_two_slots`` (large build), failing
+       and listed for the rate of the other slots
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its
@@ -524,11 +525,10 @@ listed below.
        request marked ``above_floor`` goes only into the shared count, so
        the writes of slots above their own floors never fill the client's
        port floor, and a slot's floor write is accepted within 8 cycles
-       (interface, section 14.2). Caps and shared parts are recomputed. The
-       partitioner's floor is 1 on both builds, which leaves 17 shared
-       write IDs on the large build and 7 on the small build, with the
-       partitioner's cap at 18 and 8 and the result writer's at 21 and 9.
-       The chain log and the match bytes withdraw a write marked
+       (interface, section 14.2). Caps and shared parts are recomputed: 16
+       shared write IDs on the large build and 7 on the small build, with
+       the partitioner's cap at 18 and 8 and the result writer's at 20 and
+       9. The chain log and the match bytes withdraw a write marked
        ``above_floor`` that the port has not taken after 8 cycles while
        another slot waits below its floor (architecture, section 8.3)
      - Memory port unit ``above_floor``, hash table unit ``log_floors`` and

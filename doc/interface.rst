@@ -1433,7 +1433,7 @@ holds 53 read IDs on the large build and 23 on the small build.
 
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot
-floors, one a slot. The shared part holds 17 write IDs on the large build and
+floors, one a slot. The shared part holds 16 write IDs on the large build and
 7 on the small build.
 
 .. list-table::
@@ -1452,7 +1452,7 @@ floors, one a slot. The shared part holds 17 write IDs on the large build and
      - 4
    * - Result writer
      - 4
-     - 21
+     - 20
      - 2
      - 9
    * - Chain log
@@ -1471,32 +1471,30 @@ floors, one a slot. The shared part holds 17 write IDs on the large build and
      - 1
      - 8
    * - Partitioner
-     - 1
+     - 2
      - 18
      - 1
      - 8
    * - Sum of floors
-     - 15
+     - 16
      -
      - 9
      -
 
 The write IDs are spent mostly on output. A 1 KiB output burst holds its ID
-for about 218 cycles (its 16 W beats, the 200 cycles after the last of
-them and the port's stages), so a sort at 3.5 records a cycle keeps about 12 output writes in
-flight. Every write client that does not serve slots side by side therefore
-has a floor of one, which leaves the shared part as large as the slot
-floors allow, and the result writer's cap is its floor plus the whole
-shared part.
+for about 218 cycles (its 16 W beats, the 200 cycles after the last of them
+and the port's stages), so a sort at 3.5 records a cycle keeps about 12
+output writes in flight. The result writer's cap is its floor plus the
+whole shared part for that reason.
 
 The result writer divides its requests among the slots in the way the port
 divides its IDs among the clients. Each slot has a floor of one request that
 no other slot uses and a slot cap of the client cap less the other slots'
-floors, 18 on the large build and 8 on the small build. A slot that holds no
+floors, 17 on the large build and 8 on the small build. A slot that holds no
 floor request sends its next burst as its floor request, with
 ``above_floor`` at 0. A slot that holds its floor request sends a burst only
 while it holds fewer requests than its slot cap and the writer's requests
-above the floors number fewer than the client cap less its port floor (17
+above the floors number fewer than the client cap less its port floor (16
 on the large build and 7 on the small build), and that request carries
 ``above_floor`` at 1. The user field carries the bit back with the
 response. A request counts against its slot from its acceptance by the port
@@ -1525,10 +1523,10 @@ above the floors is summed over the slots. A slot adds its requests above
 its floor, its closed bursts not yet accepted and its open burst, less one
 while it holds no floor request and has a burst, because that burst will
 take the floor. A slot has room while the sum leaves ``ROOM_BURSTS`` (5 on
-the large build and 4 on the small build) of the writer's 17 (7) requests
-above the floors, so while the sum is at most 12 on the large build and 3 on
+the large build and 4 on the small build) of the writer's 16 (7) requests
+above the floors, so while the sum is at most 11 on the large build and 3 on
 the small build. The room of a slot whose job is a sort leaves
-``SORT_ROOM_BURSTS`` (3 on both builds) instead, so the sum may reach 14 on
+``SORT_ROOM_BURSTS`` (3 on both builds) instead, so the sum may reach 13 on
 the large build and 4 on the small build while it runs. A slot also has room
 while it holds no request and no closed burst, or while it holds no live
 job. The room is a register that follows these counts one cycle later.

@@ -596,13 +596,21 @@ The weaknesses of isolation and progress are listed in the following table.
        either, because the writer fixes the order of its write data when it
        queues a request
    * - Write floors in ``id_floors``
-     - The top-level test ``id_floors`` holds its own copy of the write
-       floors and caps, which is still the table before the port's floor
-       and shared counts (and, for the chain log and the match bytes, an
-       older one). It passes on both builds on this revision, but it checks
-       the write clients against those figures, and it derives each
-       client's shared count from its held requests, not from the count
-       the port now keeps with each ID
+     - The top-level test ``id_floors`` holds its own copy of the floors and
+       caps of the interface specification, section 14.2, and now has the
+       present write table. It bounds the wait below a floor only for a
+       write sent with ``above_floor`` at 0. It derives each client's shared
+       count from its held requests, not from the count the port keeps
+       with each ID. It has not been run with the present table
+   * - Differential measure on other seeds
+     - ``iso_diff`` charges at most 24 cycles on its own seed on the large
+       build of this revision. Run by hand with ``+verilator+seed+11``,
+       ``12`` and ``13`` it charged 23, 29 and 94 cycles, the last for the
+       abort in build on a column beat of context 3. The result writer's
+       share and the port's shared part are taken by several slots'
+       output, run and spill writes at once, so a small shift of one
+       event's timing can move another context's beats by more than the
+       bound. Not traced
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build
@@ -621,26 +629,31 @@ revision.
    * - Weakness
      - Effect
    * - Merge tree read credits
-     - The sort target is met with a thin margin. Over the final pass the
-       merge tree holds 51.7 of its 54 read credits on average and all 54
-       on 71% of the cycles. In its own testbench it gives 3.55 records a
+     - The sort target is met with a thin margin on the read side. Over
+       the final pass of ``sort_rate_random`` on this revision the merge
+       tree holds 49.6 of its 54 read credits on average and all 54 on 54%
+       of the cycles, and the root waits for a leaf on 1.2% of the cycles
+       and for the result writer on 7.2% (top ``sort_rate_random`` with
+       ``+sort_stats``). In its own testbench it gives 3.55 records a
        cycle with reads held 235 cycles under 54 read credits on this
        revision (``rate_port_random``). At 250 and 270 cycles of read hold
        it gave 3.37 and 3.14 (``rate_random`` with ``+credit_limit=54``),
        because a leaf's forecast key does not move while its lent blocks
        are in flight
-   * - Sort rate and the result writer's cap
-     - ``sort_rate_random`` gives 3.52 records a cycle on this revision, 3.72
-       before. The result writer's client cap fell from 24 to 20 with the
-       write floors of one a slot, so its slot cap is 18 and a sort's room
-       falls at 13 requests with its bursts. Over the final pass the writer
-       held 11.0 writes on average and 13 at most (``make test``, top
-       ``sort_rate_random``)
+   * - Sort output beside other output
+     - A 1 KiB output burst holds its write ID about 218 cycles, so a sort
+       at 3.5 records a cycle keeps about 12 output writes in flight. The
+       result writer lets one sort hold 12.4 on average and 14 at
+       most over the final pass on this revision. The room is summed over
+       the slots, so a sort beside joins whose output writes are in flight,
+       or beside a slot whose responses are held, gets fewer and can fall
+       below the target. The target is stated for one sort, and no test
+       measures a sort beside other output
    * - Partition spill rate
-     - The partitioner's cap fell from 26 to 18 writes with the new write
-       floors, and ``part_rate`` gave 0.63 spilled records a cycle on the
-       memory port's branch of this revision (0.90 before). It was not run
-       on the integrated revision
+     - The partitioner's cap fell from 26 to 18 writes with the write
+       floors of one a slot, and ``part_rate`` gives 0.62 spilled records a
+       cycle on this revision with write responses 200 cycles after the
+       last W beat (0.90 with the cap of 26)
    * - Run writer requests
      - The run writer raises a write request with its burst's first beat,
        which limits run generation and intermediate merge passes but not

@@ -36,8 +36,8 @@
 `else
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 4, 3, 1, 1};
   localparam int FLOOR_RD_CAP[6] = '{2, 2, 48, 52, 54, 16};
-  localparam int FLOOR_WR_FLOOR[6] = '{1, 4, 4, 4, 1, 1};
-  localparam int FLOOR_WR_CAP[6] = '{4, 21, 11, 7, 16, 18};
+  localparam int FLOOR_WR_FLOOR[6] = '{1, 4, 4, 4, 1, 2};
+  localparam int FLOOR_WR_CAP[6] = '{4, 20, 11, 7, 16, 18};
   localparam int HOLD_JOIN_BUILD = 2000;
   localparam int HOLD_JOIN_PROBE = 16000;
   localparam int HOLD_PART_BUILD = 3000;
@@ -49,7 +49,7 @@
   localparam int KILL_PART_PROBE = 8000;
   localparam int KILL_SORT_ROWS = 8192;
   localparam int FLOOR_RD_SHARED = 53;
-  localparam int FLOOR_WR_SHARED = 17;
+  localparam int FLOOR_WR_SHARED = 16;
   localparam int FLOOR_WALK_ROWS = 2000;
   localparam int FLOOR_JOIN_BUILD = 2000;
   localparam int FLOOR_JOIN_PROBE = 16000;

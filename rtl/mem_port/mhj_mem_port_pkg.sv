@@ -17,10 +17,10 @@ package mhj_mem_port_pkg;
   localparam int WR_CREDIT_HOST = 4;
   localparam int CREDIT_OTHER = 4;
 
-  // The result writer's cap is its floor plus the shared part. A 1 KiB burst
-  // holds its ID about 218 cycles, so a sort at 3.5 records a cycle keeps
-  // about 12 in flight, and its room also counts its open and closed bursts.
-  localparam int WR_CREDIT_RES_LARGE = 21;
+  // The result writer's cap is its floor plus the shared part. One slot may
+  // then hold 17 (8), which covers a sort's 12 writes in flight and 5 bursts of
+  // output room.
+  localparam int WR_CREDIT_RES_LARGE = 20;
   localparam int WR_CREDIT_RES_SMALL = 9;
 
   // Node reads run about 0.2 a cycle at the probe target and hold their ID
@@ -55,7 +55,7 @@ package mhj_mem_port_pkg;
   localparam int WR_CREDIT_RUN_SMALL = 8;
 
   // Partition spill leaves as 256-byte bursts. The cap is the partitioner's
-  // floor plus the shared part, about one burst per 12 cycles at 200 cycles of
+  // floor plus the shared part, about one burst per 11 cycles at 200 cycles of
   // latency, which is below the spill rate and sets the partitioning time.
   localparam int WR_CREDIT_PART_LARGE = 18;
   localparam int WR_CREDIT_PART_SMALL = 8;
@@ -103,6 +103,7 @@ package mhj_mem_port_pkg;
   localparam int RD_FLOOR_COL_SMALL = 3;
   localparam int RD_FLOOR_CHAIN_LARGE = 3;
   localparam int RD_FLOOR_CHAIN_SMALL = 2;
+  localparam int WR_FLOOR_PART_LARGE = 2;
   localparam int FLOOR_OTHER = 1;
 
   function automatic int rd_floor(mhj_pkg::build_e build, int client);
@@ -117,13 +118,15 @@ package mhj_mem_port_pkg;
 
   // The result writer, chain log and match bytes keep one write for each slot.
   // Their port floor is the sum of those, so a slot below its own floor never
-  // waits for the shared part, whatever the other slots hold. Every other
-  // client keeps one, which leaves the shared part to the output writes.
+  // waits for the shared part, whatever the other slots hold.
   function automatic int wr_floor(mhj_pkg::build_e build, int client);
+    logic small_build;
+    small_build = (build == mhj_pkg::BUILD_SMALL);
     case (client)
       mhj_pkg::WR_RESULT: return mhj_pkg::num_slots(build);
       mhj_pkg::WR_CHAIN:  return mhj_pkg::num_slots(build);
       mhj_pkg::WR_MATCH:  return mhj_pkg::num_slots(build);
+      mhj_pkg::WR_PART:   return small_build ? FLOOR_OTHER : WR_FLOOR_PART_LARGE;
       default:            return FLOOR_OTHER;
     endcase
   endfunction

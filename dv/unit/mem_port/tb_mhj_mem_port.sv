@@ -33,13 +33,13 @@ module tb_mhj_mem_port
   // merge tree, result writer and partitioner caps are their floors plus the
   // shared part.
   localparam int RD_CREDITS[NRD] = SMALL ? '{4, 4, 26, 16, 24, 8} : '{8, 8, 56, 40, 54, 16};
-  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 9, 5, 5, 8, 8} : '{8, 21, 11, 7, 16, 18};
+  localparam int WR_CREDITS[NWR] = SMALL ? '{4, 9, 5, 5, 8, 8} : '{8, 20, 11, 7, 16, 18};
 
   // ID floors and the acceptance bound of the interface specification
   localparam int RD_FLOORS[NRD] = SMALL ? '{1, 1, 3, 2, 1, 1} : '{1, 1, 4, 3, 1, 1};
-  localparam int WR_FLOORS[NWR] = SMALL ? '{1, 2, 2, 2, 1, 1} : '{1, 4, 4, 4, 1, 1};
+  localparam int WR_FLOORS[NWR] = SMALL ? '{1, 2, 2, 2, 1, 1} : '{1, 4, 4, 4, 1, 2};
   localparam int RD_SHARED = SMALL ? 23 : 53;
-  localparam int WR_SHARED = SMALL ? 7 : 17;
+  localparam int WR_SHARED = SMALL ? 7 : 16;
 
   // write clients whose above_floor bit the port reads
   localparam bit [NWR-1:0] SLOT_FLOORS = NWR'((1 << WR_RESULT) | (1 << WR_CHAIN) | (1 << WR_MATCH));

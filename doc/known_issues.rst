@@ -610,7 +610,9 @@ The weaknesses of isolation and progress are listed in the following table.
        present write table. It bounds the wait below a floor only for a
        write sent with ``above_floor`` at 0. It derives each client's shared
        count from its held requests, not from the count the port keeps
-       with each ID. It has not been run with the present table
+       with each ID. It passes on both builds with the present table on
+       this revision (``make test``, top_small ``id_floors``, and ``make
+       regress``, top ``id_floors``)
    * - Differential measure on other seeds
      - ``iso_diff`` charges at most 24 cycles on its own seed on the large
        build of this revision. Run by hand with ``+verilator+seed+11``,

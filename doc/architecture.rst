@@ -2198,7 +2198,11 @@ The targets and the way the design meets them are listed below.
        tree's read cap is 54, the least at which its own testbench reaches
        3.5 records a cycle under the port model (``make test``, merge tree
        ``rate_port_random``). 56 B
-       a cycle of writes in 1 KiB bursts hold about 12 of the 32 write IDs.
+       a cycle of writes in 1 KiB bursts, each held about 218 cycles from
+       its acceptance to its response 200 cycles after its last W beat,
+       hold about 12 of the 32 write IDs. The result writer lets a sort
+       slot's requests, closed bursts and open burst reach 13 above its
+       floor request (interface specification, section 14.2).
        Four-wide cells and leaves carry four records a cycle through any one
        leaf path. Reorder buffer and leaf pool are banked so fill and drain
        overlap

@@ -1481,6 +1481,12 @@ floors, one a slot. The shared part holds 16 write IDs on the large build and
      - 9
      -
 
+The write IDs are spent mostly on output. A 1 KiB output burst holds its ID
+for about 218 cycles (its 16 W beats, the 200 cycles after the last of them
+and the port's stages), so a sort at 3.5 records a cycle keeps about 12
+output writes in flight. The result writer's cap is its floor plus the
+whole shared part for that reason.
+
 The result writer divides its requests among the slots in the way the port
 divides its IDs among the clients. Each slot has a floor of one request that
 no other slot uses and a slot cap of the client cap less the other slots'

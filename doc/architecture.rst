@@ -378,12 +378,39 @@ epoch (section 6).
 5 Jobs and plan slots
 =====================
 
-The descriptor fetch reads one descriptor at a time. It advances SQ_HEAD on
-the last beat of the read, or on the error response that faults it, and not
-when the memory port takes the request, because the request can wait there
-and on the AR channel for any number of cycles and the host may write every
-slot that SQ_HEAD has passed. While a read is outstanding the context is
-eligible only if its ring holds a further descriptor.
+The descriptor fetch holds one entry for each plan slot, because a slot
+loads one shadow job at a time. An entry checks its context's ring, queues its
+read for the memory port and waits for the data on its own, so the reads of
+different slots are in flight together and no context's read waits for the
+return of another's. Each read carries its slot in the user field, and the
+port returns the reads of the host client in request order with the beats of
+one read together, so one data register assembles them all. A context has at
+most one job being loaded, so it has at most one entry and one read.
+
+The entries' reads leave through one request register in round-robin order.
+The host read client has a cap of 2 (interface specification, section 14.2),
+which covers both slots of the small build. On the large build a third and a
+fourth read wait at the port until one of the two in flight has returned.
+Such a read waits for a read of another context, which happens only while
+three or four slots load shadow jobs at once.
+
+An entry advances SQ_HEAD on the last beat of its read, or on the error
+response that faults it, and not when the memory port takes the request,
+because the request can wait there and on the AR channel for any number of
+cycles and the host may write every slot that SQ_HEAD has passed. While a
+read is outstanding the context is eligible only if its ring holds a further
+descriptor. A check that fails gives an error descriptor without a read, and
+it waits one cycle when a last beat takes the descriptor output in the same
+cycle.
+
+The plan and chunk table reads of a shadow load go through the scheduler's
+read client. Each slot's loader issues them without waiting for another
+slot, and the responses return to it by the slot and table in the user field.
+A load reads the plan and the build chunk table, and a join also the probe
+chunk table, so a slot holds up to three of these reads. The scheduler client
+may hold three reads for every slot (interface specification, section
+14.2), so the table reads of one
+slot never wait for an ID held by another slot's load.
 
 A context runs its jobs one at a time in ring order, so its completions are
 also in ring order. A plan slot holds one active job and at most one shadow
@@ -1943,7 +1970,8 @@ stream's path are listed below.
 A job can wait at admission behind the jobs of other slots. Page
 reservations and bank groups are served oldest first (interface
 specification, section 13.3), the sort path and the partition units serve
-one job at a time, and shadow loads share the descriptor fetch. These waits
+one job at a time, and on the large build a third and fourth shadow load in
+flight at once wait for one of the host client's two read IDs (section 5). These waits
 delay the first beat of a job and never a beat of a running stream, and their
 length is set by the jobs ahead, not by a count of cycles, so they are not
 holds and the checker does not count them. A job end never waits for a

@@ -586,6 +586,13 @@ SQ_HEAD, so a slot that SQ_HEAD has passed is never read again and the host
 can write it at once. A read of a ring that has since been set up again does
 not advance SQ_HEAD (section 5.4).
 
+A context has at most one descriptor read outstanding. Reads of different
+contexts are outstanding together, one for each plan slot that loads a shadow
+job, up to the host client's cap (section 14.2). A context's read never waits
+for another context's read to return while fewer than two reads of the host
+client are in flight. Each read's SQ_HEAD advance and fault come with its own
+last beat, whatever the order of the reads of other contexts.
+
 5.2 Completion ring
 -------------------
 
@@ -1402,9 +1409,9 @@ holds 53 read IDs on the large build and 23 on the small build.
      - 2
    * - Scheduler (plans, chunk tables)
      - 1
-     - 2
+     - 12
      - 1
-     - 2
+     - 6
    * - Column reader
      - 4
      - 48
@@ -1430,6 +1437,13 @@ holds 53 read IDs on the large build and 23 on the small build.
      -
      - 9
      -
+
+The host interface reads only descriptors, at most one a plan slot. Its cap
+covers the two slots of the small build. On the large build a third and a
+fourth descriptor read in flight at once wait at the port for one of the two
+to return. The scheduler's cap is three reads a slot, the plan and both chunk
+tables, so the table reads of one slot's shadow load never wait for an ID
+that another slot's load holds.
 
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot

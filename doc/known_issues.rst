@@ -534,6 +534,15 @@ The weaknesses of isolation and progress are listed in the following table.
 
    * - Weakness
      - Effect and state
+   * - Descriptor reads beyond the host client's cap, large build
+     - The descriptor fetch keeps a read outstanding for each plan slot,
+       but the host read client's cap is 2 (interface specification,
+       section 14.2). When three or four slots of the large build load
+       shadow jobs at once, the third and fourth descriptor reads wait at
+       the memory port for one of the first two to return, so a context's
+       first job can start up to one memory latency late behind another
+       context's load. No test makes three loads meet, and the wait has
+       not been measured. The small build's two slots are within the cap
    * - Kill hold at the column reader's issue stage
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column

@@ -516,6 +516,14 @@ module tb_mhj_host_if;
     checks++;
   endtask
 
+  // a job tag of one of the build's plan slots
+  function automatic job_tag_t random_tag();
+    job_tag_t tag;
+    tag      = job_tag_t'($urandom);
+    tag.slot = slot_t'($urandom_range(SLOTS - 1));
+    return tag;
+  endfunction
+
   // ===========================================================================
   // Memory port model
   // ===========================================================================
@@ -563,7 +571,7 @@ module tb_mhj_host_if;
   bit           wr_stale          [MAX_CTXS];
   bit           rd_stale          [MAX_CTXS];
   logic [63:0]  rd_stale_addr;
-  job_tag_t     fetch_expect_tag;
+  job_tag_t     fetch_expect_tag  [MAX_CTXS];
 
   mem_req_t     wr_reqs           [       $];
   wr_job_t      wr_jobs           [       $];
@@ -601,7 +609,7 @@ module tb_mhj_host_if;
     if (req.addr !== addr) $fatal(1, "descriptor read at %h, expected %h", req.addr, addr);
     if (req.len !== 8'(DESC_BEATS - 1)) $fatal(1, "descriptor read len %0d", req.len);
     if (!req.host || req.scratch) $fatal(1, "descriptor read flags");
-    if (req.tag !== fetch_expect_tag) $fatal(1, "descriptor read tag %h", req.tag);
+    if (req.tag !== fetch_expect_tag[c]) $fatal(1, "descriptor read tag %h", req.tag);
     expect_entry.index = model.sq_head[c];
     expect_entry.data  = mem.read_block(addr);
     expect_entry.ctx   = c;
@@ -822,10 +830,10 @@ module tb_mhj_host_if;
     epoch = reset_epoch;
     lost  = 1;
     @(negedge clk);
-    fetch_valid      = 1'b1;
-    fetch_ctx        = ctx_t'(c);
-    fetch_tag        = tag;
-    fetch_expect_tag = tag;
+    fetch_valid         = 1'b1;
+    fetch_ctx           = ctx_t'(c);
+    fetch_tag           = tag;
+    fetch_expect_tag[c] = tag;
     @(posedge clk);
     while (!fetch_ready && reset_epoch == epoch) @(posedge clk);
     @(negedge clk);
@@ -848,7 +856,7 @@ module tb_mhj_host_if;
     int           reads;
     bit           lost;
     reads = rd_log.size();
-    tag   = job_tag_t'($urandom);
+    tag   = random_tag();
     if (expect_err && !granted) grant(c);
     fetch(c, tag, rec, lost);
     if (lost) return;
@@ -1875,7 +1883,7 @@ module tb_mhj_host_if;
       end
       rd_ready_pct = 0;
       rd_last_hold = 1;
-      tag          = job_tag_t'($urandom);
+      tag          = random_tag();
       reads        = rd_log.size();
       fork
         fetch(c, tag, rec, lost);
@@ -1932,6 +1940,108 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // Fetches of different plan slots overlap. Context 1 is fetched first, and
+  // context 0 asks while that read is in flight at a memory latency of 200
+  // cycles. Its read must reach the port within 32 cycles, so both reads are
+  // out at once. On builds with more than two slots, a fetch from an empty
+  // ring meanwhile returns its error descriptor before either read is back.
+  // Both descriptors then arrive in request order with their own tags.
+  task automatic test_fetch_overlap();
+    localparam int REQUEST_LIMIT = 32;
+    int        order   [2];
+    job_tag_t  tags    [2];
+    int        heads   [2];
+    int        reads;
+    int        waited;
+    int        empty;
+    desc_rec_t rec;
+    order        = '{1, 0};
+    bready_pct   = 100;
+    rd_ready_pct = 100;
+    lat_min      = 200;
+    lat_max      = 200;
+    empty        = (SLOTS > 2) ? 2 : -1;
+    for (int index = 0; index < 2; index++) begin
+      setup_ring(order[index], 2, 1);
+      produce(order[index], 1);
+      heads[index]     = int'(model.sq_head[order[index]]);
+      tags[index]      = random_tag();
+      tags[index].slot = slot_t'(index);
+    end
+    if (empty >= 0) begin
+      setup_ring(empty, 2, 1);
+      grant(empty);
+    end
+    settle();
+    reads = rd_log.size();
+
+    for (int index = 0; index < 2; index++) begin
+      int c;
+      c      = order[index];
+      waited = 0;
+      @(negedge clk);
+      fetch_valid         = 1'b1;
+      fetch_ctx           = ctx_t'(c);
+      fetch_tag           = tags[index];
+      fetch_expect_tag[c] = tags[index];
+      @(posedge clk);
+      while (!fetch_ready && waited < REQUEST_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      @(negedge clk);
+      fetch_valid = 1'b0;
+      fetch_ctx   = ctx_t'($urandom);
+      while (rd_log.size() != reads + index + 1 && waited < REQUEST_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (rd_log.size() != reads + index + 1)
+        $fatal(1, "context %0d: descriptor read not issued within %0d cycles, %0d reads in flight",
+               c, REQUEST_LIMIT, rd_jobs.size());
+      settle(10);
+    end
+    if (rd_jobs.size() != 2 || desc_queue.size() != 0)
+      $fatal(1, "%0d descriptor reads in flight, %0d descriptors back", rd_jobs.size(),
+             desc_queue.size());
+    check_outputs();
+
+    // an empty ring answers at once beside the reads in flight
+    if (empty >= 0) begin
+      job_tag_t tag;
+      bit       lost;
+      tag      = random_tag();
+      tag.slot = slot_t'(2);
+      fetch(empty, tag, rec, lost);
+      if (lost || int'(rec.ctx) != empty || rec.tag !== tag || !rec.err)
+        $fatal(1, "context %0d: empty ring fetch gave %0d/%h error %b", empty, rec.ctx, rec.tag,
+               rec.err);
+      if (rd_jobs.size() != 2) $fatal(1, "empty ring fetch waited for the reads in flight");
+      reserved[empty]--;
+      fetches++;
+    end
+
+    for (int index = 0; index < 2; index++) begin
+      desc_expect_t expect_entry;
+      int           c;
+      c = order[index];
+      while (desc_queue.size() == 0) @(posedge clk);
+      rec          = desc_queue.pop_front();
+      expect_entry = desc_expect.pop_front();
+      if (int'(rec.ctx) != c || rec.tag !== tags[index])
+        $fatal(1, "descriptor of %0d/%h, expected %0d/%h", rec.ctx, rec.tag, c, tags[index]);
+      if (rec.err || rec.index !== 16'(heads[index]) || expect_entry.ctx != c)
+        $fatal(1, "context %0d: descriptor index %0d error %b", c, rec.index, rec.err);
+      if (rec.data !== ring_desc[c][heads[index]])
+        $fatal(1, "context %0d: descriptor %0d data differs from the one written", c, heads[index]);
+      fetches++;
+    end
+    settle();
+    for (int index = 0; index < 2; index++) reg_check(ctx_addr(order[index], CREG_SQ_HEAD));
+    check_outputs();
+    check_all_regs();
+  endtask
+
   // A descriptor read answered with an error on its first beat and OKAY on the
   // rest keeps the error to its last beat, where the fault is raised and SQ_HEAD
   // advances, once. Round 1 repeats it for a read that the window check
@@ -1964,7 +2074,7 @@ module tb_mhj_host_if;
       grant(c);
       rd_last_hold = 1;
       faults       = fetch_faults[c];
-      tag          = job_tag_t'($urandom);
+      tag          = random_tag();
       reads        = rd_log.size();
       fork
         fetch(c, tag, rec, lost);
@@ -2044,7 +2154,7 @@ module tb_mhj_host_if;
       end
       if (round == 2) rd_err_inject = 1;
       grant(c);
-      tag   = job_tag_t'($urandom);
+      tag   = random_tag();
       reads = rd_log.size();
       fork
         fetch(c, tag, rec, lost);
@@ -2134,7 +2244,7 @@ module tb_mhj_host_if;
     lat_min = 300;
     lat_max = 400;
     grant(c);
-    tag   = job_tag_t'($urandom);
+    tag   = random_tag();
     reads = rd_log.size();
     fork
       fetch(c, tag, rec, lost);
@@ -2526,6 +2636,7 @@ module tb_mhj_host_if;
       "fetch_rewrite": test_fetch_rewrite();
       "fetch_hold":    test_fetch_hold();
       "fetch_err_beat": test_fetch_err_beat();
+      "fetch_overlap": test_fetch_overlap();
       "rewrite_held":  test_rewrite_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();

@@ -92,14 +92,14 @@ following table.
        read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,831
-       against 20,798), and 40 on the small build, on beat 1,316 of the
-       join output (cycle 23,910 against 23,870), each for the commit of a
+     - Missed on both builds, on this revision. 35 cycles on the large
+       build, on beat 2,216 of context 0's probe column (cycle 20,838
+       against 20,803), and 40 on the small build, on beat 1,284 of the
+       join output (cycle 23,649 against 23,609), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds in the CI run of this revision,
-       with 32 cycles at most on the large build (commit 4, at the bound)
+       ``iso_diff`` passes on both builds on this revision, with 19
+       cycles at most on the large build (the abort in the probe phase)
        and 2 on the small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
@@ -145,52 +145,19 @@ following table.
        it cannot fall to 32 through the scan alone. In
        ``iso_diff_commit`` the commit of a sort of zero records is charged
        1 cycle on the large build and 0 on the small build. Queued behind
-       a running join as in ``iso_diff_queued_empty`` (next row) it is
-       charged up to 182 cycles on the large build and 194 on the small
-       build.
+       a running join as in ``iso_diff_queued_empty`` it is charged 0 on
+       both builds with every key set, since the descriptor fetch keeps a
+       read outstanding for each plan slot and the scheduler's table reads
+       may take three IDs a slot (architecture, section 5). The charges
+       were up to 182 cycles on the large build and 194 on the small build
+       while the fetch read one descriptor at a time.
+       ``iso_diff_queued`` is charged 0 on the large build and at most 11
+       (``+key_seed=3``) on the small build.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
        build, eight on the large). With its present abort points the small
        build and the large build charge all six aborts 0 on this revision.
-   * - Stall of at most 32 cycles, differential measure, jobs queued
-       behind a running join, both builds
-     - ``top/iso_diff_queued``, ``top/iso_diff_queued_empty``,
-       ``top_small/iso_diff_queued``, ``top_small/iso_diff_queued_empty``
-       and their key sets ``_s1`` to ``_s3``
-     - Missed on both builds, on this revision. On the large build 182
-       cycles on the default key set and 148, 180 and 172 on key sets 1 to
-       3. On the small build 194 on the default key set and 177, 177 and
-       192 on key sets 1 to 3. Each figure is the same with and without
-       the full outer join queued behind the sort of zero records, so the
-       largest charge found for the commit of an empty job equals that for
-       commits, 182 on the large build and 194 on the small build
-     - ``make test`` (default key set), ``make regress`` (key sets, run
-       with the test binary on this revision)
-     - The charge falls on context 0's first job before the queued jobs
-       commit. The descriptor fetch reads one descriptor at a time for all
-       contexts (architecture, section 5), and the queued sort's grant
-       into the shadow of context 1's slot takes it just ahead of context
-       0's first grant. In the trace of run A and of the run without the
-       queued jobs (``+isodiff_trace``, large build, ``+isocase_lead=750
-       +key_seed=2``, charge 154) the sort's descriptor read leaves at
-       cycle 2,164, and context 0's descriptor read leaves at 2,379 once
-       that read has returned, against 2,264 without the sort. The plan,
-       chunk table and first column reads of context 0's first job then
-       leave 115 cycles late, and against the changed phase of context
-       1's running join the delay grows to 154 on the join's second output
-       write (cycle 4,752 against 4,598). The only hold bit raised in
-       the traced cycles was ``load`` of slot 1, into which context 0's
-       first job was being loaded, for one cycle at 2,374, so the hold
-       checker does not see the wait. It is a wait before a job starts
-       (architecture, section 13.4), but the differential measure of the
-       interface specification, section 19.1, charges it. Where the shadow load does
-       not meet context 0's descriptor read (leads of -1,500 to 650 and 900
-       to 3,000 cycles on the large build, -500 to 650 and 900 to 1,500 on
-       the small build, set by ``+isocase_lead``), the commits at the end
-       of the running join were charged 0 to 11 cycles on the large build
-       and 0 to 18 on the small build. A descriptor fetch that keeps a read
-       outstanding for each context would remove the wait. It is not built
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -266,21 +233,12 @@ failed for the first time and are listed below.
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 33 cycles on
+       10 by 20 rows behind a running join of context 1 with 35 cycles on
        the large build and 40 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash
        table's write port, mostly its bucket scan. No stage held a beat of
        context 0 for the commit (section 2)
-   * - ``top/iso_diff_queued``, ``top/iso_diff_queued_empty``,
-       ``top_small/iso_diff_queued``, ``top_small/iso_diff_queued_empty``,
-       and the key sets ``_s1`` to ``_s3`` of each
-     - The differential measure charged the jobs queued behind a running
-       right outer join of context 1 with 148 to 182 cycles on the large
-       build and 177 to 194 on the small build, over 32, on this revision.
-       The charge is the wait of context 0's first descriptor read behind
-       the shadow load of the queued sort of zero records in the descriptor
-       fetch, which reads one descriptor at a time (section 2)
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input

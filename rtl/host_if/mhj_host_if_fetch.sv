@@ -75,13 +75,13 @@ module mhj_host_if_fetch
   // A slot loads one shadow job at a time, so it never has two fetches. Each
   // entry checks, issues and waits on its own, and a context's read never
   // waits for the read of another slot to return.
-  entry_state_e              state_r      [SLOTS];
-  entry_state_e              state_nxt    [SLOTS];
-  ctx_t                      ctx_r        [SLOTS];
-  job_tag_t                  tag_r        [SLOTS];
-  ring_idx_t                 index_r      [SLOTS];
-  mem_req_t                  req_r        [SLOTS];
-  mem_req_t                  req_nxt      [SLOTS];
+  entry_state_e              state_r          [SLOTS];
+  entry_state_e              state_nxt        [SLOTS];
+  ctx_t                      ctx_r            [SLOTS];
+  job_tag_t                  tag_r            [SLOTS];
+  ring_idx_t                 index_r          [SLOTS];
+  mem_req_t                  req_r            [SLOTS];
+  mem_req_t                  req_nxt          [SLOTS];
   logic         [ SLOTS-1:0] err_r;
   logic         [ SLOTS-1:0] stale_r;
   logic         [ SLOTS-1:0] stale;
@@ -126,9 +126,9 @@ module mhj_host_if_fetch
   assign issue_accept = issue_valid_r && i_rd_req_ready;
 
   for (genvar entry = 0; entry < SLOTS; entry++) begin : g_entry
-    logic [CIDX_W-1:0] idx;
-    logic              ring_empty;
-    ring_idx_t         position;
+    logic      [CIDX_W-1:0] idx;
+    logic                   ring_empty;
+    ring_idx_t              position;
 
     assign idx        = ctx_r[entry][CIDX_W-1:0];
     assign ring_empty = (i_sq_head[idx] == i_sq_tail[idx]);
@@ -376,11 +376,19 @@ module mhj_host_if_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fetch_valid |-> int'(i_fetch_tag.slot) < SLOTS);
 
+  logic [SLOTS-1:0] ctx_busy;
+
+  always_comb begin
+    for (int entry = 0; entry < SLOTS; entry++) begin
+      ctx_busy[entry] = (state_r[entry] != ENTRY_IDLE) && (ctx_r[entry] == i_fetch_ctx);
+    end
+  end
+
   // The scheduler grants a context at most one loading job, so two entries
-  // never serve one context and SQ_HEAD moves once a read.
+  // never serve one context, a stale read included, and SQ_HEAD moves once a
+  // read.
   a_one_fetch_a_ctx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take |-> !o_pending[i_fetch_ctx[CIDX_W-1:0]] && !o_reading[i_fetch_ctx[CIDX_W-1:0]]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> ctx_busy == '0);
 
   // A descriptor that starts a job is the one just before SQ_HEAD of the
   // ring as it stands, so no job runs from a ring that was set up again.
@@ -393,8 +401,7 @@ module mhj_host_if_fetch
       rd_last_beat && stale[rsp_idx] |-> o_sq_advance == '0);
 
   a_advance_on_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sq_advance != '0 |-> rd_last_beat);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sq_advance != '0 |-> rd_last_beat);
 
   a_advance_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sq_advance));

@@ -2042,6 +2042,114 @@ module tb_mhj_host_if;
     check_all_regs();
   endtask
 
+  // Every plan slot fetches at once from the rings of six contexts, at most
+  // one fetch a context, while the host refills the rings. Each descriptor
+  // must come back to the slot that asked, with the index SQ_HEAD held at the
+  // request and the data written there. Latency of 20 to 120 cycles keeps
+  // several reads in flight, and the test fails if no two ever overlap.
+  bit fetch_port_busy = 0;
+  int reads_in_flight_peak = 0;
+
+  always @(posedge clk) if (rd_jobs.size() > reads_in_flight_peak) reads_in_flight_peak = rd_jobs.size();
+
+  task automatic test_fetch_parallel();
+    int active;
+    int target;
+    bit claimed[MAX_CTXS];
+    bit producing;
+    active    = (CTXS < 6) ? CTXS : 6;
+    target    = 300;
+    lat_min   = 20;
+    lat_max   = 120;
+    producing = 1;
+    claimed   = '{default: 1'b0};
+    for (int c = 0; c < active; c++) begin
+      setup_ring(c, $urandom_range(3), 1);
+      produce(c, 1);
+    end
+    settle();
+    reads_in_flight_peak = 0;
+    fork
+      // host refills the rings
+      begin
+        while (producing) begin
+          int c;
+          c = $urandom_range(active - 1);
+          if (ring_free(c) > 0) produce(c, $urandom_range(ring_free(c), 1));
+          settle($urandom_range(40, 5));
+        end
+      end
+      begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          fork
+            automatic int own_slot = slot;
+            begin
+              while (fetches < target) begin
+                int           c;
+                int           head;
+                job_tag_t     tag;
+                desc_rec_t    rec;
+                int           found;
+                c = -1;
+                while (c < 0 && fetches < target) begin
+                  int ready[$];
+                  for (int index = 0; index < active; index++) begin
+                    if (ctx_ready[index] && !claimed[index] && !fetch_port_busy) ready.push_back(index);
+                  end
+                  if (ready.size() != 0) c = ready[$urandom_range(ready.size()-1)];
+                  else @(posedge clk);
+                end
+                if (c < 0) break;
+                claimed[c]      = 1;
+                fetch_port_busy = 1;
+                head            = int'(model.sq_head[c]);
+                tag             = random_tag();
+                tag.slot        = slot_t'(own_slot);
+                @(negedge clk);
+                fetch_valid         = 1'b1;
+                fetch_ctx           = ctx_t'(c);
+                fetch_tag           = tag;
+                fetch_expect_tag[c] = tag;
+                @(posedge clk);
+                while (!fetch_ready) @(posedge clk);
+                @(negedge clk);
+                fetch_valid     = 1'b0;
+                fetch_ctx       = ctx_t'($urandom);
+                fetch_port_busy = 0;
+                found           = -1;
+                while (found < 0) begin
+                  foreach (desc_queue[index]) begin
+                    if (found < 0 && desc_queue[index].tag.slot == slot_t'(own_slot)) found = index;
+                  end
+                  if (found < 0) @(posedge clk);
+                end
+                rec = desc_queue[found];
+                desc_queue.delete(found);
+                if (int'(rec.ctx) != c || rec.tag !== tag || rec.err)
+                  $fatal(1, "slot %0d: descriptor of %0d/%h error %b, expected %0d/%h", own_slot,
+                         rec.ctx, rec.tag, rec.err, c, tag);
+                if (rec.index !== 16'(head))
+                  $fatal(1, "context %0d: descriptor index %0d, expected %0d", c, rec.index, head);
+                if (rec.data !== ring_desc[c][head])
+                  $fatal(1, "context %0d: descriptor %0d data differs from the one written", c, head);
+                claimed[c] = 0;
+                fetches++;
+              end
+            end
+          join_none
+        end
+        wait fork;
+        producing = 0;
+      end
+    join
+    settle(200);
+    desc_expect.delete();
+    $display("fetch_parallel: up to %0d descriptor reads in flight", reads_in_flight_peak);
+    if (reads_in_flight_peak < 2) $fatal(1, "descriptor reads never overlapped");
+    check_outputs();
+    check_all_regs();
+  endtask
+
   // A descriptor read answered with an error on its first beat and OKAY on the
   // rest keeps the error to its last beat, where the fault is raised and SQ_HEAD
   // advances, once. Round 1 repeats it for a read that the window check
@@ -2637,6 +2745,7 @@ module tb_mhj_host_if;
       "fetch_hold":    test_fetch_hold();
       "fetch_err_beat": test_fetch_err_beat();
       "fetch_overlap": test_fetch_overlap();
+      "fetch_parallel": test_fetch_parallel();
       "rewrite_held":  test_rewrite_held();
       "irq":           test_irq();
       "reset_traffic": test_reset_traffic();

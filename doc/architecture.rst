@@ -811,6 +811,17 @@ marks the requests of slots that already hold their own floor, a slot below
 its floor always finds room in its client's floor, whatever the other slots
 and clients hold.
 
+The write arbiter also keeps a reserve of the shared part for the result
+writer. Each client's shared room flag is formed against the shared part
+less the reserve that the other clients do not hold, which the arbiter
+derives from their next shared counts, so the flag of the reserving client
+sees the whole shared part and every other flag sees it less the unused
+reserve. The partitioner and the run writer can each hold the shared part
+for a memory round trip, and without the reserve a join slot's second output
+write would wait for one of their returns, or not, depending on the cycle its
+burst closes. The reserve's size is in the interface specification, section
+14.2.
+
 The port sees one request of each client at a time and keeps no queue of a
 client's requests, so the order in which the writes of a client's slots
 reach it is the client's own choice. An accepted write takes its ID at the

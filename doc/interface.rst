@@ -1342,7 +1342,8 @@ from the result writer, the chain log and the match bytes. The port accepts a re
 * in the floor, when ``above_floor`` is 0 and the client's floor count is
   below its floor, or
 * in the shared part, when the client's shared count is below its cap less
-  its floor and the shared count of the direction is below the shared part.
+  its floor and the shared count of the direction, plus the part of the
+  other clients' reserves that they do not hold, is below the shared part.
 
 A request that neither rule accepts waits, and the client keeps presenting it
 until it is accepted, except that a request with ``above_floor`` at 1 may be
@@ -1381,7 +1382,9 @@ A floor stays reserved while its client raises no request with
 killed, and no other client can use it. While a set of clients of one
 direction keep requesting with the bit at 0 and the others hold nothing, the
 most requests held at once is the sum of their floors plus the smaller of the
-shared part and the sum of their caps less their floors.
+shared part and the sum of their caps less their floors. Where the set
+leaves out a client with a reserve, that reserve is taken from the shared
+part first.
 
 The floors and caps of the read clients are listed below. The shared part
 holds 53 read IDs on the large build and 23 on the small build.
@@ -1434,7 +1437,10 @@ holds 53 read IDs on the large build and 23 on the small build.
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot
 floors, one a slot. The shared part holds 16 write IDs on the large build and
-7 on the small build.
+7 on the small build. Of these, the result writer has a reserve of 2 on the
+large build and 1 on the small build, and no other client has a reserve.
+Every other write client can therefore hold at most 14 (6) requests in the
+shared part between them, and the result writer can take its whole cap.
 
 .. list-table::
    :header-rows: 1
@@ -1562,6 +1568,18 @@ of several join slots share the table's stages, so slots whose rooms fall
 together add about one burst more each than one slot's ``ROOM_BURSTS``, and
 the room counts the writer's requests above the floors, not the port's
 shared part (known issues, section 6.2).
+
+A join slot needs more than its floor for output alone. A join at the probe
+target closes about one burst every 170 cycles, and each burst holds its ID
+for about 218 cycles, so the slot keeps its floor request and one request
+above it in flight. The partitioner and the run writer can otherwise fill
+the shared part between them, and their requests return only a memory round
+trip later. Without the reserve, whether a join slot's request above its
+floor waits for one of those returns depends on the cycle in which the
+slot's burst closes, and an event of a third context that moves that cycle
+by a few cycles moves the burst by up to a round trip. With the reserve,
+two of the result writer's requests above its slot floors (one on the small
+build) find IDs whatever the scratch writers hold.
 
 No cap exceeds its floor plus the shared part. With these figures the merge
 tree alone can hold 54 reads, the sort target's need, and the chain engine
@@ -1942,8 +1960,10 @@ A job whose scratch or output writes wait for their responses is not an
 event. It stops only its own streams, and the jobs of other contexts keep
 moving their column reads and output writes beside it. If the held job keeps
 the partitioner or the sort path, a job of another context that needs that
-unit waits to start it (section 14.2). A join whose chain
-walks fill the hash table's places for its slot is not an event either. The
+unit waits to start it (section 14.2). Scratch writes that fill the shared
+part of the write IDs leave the result writer's reserve, so the output
+bursts of other contexts' joins find IDs beside them (section 14.2). A join
+whose chain walks fill the hash table's places for its slot is not an event either. The
 table takes no more of that join's beats until a walk ends, and it keeps
 taking those of other contexts. While one job is held in either way, the jobs of the other
 contexts can still send one beat a cycle into each destination between them

@@ -42,6 +42,10 @@ module mhj_mem_port #(
         mhj_pkg::WR_PART: mhj_mem_port_pkg::wr_floor(BUILD, mhj_pkg::WR_PART),
         default: mhj_mem_port_pkg::FLOOR_OTHER
     },
+    parameter int WR_RESERVES[NWR] = '{
+        mhj_pkg::WR_RESULT: mhj_mem_port_pkg::wr_reserve(BUILD, mhj_pkg::WR_RESULT),
+        default: 0
+    },
     // bit c set: read client c takes its beats in arrival order
     parameter bit [NRD-1:0] RD_ARRIVAL = NRD'((1 << mhj_pkg::RD_CHAIN) | (1 << mhj_pkg::RD_MERGE)),
     localparam int SLOTS = mhj_pkg::num_slots(BUILD),
@@ -391,6 +395,7 @@ module mhj_mem_port #(
       .IDS        (WR_IDS),
       .FLOORS     (WR_FLOORS),
       .CAPS       (WR_CREDITS),
+      .RESERVES   (WR_RESERVES),
       .SLOT_FLOORS(WR_SLOT_FLOORS)
   ) u_wr_arb (
       .i_clk          (i_clk),

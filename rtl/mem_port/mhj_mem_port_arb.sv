@@ -7,6 +7,8 @@ module mhj_mem_port_arb #(
     parameter  int           IDS         = 4,
     parameter  int           FLOORS  [N] = '{default: 1},
     parameter  int           CAPS    [N] = '{default: 1},
+    // shared IDs that only client c's requests may take while it holds fewer
+    parameter  int           RESERVES[N] = '{default: 0},
     // bit c set: client c reserves reorder blocks for each request
     parameter  bit   [N-1:0] ORDERED     = '0,
     // bit c set: client c gives its slots floors and marks requests above them
@@ -49,6 +51,13 @@ module mhj_mem_port_arb #(
     return sum;
   endfunction
 
+  function automatic int reserve_sum();
+    int sum;
+    sum = 0;
+    for (int client = 0; client < N; client++) sum += RESERVES[client];
+    return sum;
+  endfunction
+
   localparam int SHARED = IDS - floor_sum();
   localparam credit_t SHARED_LIMIT = credit_t'(SHARED);
 
@@ -56,8 +65,13 @@ module mhj_mem_port_arb #(
     $error("mhj_mem_port_arb: floors leave no shared part");
   end
 
+  if (reserve_sum() >= SHARED) begin : g_bad_reserve
+    $error("mhj_mem_port_arb: reserves leave no open shared part");
+  end
+
   credit_t floor_limit[N];
   credit_t above_limit[N];
+  credit_t reserve_limit[N];
 
   for (genvar client = 0; client < N; client++) begin : g_limit
     if (FLOORS[client] < 1 || CAPS[client] < FLOORS[client] ||
@@ -66,6 +80,7 @@ module mhj_mem_port_arb #(
     end
     assign floor_limit[client] = credit_t'(FLOORS[client]);
     assign above_limit[client] = credit_t'(CAPS[client] - FLOORS[client]);
+    assign reserve_limit[client] = credit_t'(RESERVES[client]);
   end
 
   // ===========================================================================
@@ -107,6 +122,8 @@ module mhj_mem_port_arb #(
   credit_t                shared_count_nxt[N];
   credit_t                shared_r;
   credit_t                shared_nxt;
+  credit_t                unused_reserve  [N];
+  credit_t                shared_seen_nxt      [N];
   credit_t                used            [N];
   logic    [       N-1:0] floor_room_r;
   logic    [       N-1:0] shared_room_r;
@@ -176,6 +193,20 @@ module mhj_mem_port_arb #(
                - credit_t'($countones(return_shared));
   end
 
+  // Unused reserves of the other clients
+  always_comb begin
+    for (int client = 0; client < N; client++) begin
+      unused_reserve[client] = (shared_count_nxt[client] < reserve_limit[client]) ?
+          reserve_limit[client] - shared_count_nxt[client] : '0;
+    end
+    for (int client = 0; client < N; client++) begin
+      shared_seen_nxt[client] = shared_nxt;
+      for (int other = 0; other < N; other++) begin
+        if (other != client) shared_seen_nxt[client] = shared_seen_nxt[client] + unused_reserve[other];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       // Ready stays low through reset and its first cycle after.
@@ -192,7 +223,7 @@ module mhj_mem_port_arb #(
         shared_count_r[client] <= shared_count_nxt[client];
         floor_room_r[client]   <= floor_count_nxt[client] < floor_limit[client];
         shared_room_r[client]  <= shared_count_nxt[client] < above_limit[client]
-                                  && shared_nxt < SHARED_LIMIT;
+                                  && shared_seen_nxt[client] < SHARED_LIMIT;
       end
       shared_r <= shared_nxt;
     end
@@ -347,6 +378,19 @@ module mhj_mem_port_arb #(
 
   a_shared_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_r <= SHARED_LIMIT);
+
+  // Clients without a reserve never hold the reserves between them.
+  int open_sum;
+
+  always_comb begin
+    open_sum = 0;
+    for (int client = 0; client < N; client++) begin
+      if (RESERVES[client] == 0) open_sum += int'(shared_count_r[client]);
+    end
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_sum <= SHARED - reserve_sum());
 
   a_ids_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_sum <= IDS);

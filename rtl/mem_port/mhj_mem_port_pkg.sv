@@ -131,6 +131,20 @@ package mhj_mem_port_pkg;
     endcase
   endfunction
 
+  // The result writer keeps a reserve of the write shared part, so a join
+  // slot's request above its floor never waits on the scratch writers alone.
+  localparam int WR_RESERVE_RES_LARGE = 2;
+  localparam int WR_RESERVE_RES_SMALL = 1;
+
+  function automatic int wr_reserve(mhj_pkg::build_e build, int client);
+    logic small_build;
+    small_build = (build == mhj_pkg::BUILD_SMALL);
+    case (client)
+      mhj_pkg::WR_RESULT: return small_build ? WR_RESERVE_RES_SMALL : WR_RESERVE_RES_LARGE;
+      default:            return 0;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Read sizes and reorder buffer
   // ===========================================================================

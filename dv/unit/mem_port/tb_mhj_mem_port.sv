@@ -40,6 +40,7 @@ module tb_mhj_mem_port
   localparam int WR_FLOORS[NWR] = SMALL ? '{1, 2, 2, 2, 1, 1} : '{1, 4, 4, 4, 1, 2};
   localparam int RD_SHARED = SMALL ? 23 : 53;
   localparam int WR_SHARED = SMALL ? 7 : 16;
+  localparam int WR_RESERVES[NWR] = SMALL ? '{0, 1, 0, 0, 0, 0} : '{0, 2, 0, 0, 0, 0};
 
   // write clients whose above_floor bit the port reads
   localparam bit [NWR-1:0] SLOT_FLOORS = NWR'((1 << WR_RESULT) | (1 << WR_CHAIN) | (1 << WR_MATCH));
@@ -579,6 +580,17 @@ module tb_mhj_mem_port
     return item.write && item.req.above_floor && SLOT_FLOORS[item.client];
   endfunction
 
+  // Write reserves of the other clients that they do not hold
+  function automatic int unused_reserves(int client);
+    int sum;
+    sum = 0;
+    for (int other = 0; other < NWR; other++) begin
+      if (other != client && wr_shared_held[other] < WR_RESERVES[other])
+        sum += WR_RESERVES[other] - wr_shared_held[other];
+    end
+    return sum;
+  endfunction
+
   function automatic void share_take(item_c item);
     int client;
     client = item.client;
@@ -591,10 +603,11 @@ module tb_mhj_mem_port
     end
     if (item.write) begin
       if (wr_shared_held[client] >= WR_CREDITS[client] - WR_FLOORS[client] ||
-          wr_shared_total >= WR_SHARED)
-        $fatal(1, "write client %0d accepted above its share: %0d of %0d, part %0d of %0d", client,
-               wr_shared_held[client], WR_CREDITS[client] - WR_FLOORS[client], wr_shared_total,
-               WR_SHARED);
+          wr_shared_total + unused_reserves(client) >= WR_SHARED)
+        $fatal(1,
+               "write client %0d accepted above its share: %0d of %0d, part %0d and %0d reserved of %0d",
+               client, wr_shared_held[client], WR_CREDITS[client] - WR_FLOORS[client],
+               wr_shared_total, unused_reserves(client), WR_SHARED);
       wr_shared_held[client]++;
       wr_shared_total++;
     end else begin
@@ -1328,24 +1341,33 @@ module tb_mhj_mem_port
   endfunction
 
   // Floors of the requesting clients plus what the shared part lets their caps
-  // take above them
+  // take above them. Clients without a reserve share the write part less
+  // every reserve, and those with one take the rest.
   function automatic int reachable_ids(bit write);
     int floors;
     int above;
+    int open_above;
+    int reserved;
     int shared;
-    floors = 0;
-    above  = 0;
-    shared = write ? WR_SHARED : RD_SHARED;
+    floors     = 0;
+    above      = 0;
+    open_above = 0;
+    reserved   = 0;
+    shared     = write ? WR_SHARED : RD_SHARED;
+    for (int client = 0; client < NWR && write; client++) reserved += WR_RESERVES[client];
     for (int client = 0; client < (write ? NWR : NRD); client++) begin
       if (!requesting(client, write)) continue;
       if (write) begin
         floors += WR_FLOORS[client];
-        above += WR_CREDITS[client] - WR_FLOORS[client];
+        if (WR_RESERVES[client] == 0) open_above += WR_CREDITS[client] - WR_FLOORS[client];
+        else above += WR_CREDITS[client] - WR_FLOORS[client];
       end else begin
         floors += RD_FLOORS[client];
-        above += RD_CREDITS[client] - RD_FLOORS[client];
+        open_above += RD_CREDITS[client] - RD_FLOORS[client];
       end
     end
+    if (open_above > shared - reserved) open_above = shared - reserved;
+    above += open_above;
     return floors + ((above < shared) ? above : shared);
   endfunction
 
@@ -1377,8 +1399,9 @@ module tb_mhj_mem_port
   endtask
 
   // The merge tree fills the read shared part and the partitioner the write
-  // shared part. Column reads and result writes must then reach their floors,
-  // each request waiting no longer than the specification's bound.
+  // shared part up to the result writer's reserve. Column reads and result
+  // writes must then reach their floors, each request waiting no longer than
+  // the specification's bound, and result writes may add the reserve.
   task automatic floor_under_load();
     longint start;
     longint rd_reached;
@@ -1396,18 +1419,18 @@ module tb_mhj_mem_port
     issue_enable = 1'b1;
     start = cycle;
     while (cycle - start < 1000 && (int'(u_dut.u_rd_arb.shared_r) != RD_SHARED ||
-                                    int'(u_dut.u_wr_arb.shared_r) != WR_SHARED)) begin
+                                    int'(u_dut.u_wr_arb.shared_r) != WR_SHARED - WR_RESERVES[WR_RESULT])) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
-    if (int'(u_dut.u_rd_arb.shared_r) != RD_SHARED || int'(u_dut.u_wr_arb.shared_r) != WR_SHARED)
+    if (int'(u_dut.u_rd_arb.shared_r) != RD_SHARED || int'(u_dut.u_wr_arb.shared_r) != WR_SHARED - WR_RESERVES[WR_RESULT])
       $fatal(
           1,
           "shared parts not full: read %0d of %0d, write %0d of %0d",
           u_dut.u_rd_arb.shared_r,
           RD_SHARED,
           u_dut.u_wr_arb.shared_r,
-          WR_SHARED
+          WR_SHARED - WR_RESERVES[WR_RESULT]
       );
     if (rd_outstanding[RD_MERGE] != RD_FLOORS[RD_MERGE] + RD_SHARED)
       $fatal(1, "merge reads hold %0d", rd_outstanding[RD_MERGE]);
@@ -1425,7 +1448,8 @@ module tb_mhj_mem_port
       if (wr_reached == 0 && wr_outstanding[WR_RESULT] >= WR_FLOORS[WR_RESULT]) wr_reached = cycle;
     end
     if (rd_outstanding[RD_COL] != RD_FLOORS[RD_COL] ||
-        wr_outstanding[WR_RESULT] != WR_FLOORS[WR_RESULT])
+        wr_outstanding[WR_RESULT] < WR_FLOORS[WR_RESULT] ||
+        wr_outstanding[WR_RESULT] > WR_FLOORS[WR_RESULT] + WR_RESERVES[WR_RESULT])
       $fatal(
           1,
           "column reads hold %0d and result writes %0d while the shared parts are full",

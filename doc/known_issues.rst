@@ -92,15 +92,15 @@ following table.
        read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,831
-       against 20,798), and 40 on the small build, on beat 1,316 of the
+     - Missed on both builds, on this revision. 35 cycles on the large
+       build, on beat 2,216 of context 0's probe column (cycle 20,837
+       against 20,802), and 40 on the small build, on beat 1,316 of the
        join output (cycle 23,910 against 23,870), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
        ``iso_diff`` passes on both builds in the CI run of this revision,
-       with 32 cycles at most on the large build (commit 4, at the bound)
-       and 2 on the small build, and
+       with 21 cycles at most on the large build (commit 1) and 2 on the
+       small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
@@ -659,7 +659,11 @@ The weaknesses of isolation and progress are listed in the following table.
        and the writer's input waits for a segment meanwhile. The unit tests
        ``held_shared`` and ``small_held_shared`` hold the shared part only
        while the held slot's bursts fit in the buffer, and no test holds it
-       longer
+       longer. The result writer's reserve of 2 shared write IDs (1 on the small
+       build) is taken by the first requests above the floors of any slot,
+       so a sort's output or a held slot can hold it, and the other join
+       slots' requests above their floors then wait for the shared part as
+       before
    * - Slot floors of the write clients
      - The memory port gives the chain log, the match bytes and the result
        writer a floor of one write a slot and counts a write marked
@@ -686,14 +690,15 @@ The weaknesses of isolation and progress are listed in the following table.
        and a charge over 32 cycles there would not be seen. The plusargs
        of the test (test plan, section 3.3) run further points by hand
    * - Differential measure on other seeds
-     - ``iso_diff`` charges at most 24 cycles on its own seed on the large
-       build of this revision. Run by hand with ``+verilator+seed+11``,
-       ``12`` and ``13`` it charged 23, 29 and 94 cycles, the last for the
-       abort in build on a column beat of context 3. The result writer's
-       share and the port's shared part are taken by several slots'
-       output, run and spill writes at once, so a small shift of one
-       event's timing can move another context's beats by more than the
-       bound. Not traced
+     - ``iso_diff`` charges 21 cycles on its own seed on the large build of
+       this revision, and run by hand with ``+verilator+seed+11``, ``12``
+       and ``13`` it charged 25, 22 and 28 cycles. Before the result
+       writer's reserve of the write shared part it charged 60, 29, 57 and
+       22. The 60 cycles were a join slot's request above its floor waiting
+       at the port for a shared write ID, which the partitioner and the run
+       writer held, because the event had moved the burst's close by three
+       cycles. The margin to the bound on these seeds is 4 to 11 cycles,
+       and no other seed was run
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build
@@ -743,9 +748,11 @@ revision.
        measures a sort beside other output
    * - Partition spill rate
      - The partitioner's cap fell from 26 to 18 writes with the write
-       floors of one a slot, and ``part_rate`` gives 0.62 spilled records a
-       cycle on this revision with write responses 200 cycles after the
-       last W beat (0.90 with the cap of 26)
+       floors of one a slot, and the result writer's reserve of the write
+       shared part leaves it 16 while the writer holds no request above its
+       floors. ``part_rate`` gives 0.55 spilled records a cycle on this
+       revision with write responses 200 cycles after the last W beat (0.62
+       with 18 writes and 0.90 with 26), and 0.23 on the small build
    * - Run writer requests
      - The run writer raises a write request with its burst's first beat,
        which limits run generation and intermediate merge passes but not

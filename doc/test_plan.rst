@@ -1084,7 +1084,11 @@ that every ``mhj_ht_share`` instance has the take sizes of the architecture, sec
 for chain engine entries). The memory port's testbench checks in the same
 way that its arbiters, reorder buffer and write path see the floors and
 caps that it sets, and the memory port modules assert from the first clock
-that each of their array parameters has one value for each client.
+that each of their array parameters has one value for each client. Its share
+model fails a write taken into the shared part by a client without a
+reserve while the shared count and the result writer's unused reserve fill
+the shared part, and ``floor`` expects the partitioner to fill the write
+shared part only up to that reserve.
 
 3.7 Sizes
 ---------

@@ -632,7 +632,7 @@ module mhj_mem_port #(
   a_param_size :
   assert property (@(posedge i_clk)
       $size(RD_CREDITS) == NRD && $size(RD_FLOORS) == NRD &&
-      $size(WR_CREDITS) == NWR && $size(WR_FLOORS) == NWR);
+      $size(WR_CREDITS) == NWR && $size(WR_FLOORS) == NWR && $size(WR_RESERVES) == NWR);
 
   localparam int PAGE_BYTES = mhj_pkg::PAGE_BYTES;
 

@@ -351,7 +351,8 @@ module mhj_mem_port_arb #(
   // its default in every instance. The sizes are therefore checked from the
   // first clock, in reset as well.
   a_param_size :
-  assert property (@(posedge i_clk) $size(FLOORS) == N && $size(CAPS) == N);
+  assert property (@(posedge i_clk)
+      $size(FLOORS) == N && $size(CAPS) == N && $size(RESERVES) == N);
 
   // Packed copy, because $stable of an unpacked array element fails in Verilator.
   mhj_pkg::mem_req_t [N-1:0] held_req;

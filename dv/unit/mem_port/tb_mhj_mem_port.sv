@@ -235,6 +235,9 @@ module tb_mhj_mem_port
                client, u_dut.u_wr_arb.FLOORS[client], u_dut.u_wr_arb.CAPS[client],
                u_dut.u_wr.WR_CREDITS[client], WR_FLOORS[client], WR_CREDITS[client]);
       end
+      if (u_dut.u_wr_arb.RESERVES[client] != WR_RESERVES[client])
+        $fatal(1, "credits: write client %0d has a reserve of %0d, not %0d", client,
+               u_dut.u_wr_arb.RESERVES[client], WR_RESERVES[client]);
     end
   end
 

@@ -1636,6 +1636,19 @@ of a sort slot while it is at most that share less ``SORT_ROOM_BURSTS`` (13
 and 4). The room of a slot is also set while it holds no request and no
 closed burst, or while its job is not live.
 
+A join slot also keeps a count of the cycles since its last write response
+(``quiet_r``), held at ``ANSWER_WINDOW`` (1,024) and restarted at the slot
+clear. While the count is at the window, the slot's room is further limited
+to an above-floor demand below ``JOIN_SHARE``, the join limit divided by the
+slot count (2 on the large build, 1 on the small build). A join whose output
+responses are held from its start thus parks only its share and the bursts
+that follow its falling room, and the other slots keep room within the sum.
+A join at the probe rate with full outer output keeps about five writes in
+flight at 200 cycles of latency, more than the share, so its first response
+lifts the limit and the sum alone applies while responses keep returning.
+The share only ever withdraws room, so every argument below for the sum
+still holds. A sort slot has no share, because only one sort runs at a time.
+
 ``ROOM_BURSTS`` (5 on the large build, 4 on the small build) follows from
 ``ROOM_UNITS``, the result units of a join slot that can still reach the
 buffer once its room is withdrawn, the chain engine's pairs past its node

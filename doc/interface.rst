@@ -1525,6 +1525,19 @@ the large build and 4 on the small build while it runs. A slot also has room
 while it holds no request and no closed burst, or while it holds no live
 job. The room is a register that follows these counts one cycle later.
 
+A join slot that has taken no write response in the last 1,024 cycles
+(``ANSWER_WINDOW``) has room only while, in addition, its own demand above
+the floors is below ``JOIN_SHARE``. That share is the join limit divided by
+the number of slots and rounded down, 2 on the large build and 1 on the
+small build. With every other slot held at its share the last slot therefore
+keeps at least its own share within the join limit. A response of the slot
+lifts the share in the next cycle, because a join at the probe rate keeps
+more writes in flight than the share allows, and the share returns once the
+window has passed without a response. The count of a slot restarts at the
+slot clear, so every job starts with the share until its first response
+returns. A sort slot has no share of its own, because only one sort runs at
+a time and it needs about 12 writes in flight.
+
 A slot without room takes no further beats into the hash table and no
 further record beats from the merge tree, and the outer scan issues no
 lookup for it. The chain engine steps no chain node that would emit a pair
@@ -1551,7 +1564,11 @@ out. A slot that has room only because it holds nothing takes results until
 its first burst closes, and those results leave through its floor request,
 one burst for each write response. A job whose output writes wait for their
 responses therefore holds back only its own results and bursts, and every
-other slot keeps at least its floor of the writer's requests. The results
+other slot keeps at least its floor of the writer's requests. A join whose
+responses are held from its start stops at its share, so beside such slots
+the other slots keep room while the sum stays within the limit. A join whose
+responses stop after it has run with the lifted share can keep up to the
+limit, and the other slots are then held to their floors as before. The results
 of several join slots share the table's stages, so slots whose rooms fall
 together add about one burst more each than one slot's ``ROOM_BURSTS``, and
 the room counts the writer's requests above the floors, not the port's

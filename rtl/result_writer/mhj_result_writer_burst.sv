@@ -105,7 +105,16 @@ module mhj_result_writer_burst
   localparam int SORT_ROOM_LIMIT = ABOVE_CAP - SORT_ROOM_BURSTS;
   localparam int DEMAND_W = $clog2(SLOTS * (ABOVE_CAP + SEGMENTS + 1) + 1);
 
+  // A join slot whose responses have stopped keeps below its own share, so
+  // that with every other slot held at it the last slot still has that share
+  // within the room. A response in the last ANSWER_WINDOW cycles lifts the
+  // share, because a slot at the probe rate needs more writes in flight.
+  localparam int JOIN_SHARE = ROOM_LIMIT / SLOTS;
+  localparam int ANSWER_WINDOW = 1024;
+  localparam int QUIET_W = $clog2(ANSWER_WINDOW + 1);
+
   typedef logic [DEMAND_W-1:0] demand_t;
+  typedef logic [QUIET_W-1:0] quiet_t;
 
   // The request's user field is {above_floor, slot, epoch}.
   localparam int USER_SLOT_LSB = EPOCH_W;
@@ -672,12 +681,29 @@ module mhj_result_writer_burst
   // Slots have room while the bursts their results can still open find
   // requests above the floors. A slot that holds nothing also has room,
   // because its results then leave through its own floor.
-  demand_t [SLOTS-1:0] pending;
-  demand_t [SLOTS-1:0] room_limit;
-  demand_t [SLOTS-1:0] above_demand;
-  demand_t             demand_sum;
-  logic    [SLOTS-1:0] slot_empty;
-  logic    [SLOTS-1:0] room_r;
+  demand_t [  SLOTS-1:0] pending;
+  demand_t [  SLOTS-1:0] room_limit;
+  demand_t [  SLOTS-1:0] above_demand;
+  demand_t               demand_sum;
+  logic    [  SLOTS-1:0] slot_empty;
+  logic    [  SLOTS-1:0] slot_sort;
+  logic    [  SLOTS-1:0] answered;
+  logic    [  SLOTS-1:0] share_ok;
+  logic    [  SLOTS-1:0] room_r;
+  quiet_t                quiet_r      [SLOTS];
+
+  // Cycles since the slot's last response, held at the window
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n || i_slot_clear[slot]) begin
+        quiet_r[slot] <= quiet_t'(ANSWER_WINDOW);
+      end else if (i_wr_resp_valid && resp_slot == slot_t'(slot)) begin
+        quiet_r[slot] <= '0;
+      end else if (quiet_r[slot] != quiet_t'(ANSWER_WINDOW)) begin
+        quiet_r[slot] <= quiet_r[slot] + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     demand_sum = '0;
@@ -686,8 +712,11 @@ module mhj_result_writer_burst
       above_demand[slot] = demand_t'(held[slot]) - demand_t'(floor_held[slot]) + pending[slot] -
           demand_t'(!floor_held[slot] && pending[slot] != '0);
       slot_empty[slot] = held[slot] == '0 && list_count[slot] == '0;
-      room_limit[slot] = (i_slot_job[slot].plan.op == OP_SORT) ? demand_t'(SORT_ROOM_LIMIT) :
-          demand_t'(ROOM_LIMIT);
+      slot_sort[slot] = i_slot_job[slot].plan.op == OP_SORT;
+      room_limit[slot] = slot_sort[slot] ? demand_t'(SORT_ROOM_LIMIT) : demand_t'(ROOM_LIMIT);
+      answered[slot] = quiet_r[slot] != quiet_t'(ANSWER_WINDOW);
+      share_ok[slot] = slot_sort[slot] || answered[slot] ||
+          above_demand[slot] < demand_t'(JOIN_SHARE);
       demand_sum = demand_sum + above_demand[slot];
     end
   end
@@ -697,7 +726,7 @@ module mhj_result_writer_burst
       room_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        room_r[slot] <= (demand_sum <= room_limit[slot]) || slot_empty[slot] ||
+        room_r[slot] <= (demand_sum <= room_limit[slot] && share_ok[slot]) || slot_empty[slot] ||
             !beat_live(i_slot_state[slot], i_slot_state[slot].epoch);
       end
     end
@@ -742,7 +771,7 @@ module mhj_result_writer_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
 
-  if (ROOM_LIMIT < 0 || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
+  if (ROOM_LIMIT < SLOTS || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
     $error("the room leaves fewer requests than the results past its gates");
   end
 

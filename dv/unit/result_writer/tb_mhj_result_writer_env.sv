@@ -1020,6 +1020,7 @@ module tb_mhj_result_writer_env
     bit   aborted;
     int   waited;
     bit   busy;
+    int   room_beside;
     int   units_before[HELD_SLOTS];
     job_t held_jobs   [HELD_SLOTS];
 
@@ -1070,12 +1071,26 @@ module tb_mhj_result_writer_env
         end
       join_none
     end
+    // held from their start, the held slots keep to their join share, so the
+    // other slots must have room while they hold a request
     waited = 0;
+    room_beside = 0;
     while (jobs_done < 2 * (SLOTS - HELD_SLOTS)) begin
       wait_cycle(gen, aborted);
       if (aborted) return;
       if (++waited > 4 * STALL_LIMIT) $fatal(1, "other slots not done beside held slots");
+      foreach (tag_floor_held[tag]) begin
+        if ((tag >> EPOCH_W) >= HELD_SLOTS && tag_floor_held[tag] > 0 &&
+            slot_room[tag>>EPOCH_W]) begin
+          room_beside++;
+        end
+      end
     end
+    if (room_beside == 0) begin
+      $fatal(1, "the other slots had room beside the held slots only while they held nothing");
+    end
+    $display("held_slots: the other slots had room with a request held in %0d slot cycles",
+             room_beside);
 
     for (int slot = 0; slot < HELD_SLOTS; slot++) begin
       if (slot_room[slot]) $fatal(1, "slot %0d regained its room with its responses held", slot);

@@ -499,14 +499,14 @@ listed below.
        figure of its own for a sort. The writer offers one request at a time
        and fixes the W order only at the port's acceptance, so a request
        above a floor that waits for the port's shared part is withdrawn for
-       another slot's floor request. A join slot without a write response
-       in the last 1,024 cycles also keeps its own demand above the floors
+       another slot's floor request. A join slot that has held requests
+       for 1,024 cycles since its last write response also keeps its own demand above the floors
        below its share of the join limit (2 on the large build, 1 on the
        small build), so slots held from their start leave the others room
        (interface, section 14.2, and architecture, section 11)
      - Result writer ``held_slots``, ``held_shared`` and
-       ``small_held_shared``, top ``held_two_slots`` (large build), failing
-       and listed for the rate of the other slots
+       ``small_held_shared``, top ``held_two_slots`` and
+       ``held_half_slots`` (large build), ``held_out_writes`` (both builds)
    * - R5-2
      - On the large build a partitioned join in slot 0 has its spill
        responses held and holds the partitioner's cap of 26 writes, its

@@ -1525,16 +1525,17 @@ the large build and 4 on the small build while it runs. A slot also has room
 while it holds no request and no closed burst, or while it holds no live
 job. The room is a register that follows these counts one cycle later.
 
-A join slot that has taken no write response in the last 1,024 cycles
-(``ANSWER_WINDOW``) has room only while, in addition, its own demand above
-the floors is below ``JOIN_SHARE``. That share is the join limit divided by
+A join slot that has held requests for 1,024 cycles (``ANSWER_WINDOW``)
+since its last write response has room only while, in addition, its own
+demand above the floors is below ``JOIN_SHARE``. Cycles in which the slot
+holds no request are not counted. That share is the join limit divided by
 the number of slots and rounded down, 2 on the large build and 1 on the
 small build. With every other slot held at its share the last slot therefore
 keeps at least its own share within the join limit. A response of the slot
 lifts the share in the next cycle, because a join at the probe rate keeps
 more writes in flight than the share allows, and the share returns once the
-window has passed without a response. The count of a slot restarts at the
-slot clear, so every job starts with the share until its first response
+window has passed without a response. The slot clear sets the count to the
+window, so every job starts with the share until its first response
 returns. A sort slot has no share of its own, because only one sort runs at
 a time and it needs about 12 writes in flight.
 

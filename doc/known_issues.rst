@@ -301,23 +301,6 @@ failed for the first time and are listed below.
        run without the hold, so the test does not show on this build that
        the differential measure sees a hold. The large build's test passes.
        The cause has not been traced
-   * - ``top/held_two_slots``
-     - Contexts 0 and 1 held 12 and 1 output writes. With the result
-       writer's slot floors the joins of contexts 2 and 3 wrote all their 16
-       output bursts beside them, and context 2 completed in 14,228 cycles,
-       but context 3 did not complete within its bound of 14,616 cycles
-       (6,308 alone). The room summed over the slots holds every other slot
-       to its floor request while the held slots' demand above the floors
-       (12) is over the join limit of 11 (section 6.2)
-   * - ``top/held_half_slots``
-     - A sort of 4,096 records on context 0 held 13 output writes and a
-       join of 16 chain walks on context 1 held 7, together the 20 client
-       IDs of the result writer. The streams of three joins on contexts 2
-       and 3 then wrote no output burst in 43,288 cycles, twice their time
-       alone plus 2,000, and completed only after the release. While
-       several jobs are held every other job must still move (interface
-       specification, section 19.1). The result writer has no slot floors
-       (section 6.2, design review R5-1)
 
 4 Waived and incomplete checks
 ==============================
@@ -630,19 +613,26 @@ The weaknesses of isolation and progress are listed in the following table.
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
    * - Other slots beside held output writes
-     - The result writer's room is summed over the slots (interface
-       specification, section 14.2). A slot whose responses are held keeps
-       its demand above the floors, and once the sum is over the limit every
-       other slot has room only while it holds no request and no closed
-       burst, so its output leaves one burst a write response through its
-       floor. Beside one held slot the other context's join of 60 by 4,000
-       rows took 8,764 cycles against 5,389 alone on the large build, with
-       its bound at 10,778 (``held_out_writes``), and 9,137 against 5,483
-       on the small build, with its bound at 10,966. Before the slot floors
-       it took 5,611 and 5,481 cycles. Beside two held slots the joins of
-       contexts 2 and 3 took 14,228 cycles and more than 14,616
-       (``held_two_slots``, section 3). A looser room for a slot that holds
-       only its floor request was not tried
+     - The result writer's room is summed over the slots, and a join slot
+       that has held requests for 1,024 cycles since its last write
+       response keeps to its own share of the join limit (interface specification, section 14.2).
+       A join held from its start therefore parks only its share. Beside one
+       such slot the other context's join of 60 by 4,000 rows took 5,389
+       cycles, as alone, on the large build and 5,713 against 5,701 on the
+       small build (``held_out_writes``, 8,764 and 9,137 before the share).
+       Beside two, contexts 2 and 3 took 11,578 and 11,798 cycles against
+       6,108 and 6,308 alone and their bound of 14,616 (``held_two_slots``,
+       14,228 and more than 14,616 before). Why they still take nearly twice
+       their time alone has not been traced. Three cases still hold every
+       other slot to its floor requests while the sum is over the limit. A
+       join whose responses stop after it has run with the lifted share
+       keeps what it took, up to the limit. A held sort has no share and
+       parks up to its own limit, 14 writes in ``held_half_slots``, where
+       the streams of contexts 2 and 3 took 24,864 and 25,304 cycles against
+       a bound of 43,088. Every new join starts with the share until its
+       first response, so a job that closes more bursts than its share
+       within its first write latency waits for that response. No test
+       holds a join's responses in mid-run
    * - Result writer room against the port's shared part
      - The room counts the writer's 16 requests above the floors (7 on the
        small build), not the port's shared part of the write IDs. While

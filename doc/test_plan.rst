@@ -1586,7 +1586,9 @@ burst taken. In ``held_slots`` (large build) the responses of slots 0 and 1
 are held while each sends 16 bursts more than the client cap, and once both
 rooms have fallen slots 2 and 3 must each write two jobs of 1,500 pairs
 within four times the stall limit, while the held slots take no further
-unit. In ``held_shared`` and ``small_held_shared`` the port's shared part is
+unit. Because the held slots are held from their start, they keep to their
+join share, and slots 2 and 3 must be seen with their room while they hold
+a request in at least one cycle. In ``held_shared`` and ``small_held_shared`` the port's shared part is
 left to other clients, so no request above a floor is accepted, and slot 0's
 responses are held while it sends two bursts more than the port floor. A
 request above the floor must be seen waiting, and slot 1's job of 1,500

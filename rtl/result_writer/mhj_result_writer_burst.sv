@@ -692,14 +692,16 @@ module mhj_result_writer_burst
   logic    [  SLOTS-1:0] room_r;
   quiet_t                quiet_r      [SLOTS];
 
-  // Cycles since the slot's last response, held at the window
+  // Cycles with requests held since the slot's last response, held at the
+  // window. The count stands still while the slot holds nothing. A new job
+  // starts at the window, so it keeps to the share until its first response.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (!i_rst_n || i_slot_clear[slot]) begin
         quiet_r[slot] <= quiet_t'(ANSWER_WINDOW);
       end else if (i_wr_resp_valid && resp_slot == slot_t'(slot)) begin
         quiet_r[slot] <= '0;
-      end else if (quiet_r[slot] != quiet_t'(ANSWER_WINDOW)) begin
+      end else if (held[slot] != '0 && quiet_r[slot] != quiet_t'(ANSWER_WINDOW)) begin
         quiet_r[slot] <= quiet_r[slot] + 1'b1;
       end
     end

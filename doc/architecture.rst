@@ -1638,20 +1638,22 @@ closed burst, or while its job is not live.
 
 A join slot also counts the cycles in which it has held requests since its
 last write response (``quiet_r``). The count stops at ``ANSWER_WINDOW``
-(1,024), and the slot clear sets it there. While the count is at the window, the slot's room is further limited
-to an above-floor demand below ``JOIN_SHARE``, the join limit divided by the
-slot count (2 on the large build, 1 on the small build). A join whose output
-responses are held from its start thus parks only its share and the bursts
-that follow its falling room, and the other slots keep room within the sum.
-A full outer join near the probe rate needs more writes in flight than the
-share (in the top-level test ``probe_rate_full`` of the large build, run by
+(1,024), and the slot clear sets it there. While the count is at the window,
+the slot's room is further limited to an above-floor demand below
+``JOIN_SHARE``, the join limit divided by the slot count and rounded up (3
+on the large build, 2 on the small build). A join whose output responses are
+held from its start thus parks only its share and the bursts that follow its
+falling room, and the other slots keep room within the sum. A full outer
+join near the probe rate needs more writes in flight than the share (in the
+top-level test ``probe_rate_full`` of the large build, run by
 ``make regress``, the memory held 4.1 of its writes on average and 9 at the
-peak), so its first response lifts the limit and the sum alone applies while
+peak),
+so its first response lifts the limit and the sum alone applies while
 responses keep returning. The count stands still while the slot holds no
 request, so a slow join that sends a burst now and then keeps the lifted
-limit.
-The share only ever withdraws room, so every argument below for the sum
-still holds. A sort slot has no share, because only one sort runs at a time.
+limit. The share only ever withdraws room, so every argument below for the
+sum still holds. A sort slot has no share, because only one sort runs at a
+time.
 
 ``ROOM_BURSTS`` (5 on the large build, 4 on the small build) follows from
 ``ROOM_UNITS``, the result units of a join slot that can still reach the

@@ -499,11 +499,12 @@ listed below.
        figure of its own for a sort. The writer offers one request at a time
        and fixes the W order only at the port's acceptance, so a request
        above a floor that waits for the port's shared part is withdrawn for
-       another slot's floor request. A join slot that has held requests
-       for 1,024 cycles since its last write response also keeps its own demand above the floors
-       below its share of the join limit (2 on the large build, 1 on the
-       small build), so slots held from their start leave the others room
-       (interface, section 14.2, and architecture, section 11)
+       another slot's floor request. A join slot that has held
+       requests for 1,024 cycles since its last write response also
+       keeps its own demand above the floors below its share of the
+       join limit (3 on the large build, 2 on the small build), so
+       slots held from their start leave the others room (interface,
+       section 14.2, and architecture, section 11)
      - Result writer ``held_slots``, ``held_shared`` and
        ``small_held_shared``, top ``held_two_slots`` and
        ``held_half_slots`` (large build), ``held_out_writes`` (both builds)

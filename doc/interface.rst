@@ -1529,9 +1529,10 @@ A join slot that has held requests for 1,024 cycles (``ANSWER_WINDOW``)
 since its last write response has room only while, in addition, its own
 demand above the floors is below ``JOIN_SHARE``. Cycles in which the slot
 holds no request are not counted. That share is the join limit divided by
-the number of slots and rounded down, 2 on the large build and 1 on the
-small build. With every other slot held at its share the last slot therefore
-keeps at least its own share within the join limit. A response of the slot
+the number of slots and rounded up, 3 on the large build and 2 on the small
+build. With every other slot held at its share the join limit therefore
+still leaves the last slot 2 requests on the large build and 1 on the small
+build. A response of the slot
 lifts the share in the next cycle, because a join at the probe rate keeps
 more writes in flight than the share allows, and the share returns once the
 window has passed without a response. The slot clear sets the count to the

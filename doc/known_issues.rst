@@ -98,9 +98,8 @@ following table.
        join output (cycle 23,910 against 23,870), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds in the CI run of this revision,
-       with 32 cycles at most on the large build (commit 4, at the bound)
-       and 2 on the small build, and
+       ``iso_diff`` misses on the large build with 60 cycles at commit 4
+       (section 3) and charges 2 cycles at most on the small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
@@ -301,6 +300,12 @@ failed for the first time and are listed below.
        run without the hold, so the test does not show on this build that
        the differential measure sees a hold. The large build's test passes.
        The cause has not been traced
+   * - ``top/iso_diff``
+     - Commit 4 was charged 60 cycles, over 32, on beat 1,208 of context
+       1's join output (cycle 13,243 against 13,183 without the commit),
+       and commit 5 was charged 24. The same charges are seen with the
+       result writer's join share and without it, so the share does not
+       bind in this test. The cause has not been traced
 
 4 Waived and incomplete checks
 ==============================
@@ -613,26 +618,29 @@ The weaknesses of isolation and progress are listed in the following table.
        behind the block turn (``make regress``, top ``id_floors``, on the
        RTL before the output room)
    * - Other slots beside held output writes
-     - The result writer's room is summed over the slots, and a join slot
-       that has held requests for 1,024 cycles since its last write
-       response keeps to its own share of the join limit (interface specification, section 14.2).
-       A join held from its start therefore parks only its share. Beside one
-       such slot the other context's join of 60 by 4,000 rows took 5,389
-       cycles, as alone, on the large build and 5,713 against 5,701 on the
-       small build (``held_out_writes``, 8,764 and 9,137 before the share).
-       Beside two, contexts 2 and 3 took 11,578 and 11,798 cycles against
-       6,108 and 6,308 alone and their bound of 14,616 (``held_two_slots``,
-       14,228 and more than 14,616 before). Why they still take nearly twice
-       their time alone has not been traced. Three cases still hold every
-       other slot to its floor requests while the sum is over the limit. A
-       join whose responses stop after it has run with the lifted share
-       keeps what it took, up to the limit. A held sort has no share and
-       parks up to its own limit, 14 writes in ``held_half_slots``, where
-       the streams of contexts 2 and 3 took 24,864 and 25,304 cycles against
-       a bound of 43,088. Every new join starts with the share until its
-       first response, so a job that closes more bursts than its share
-       within its first write latency waits for that response. No test
-       holds a join's responses in mid-run
+     - The result writer's room is summed over the slots, and a join
+       slot that has held requests for 1,024 cycles since its last write
+       response keeps to its own share of the join limit (interface
+       specification, section 14.2). A join held from its start
+       therefore parks only its share (3 writes on the large build and 2
+       on the small build in ``held_out_writes``). Beside one such slot
+       the other context's join of 60 by 4,000 rows took 5,389 cycles,
+       as alone, on the large build and 5,490 against 5,470 on the small
+       build (8,764 and 9,137 before the share). Beside two, contexts 2
+       and 3 took 11,578 and 11,798 cycles against 6,108 and 6,308 alone
+       and their bound of 14,616 (``held_two_slots``, 14,228 and more
+       than 14,616 before). Why they still take nearly twice their time
+       alone has not been traced. Two cases still hold every other slot
+       to its floor requests while the sum is over the limit. A join
+       whose responses stop after it has run with the lifted share keeps
+       what it took, up to the limit, and no test holds a join's
+       responses in mid-run. A held sort has no share and parks up to
+       its own limit, 14 writes in ``held_half_slots``, where the
+       streams of contexts 2 and 3 took 24,864 and 25,304 cycles against
+       a bound of 43,088. Every new join also starts with the share
+       until its first response, so a job that closes more bursts than
+       its share within its first write latency waits for that response
+       (all figures from the top-level tests named, ``make test``)
    * - Result writer room against the port's shared part
      - The room counts the writer's 16 requests above the floors (7 on the
        small build), not the port's shared part of the write IDs. While

@@ -105,11 +105,12 @@ module mhj_result_writer_burst
   localparam int SORT_ROOM_LIMIT = ABOVE_CAP - SORT_ROOM_BURSTS;
   localparam int DEMAND_W = $clog2(SLOTS * (ABOVE_CAP + SEGMENTS + 1) + 1);
 
-  // A join slot whose responses have stopped keeps below its own share, so
-  // that with every other slot held at it the last slot still has that share
-  // within the room. A response in the last ANSWER_WINDOW cycles lifts the
-  // share, because a slot at the probe rate needs more writes in flight.
-  localparam int JOIN_SHARE = ROOM_LIMIT / SLOTS;
+  // A join slot whose responses have stopped keeps below its own share, the
+  // join limit divided among the slots and rounded up, so that with every
+  // other slot held at it the last slot still has requests within the room.
+  // A response lifts the share, because a slot at the probe rate needs more
+  // writes in flight.
+  localparam int JOIN_SHARE = (ROOM_LIMIT + SLOTS - 1) / SLOTS;
   localparam int ANSWER_WINDOW = 1024;
   localparam int QUIET_W = $clog2(ANSWER_WINDOW + 1);
 
@@ -773,7 +774,9 @@ module mhj_result_writer_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_check_valid |-> check_valid && i_check_user[USER_SLOT_LSB+:SLOT_W] == check_head.slot);
 
-  if (ROOM_LIMIT < SLOTS || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
+  localparam int LAST_SHARE = ROOM_LIMIT - (SLOTS - 1) * JOIN_SHARE;
+
+  if (LAST_SHARE < 1 || SORT_ROOM_BURSTS > ROOM_BURSTS) begin : g_room_check
     $error("the room leaves fewer requests than the results past its gates");
   end
 

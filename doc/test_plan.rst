@@ -498,7 +498,7 @@ named in each unit's ``tests.txt``.
        alone. The event is their doorbell, and each request of context 0
        is also charged by its address (section 3.3). The largest charge
        must not exceed 32 cycles
-   * - ``iso_diff_abort_sweep``
+   * - ``iso_diff_abort_sweep`` (``regress`` on the large build)
      - The differential measure applied to aborts of context 1 swept over
        the aborted job's life, beside an on-chip join and a partitioned left
        outer join of context 0. The job is a sort of 500 records and then an

@@ -91,15 +91,16 @@ following table.
        queue stage is empty in about 770 more. The run made no chain node
        read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
-     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 35 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,837
-       against 20,802), and 40 on the small build, on beat 1,316 of the
-       join output (cycle 23,910 against 23,870), each for the commit of a
+     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``,
+       ``top/iso_diff``
+     - Missed on both builds, on this revision. 33 cycles on the large
+       build, on beat 2,208 of context 0's probe column (cycle 20,874
+       against 20,841), and 40 on the small build, on beat 1,284 of the
+       join output (cycle 23,649 against 23,609), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds on this revision,
-       with 21 cycles at most on the large build (commit 1) and 2 on the
+       ``iso_diff`` charges 44 cycles on the large build, for commit 4 on
+       a column beat of context 2 (section 3), and 2 cycles at most on the
        small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
@@ -144,7 +145,7 @@ following table.
        charge also holds the committed join's own 30 beats, one a row, so
        it cannot fall to 32 through the scan alone. In
        ``iso_diff_commit`` the commit of a sort of zero records is charged
-       1 cycle on the large build and 0 on the small build. Queued behind
+       0 cycles on both builds. Queued behind
        a running join as in ``iso_diff_queued_empty`` it is charged 0 on
        both builds with every key set, since the descriptor fetch keeps a
        read outstanding for each plan slot and the scheduler's table reads
@@ -258,6 +259,18 @@ failed for the first time and are listed below.
        ``+key_seed=4`` in ``make regress`` on this revision, 3.003 before
        the write floors of one a slot, the chain engine held by the output
        room and the outer scan's bucket marks. The cause has not been traced
+   * - ``top/iso_diff``
+     - Commit 4 was charged 44 cycles, over 32, on beat 1,982 of context
+       2's column read (cycle 13,139 against 13,095 without the commit),
+       with the same stream 41 cycles ahead of the run without the commit
+       elsewhere in the window. The test charged 22 cycles before the
+       result writer's slot floors and 60 with them, on a request of
+       context 1's output above its floor that waited for the memory
+       port's shared write IDs while the partitioner and the run writer
+       held them. The result writer's reserve of the shared part
+       (interface specification, section 14.2) removed that wait, and the
+       test charged 21. With the join share of the result writer added it
+       charges 44 on the column read. This charge has not been traced
    * - ``top_small/iso_diff_plant``
      - The planted hold of 64 cycles at commit 4 was charged 2 cycles on the
        small build in ``make regress`` on this revision, the same as the

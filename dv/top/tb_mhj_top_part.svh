@@ -656,6 +656,8 @@
       longint      free_at;
       longint      last_resp;
       int          written;
+      int          seen;
+      int          quiet;
       int          reserved;
       int          drawn;
       longint      bfm_offset;
@@ -685,13 +687,23 @@
         u_mem.add_wr_delay(CHAIN_SCRATCH_BASE, chain_scratch_end(), HOLD, -1);
         u_mem.add_error(CHAIN_SCRATCH_BASE, chain_scratch_end(), 1'b0, 1'b1, 2, 1);
       end
+      // The abort follows ten more spill writes, or the partitioner's last
+      // write before its held responses stop it, so that it meets writes
+      // outstanding on every build and write table.
       written = u_mem.watch_writes(scratch_watch);
-      while (u_mem.watch_writes(scratch_watch) < written + 10) @(posedge clk);
+      quiet   = 0;
+      while (u_mem.watch_writes(scratch_watch) < written + 10 && quiet < 500) begin
+        seen = u_mem.watch_writes(scratch_watch);
+        @(posedge clk);
+        quiet = (u_mem.watch_writes(scratch_watch) == seen && seen > written) ? quiet + 1 : 0;
+      end
       if (exp_q[0].size() == 0) $fatal(1, "%s: round %0d: the job ended before the abort", test_name, round);
       if (u_mem.err_count != errors)
         $fatal(1, "%s: round %0d: the error response came before the abort", test_name, round);
       if (u_mem.watch_reads(scratch_watch) != 0)
         $fatal(1, "%s: round %0d: partitions read back before the abort", test_name, round);
+      if (u_mem.wr_outstanding == 0)
+        $fatal(1, "%s: round %0d: no write outstanding at the abort", test_name, round);
       $display("[%0d] %s: round %0d: abort with %0d spill writes issued, %0d writes outstanding",
                cycle, test_name, round, u_mem.watch_writes(scratch_watch), u_mem.wr_outstanding);
 

@@ -271,12 +271,6 @@ failed for the first time and are listed below.
        (interface specification, section 14.2) removed that wait, and the
        test charged 21. With the join share of the result writer added it
        charges 44 on the column read. This charge has not been traced
-   * - ``top_small/iso_diff_plant``
-     - The planted hold of 64 cycles at commit 4 was charged 2 cycles on the
-       small build in ``make regress`` on this revision, the same as the
-       run without the hold, so the test does not show on this build that
-       the differential measure sees a hold. The large build's test passes.
-       The cause has not been traced
 
 4 Waived and incomplete checks
 ==============================

@@ -366,6 +366,17 @@ keep four rows a cycle at 200 cycles of memory latency, so the cap costs a
 stream running alone nothing. The RAM cost of the pool size is given in
 section 15.
 
+A pool whose free blocks exceed the reservations by at most one is short.
+While a pool is short, a stream beyond its own two blocks is not eligible for
+a read while another slot's stream of that column is eligible beyond its own
+two and holds fewer blocks. The freed block then goes to the stream that
+holds the fewest, not to the one the round robin happens to reach. Without
+this rule, a stream of a slow consumer that sits at half the pool and a
+stream that holds few blocks took turns at every freed block, and an event
+of a third context that moved the cycle in which a block freed moved the
+slower stream's read by up to one block's consumption (interface
+specification, section 19.1).
+
 Column blocks land in banked pools and a group of rows that straddles two
 beats is read as an even/odd beat pair, so only the output slice is held in
 flops. Validity bitmaps are read from their own RAM in 32-bit chunks, and a

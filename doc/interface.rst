@@ -2003,6 +2003,14 @@ contexts can still send one beat a cycle into each destination between them
 (architecture, section 6). While several are held, every other job still
 moves.
 
+The column reader's block pools are shared by the slots in the same way.
+Each slot keeps two blocks of each column, and while a pool has at most one
+free block beyond the reservations, a freed block goes to the eligible stream
+of that column that holds the fewest blocks (architecture, section 4). A
+stream that holds few blocks, such as a sort's input beside a join and a
+partitioned join that hold many, therefore gets its next block as soon as one
+is freed, whatever the phase of the other streams.
+
 A join's bank group is swept when a generation bump wraps it, at a grant or
 at a partition restart. The job sends no build or partition read command
 before its group is swept, so a sweep holds no lookup of another context.

@@ -228,6 +228,8 @@ module mhj_col_reader
   logic [      CHUNK_W-1:0]                          bitmap_data;
   logic [     DSTREAMS-1:0]                          take_ok;
   logic [     KEY_COLS-1:0][BLOCK_W-1:0]             free_block;
+  logic [     DSTREAMS-1:0][$clog2(COL_BLOCKS+1)-1:0] pool_held;
+  logic [     KEY_COLS-1:0]                          pool_short;
   logic                                              take;
   logic [    DSTREAM_W-1:0]                          take_stream;
   logic [     DSTREAMS-1:0]                          two;
@@ -297,6 +299,8 @@ module mhj_col_reader
       .i_pop         (pop),
       .i_take_ok     (take_ok),
       .i_free_block  (free_block),
+      .i_held        (pool_held),
+      .i_pool_short  (pool_short),
       .o_take        (take),
       .o_take_stream (take_stream),
       .o_rd_req_valid(o_rd_req_valid),
@@ -320,6 +324,8 @@ module mhj_col_reader
       .i_slot_finish  (finish),
       .o_take_ok      (take_ok),
       .o_free_block   (free_block),
+      .o_held         (pool_held),
+      .o_pool_short   (pool_short),
       .i_take         (take),
       .i_take_stream  (take_stream),
       .i_arrive       (data_arrive),

@@ -28,6 +28,8 @@ module mhj_col_reader_buffer
     // block pool toward the fetch
     output logic [  DSTREAMS-1:0]                             o_take_ok,
     output logic [  KEY_COLS-1:0][   BLOCK_W-1:0]             o_free_block,
+    output logic [  DSTREAMS-1:0][$clog2(COL_BLOCKS+1)-1:0]   o_held,
+    output logic [  KEY_COLS-1:0]                             o_pool_short,
     input  logic                                              i_take,
     input  logic [ DSTREAM_W-1:0]                             i_take_stream,
     // column beats from the memory port
@@ -130,9 +132,13 @@ module mhj_col_reader_buffer
         end
       end
     end
+    for (int col = 0; col < KEY_COLS; col++) begin
+      o_pool_short[col] = (HELD_W + 2)'(free_count[col]) <= reserve[col] + 1'b1;
+    end
     for (int stream = 0; stream < DSTREAMS; stream++) begin
       int col;
       col = stream % KEY_COLS;
+      o_held[stream] = held_r[stream];
       o_take_ok[stream] = active_r[stream] && (free_count[col] != '0)
           && (held_r[stream] < held_t'(SLOT_CAP))
           && (held_r[stream] < held_t'(RESERVED) || (HELD_W + 2)'(free_count[col]) > reserve[col]);

@@ -16,6 +16,7 @@ module mhj_col_reader_fetch
     localparam int     DSTREAMS    = SLOTS * KEY_COLS,
     localparam int     DSTREAM_W   = $clog2(DSTREAMS),
     localparam int     BLOCK_W     = $clog2(COL_BLOCKS),
+    localparam int     HELD_W      = $clog2(COL_BLOCKS + 1),
     localparam int     BEAT_LOG2   = $clog2(axi_data_w(BUILD) / 8),
     localparam int     BEAT_ADDR_W = ADDR_W - BEAT_LOG2
 ) (
@@ -36,6 +37,8 @@ module mhj_col_reader_fetch
     // column blocks
     input  logic     [   DSTREAMS-1:0]                  i_take_ok,
     input  logic     [   KEY_COLS-1:0][    BLOCK_W-1:0] i_free_block,
+    input  logic     [   DSTREAMS-1:0][     HELD_W-1:0] i_held,
+    input  logic     [   KEY_COLS-1:0]                  i_pool_short,
     output logic                                        o_take,
     output logic     [  DSTREAM_W-1:0]                  o_take_stream,
     // read client
@@ -104,6 +107,28 @@ module mhj_col_reader_fetch
     end
   end
 
+  // Fewest blocks first in a short pool. Streams within their own two blocks
+  // draw on their reservation and neither yield nor make others yield.
+  localparam int RESERVED = 2;
+
+  logic [ALL_STREAMS-1:0] yield_block;
+
+  always_comb begin
+    for (int stream = 0; stream < ALL_STREAMS; stream++) begin
+      yield_block[stream] = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (is_data(stream) && slot != stream / STREAMS
+            && i_pool_short[(stream%STREAMS)%KEY_COLS]
+            && i_held[data_index(stream)] >= HELD_W'(unsigned'(RESERVED))
+            && eligible[slot*STREAMS+stream%STREAMS] && stream_live[slot*STREAMS+stream%STREAMS]
+            && i_held[data_index(slot*STREAMS+stream%STREAMS)] >= HELD_W'(unsigned'(RESERVED))
+            && i_held[data_index(slot*STREAMS+stream%STREAMS)] < i_held[data_index(stream)]) begin
+          yield_block[stream] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Pick and request register
   // ===========================================================================
@@ -159,7 +184,8 @@ module mhj_col_reader_fetch
     if (!i_rst_n) begin
       eligible_r <= '0;
     end else begin
-      eligible_r <= eligible & ~granted & ~column_taken & ~stream_reset & ~stream_load;
+      eligible_r <= eligible & ~yield_block & ~granted & ~column_taken & ~stream_reset
+          & ~stream_load;
     end
   end
 

@@ -1951,7 +1951,9 @@ The stages below were read and hold nothing of another slot:
 * A column block pool keeps two blocks of each column for every slot and
   gives no slot more than half of it (section 4). A slot whose destination
   gives no credit stops only its own streams, and another slot's stream
-  keeps at least its two blocks whatever the held slot has fetched.
+  keeps at least its two blocks whatever the held slot has fetched. A short
+  pool serves the stream that holds the fewest blocks first, so a freed
+  block does not go to a stream by the phase of the round robin.
 * The partitioner, partition reader, run generator, run writer and merge tree
   serve only the job that holds their lock. The cycles they lose to the page
   allocator are the allocator's holds.

@@ -99,7 +99,7 @@ following table.
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
        ``iso_diff`` passes on both builds on this revision,
-       with 21 cycles at most on the large build (commit 1) and 2 on the
+       with 23 cycles at most on the large build (commit 3) and 2 on the
        small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
@@ -650,15 +650,24 @@ The weaknesses of isolation and progress are listed in the following table.
        and a charge over 32 cycles there would not be seen. The plusargs
        of the test (test plan, section 3.3) run further points by hand
    * - Differential measure on other seeds
-     - ``iso_diff`` charges 21 cycles on its own seed on the large build of
-       this revision, and run by hand with ``+verilator+seed+11``, ``12``
-       and ``13`` it charged 25, 22 and 28 cycles. Before the result
-       writer's reserve of the write shared part it charged 60, 29, 57 and
-       22. The 60 cycles were a join slot's request above its floor waiting
-       at the port for a shared write ID, which the partitioner and the run
-       writer held, because the event had moved the burst's close by three
-       cycles. The margin to the bound on these seeds is 4 to 11 cycles,
-       and no other seed was run
+     - ``iso_diff`` charges 23 cycles on its own seed on the large build of
+       this revision (commit 3), and run by hand with
+       ``+verilator+seed+11``, ``12`` and ``13`` it charged 20, 27 and 16
+       cycles. Before the column reader's fewest-blocks rule it charged 44
+       on its own seed, at commit 4 on a column read of context 2's sort.
+       Column 0's block pool was full, with the partitioned join of
+       context 3 at half the pool, and the freed blocks went to whichever
+       waiting stream the fetch's round robin reached (architecture,
+       section 4). Before the result writer's reserve of the write shared
+       part it charged 60, 29, 57 and 22. The 60 cycles were a join slot's
+       request above its floor waiting at the port for a shared write ID,
+       which the partitioner and the run writer held, because the event had
+       moved the burst's close by three cycles. The margin to the bound on
+       these seeds is 5 to 16 cycles, and no other seed was run. No unit
+       test of the column reader checks which stream a short pool serves
+       first. Among streams that hold equal counts the round robin still
+       decides, so an event can still move a read by the phase of a freed
+       block
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

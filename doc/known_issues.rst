@@ -92,9 +92,9 @@ following table.
        read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 35 cycles on the large
-       build, on beat 2,216 of context 0's probe column (cycle 20,837
-       against 20,802), and 40 on the small build, on beat 1,316 of the
+     - Missed on both builds, on this revision. 33 cycles on the large
+       build, on beat 2,208 of context 0's probe column (cycle 20,874
+       against 20,841), and 40 on the small build, on beat 1,316 of the
        join output (cycle 23,910 against 23,870), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.

@@ -134,7 +134,7 @@ figure says otherwise.
 | Records a cycle at the merge root, 64 runs of 1,024, 12-byte keys, 200-cycle latency, random keys | at least 3.5 | 3.667 on this revision (met), with 0.900 read and 0.917 write beats a cycle and 12.4 output writes outstanding over the final pass | `make test` (top `sort_rate_random`) |
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 on this revision (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 2 large and 1 small in `iso_commit`, 1 and 1 in `abort_reclaim`, 4 and 1 in run A of `iso_diff` on this revision; `make regress`: 2 and 1 in `iso_abort`, 5 and 3 in `iso_part`, 1 and 0 in `abort_spill`, 4 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
-| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 35 large and 40 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 23 large and 2 small in `iso_diff` (20, 27 and 16 large with `+verilator+seed+11`, `12` and `13`, run by hand); 0 for every abort of `iso_diff_abort` on both builds; at most 2 large and 0 small for the aborts of a sort and a join swept every 50 cycles of their lives in `iso_diff_abort_sweep` | `make test` (top and top_small `iso_diff`, `iso_diff_commit`, `iso_diff_abort`, `iso_diff_abort_sweep`) |
+| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 33 large and 40 small, for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 23 large and 2 small in `iso_diff` (20, 27 and 16 large with `+verilator+seed+11`, `12` and `13`, run by hand); 0 for every abort of `iso_diff_abort` on both builds; at most 2 large and 0 small for the aborts of a sort and a join swept every 50 cycles of their lives in `iso_diff_abort_sweep` | `make test` (top and top_small `iso_diff`, `iso_diff_commit`, `iso_diff_abort`, `iso_diff_abort_sweep`) |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 192 large (abort in probe) and 62 small (abort in build) in `abort_reclaim`; `make regress`: 138 and 117 in `iso_abort`, 102 and 88 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
 | Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
 | Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |

@@ -238,7 +238,7 @@ failed for the first time and are listed below.
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 35 cycles on
+       10 by 20 rows behind a running join of context 1 with 33 cycles on
        the large build and 40 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash

@@ -91,16 +91,15 @@ following table.
        queue stage is empty in about 770 more. The run made no chain node
        read beyond the model's, so no walk or scan node was read again.
    * - Stall of at most 32 cycles, differential measure, both builds
-     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``,
-       ``top/iso_diff``
+     - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - Missed on both builds, on this revision. 33 cycles on the large
        build, on beat 2,208 of context 0's probe column (cycle 20,874
        against 20,841), and 40 on the small build, on beat 1,284 of the
        join output (cycle 23,649 against 23,609), each for the commit of a
        full outer join of 10 by 20 rows behind a running join. Before the
        outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` charges 44 cycles on the large build, for commit 4 on
-       a column beat of context 2 (section 3), and 2 cycles at most on the
+       ``iso_diff`` passes on both builds on this revision,
+       with 23 cycles at most on the large build (commit 3) and 2 on the
        small build, and
        ``iso_diff_abort`` charges all six aborts 0 on both builds
      - ``make test``
@@ -239,7 +238,7 @@ failed for the first time and are listed below.
        as a full outer join, on this revision (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
      - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 35 cycles on
+       10 by 20 rows behind a running join of context 1 with 33 cycles on
        the large build and 40 on the small, over 32, on this revision. The
        charges were 146 and 290 before the outer scan's bucket marks, and
        on both builds they were the committed join's own share of the hash
@@ -259,18 +258,6 @@ failed for the first time and are listed below.
        ``+key_seed=4`` in ``make regress`` on this revision, 3.003 before
        the write floors of one a slot, the chain engine held by the output
        room and the outer scan's bucket marks. The cause has not been traced
-   * - ``top/iso_diff``
-     - Commit 4 was charged 44 cycles, over 32, on beat 1,982 of context
-       2's column read (cycle 13,139 against 13,095 without the commit),
-       with the same stream 41 cycles ahead of the run without the commit
-       elsewhere in the window. The test charged 22 cycles before the
-       result writer's slot floors and 60 with them, on a request of
-       context 1's output above its floor that waited for the memory
-       port's shared write IDs while the partitioner and the run writer
-       held them. The result writer's reserve of the shared part
-       (interface specification, section 14.2) removed that wait, and the
-       test charged 21. With the join share of the result writer added it
-       charges 44 on the column read. This charge has not been traced
 
 4 Waived and incomplete checks
 ==============================
@@ -657,15 +644,24 @@ The weaknesses of isolation and progress are listed in the following table.
        and a charge over 32 cycles there would not be seen. The plusargs
        of the test (test plan, section 3.3) run further points by hand
    * - Differential measure on other seeds
-     - ``iso_diff`` charges 21 cycles on its own seed on the large build of
-       this revision, and run by hand with ``+verilator+seed+11``, ``12``
-       and ``13`` it charged 25, 22 and 28 cycles. Before the result
-       writer's reserve of the write shared part it charged 60, 29, 57 and
-       22. The 60 cycles were a join slot's request above its floor waiting
-       at the port for a shared write ID, which the partitioner and the run
-       writer held, because the event had moved the burst's close by three
-       cycles. The margin to the bound on these seeds is 4 to 11 cycles,
-       and no other seed was run
+     - ``iso_diff`` charges 23 cycles on its own seed on the large build of
+       this revision (commit 3), and run by hand with
+       ``+verilator+seed+11``, ``12`` and ``13`` it charged 20, 27 and 16
+       cycles. Before the column reader's fewest-blocks rule it charged 44
+       on its own seed, at commit 4 on a column read of context 2's sort.
+       Column 0's block pool was full, with the partitioned join of
+       context 3 at half the pool, and the freed blocks went to whichever
+       waiting stream the fetch's round robin reached (architecture,
+       section 4). Before the result writer's reserve of the write shared
+       part it charged 60, 29, 57 and 22. The 60 cycles were a join slot's
+       request above its floor waiting at the port for a shared write ID,
+       which the partitioner and the run writer held, because the event had
+       moved the burst's close by three cycles. The margin to the bound on
+       these seeds is 5 to 16 cycles, and no other seed was run. No unit
+       test of the column reader checks which stream a short pool serves
+       first. Among streams that hold equal counts the round robin still
+       decides, so an event can still move a read by the phase of a freed
+       block
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build

@@ -338,7 +338,7 @@ when the join of R4-13 was traced beside the build of that walk's equal keys.
        beats of its own slot
      - Hash table unit ``walk_floors`` and ``iso_walks``; input queue unit
        ``shown_close``; top ``held_two_slots``; ``id_floors`` (``make
-       regress``, failing and listed)
+       regress``)
    * - R4-8
      - With the sweep wait and walk limits in, ``ring_fault`` on the large
        build stopped on a completion that no job wrote (cookie 0, status
@@ -430,8 +430,7 @@ when the join of R4-13 was traced beside the build of that walk's equal keys.
        slot keeps its cap, which carries one beat a cycle (interface,
        section 19.1, and architecture, section 8.3)
      - Hash table unit ``iso_walk_rate`` (both builds), top
-       ``walk_beat_rate`` (small build, and failing and listed on the large
-       build for another cause)
+       ``walk_beat_rate`` (both builds)
 
    * - R4-14
      - Context 0 runs a left outer join of 300 by 3,000 rows and the memory

@@ -37,14 +37,15 @@ following table.
      - Reason
    * - 3.0 probes a cycle with 8-byte keys on every key set, large build
      - ``top/probe_rate_k8_s4``
-     - 2.990 on this revision
+     - 2.989 on this revision
      - ``make regress``
-     - Missed by 0.01 on the key set of ``+key_seed=4``, which gave 3.003
-       before this revision's write floors, chain engine room and outer
-       scan marks. The default key set gives 3.212. Not traced
+     - Missed by 0.011 on the key set of ``+key_seed=4``, which gave 3.003
+       before the write floors of one a slot, the chain engine room and
+       the outer scan marks. The default key set gives 3.212 and the three
+       others 3.073 to 3.220. Not traced
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.74 on this revision
+     - 2.746 on this revision
      - ``make regress``
      - Chain node reads hold their read ID 220 to 230 cycles and column
        reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
@@ -54,7 +55,7 @@ following table.
        measured before this revision
    * - 3.0 probes a cycle with 16-byte keys, large build
      - ``top/probe_rate_k16``
-     - 2.40 on this revision
+     - 2.411 on this revision
      - ``make regress``
      - The read channel carries 0.87 beats a cycle. Sixteen bytes of key
        and about 8.3 bytes of node reads a probe allow about 2.6 probes a
@@ -62,7 +63,7 @@ following table.
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
-     - 2.572 on the default key set and 2.427 to 2.570 on the four other
+     - 2.582 on the default key set and 2.428 to 2.584 on the four other
        key sets in ``make regress`` on this revision (2.594, and 2.436 to
        2.600, before the write floors, the chain engine room and the outer
        scan's bucket marks)
@@ -77,8 +78,8 @@ following table.
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - 0.99 with 8-byte keys, 0.99 with 12 and 16, and 0.946 as a full
-       outer join on this revision (0.942 to 0.946 on the key sets of
+     - 0.993 with 8-byte keys, 0.990 with 12 and 16, and 0.946 as a full
+       outer join on this revision (0.945 to 0.949 on the key sets of
        ``probe_rate_full_floor`` and ``probe_rate_full_floor_s1`` to
        ``_s5``)
      - ``make test`` (``probe_rate_k8``), ``make regress``
@@ -151,8 +152,8 @@ following table.
        may take three IDs a slot (architecture, section 5). The charges
        were up to 182 cycles on the large build and 194 on the small build
        while the fetch read one descriptor at a time.
-       ``iso_diff_queued`` is charged 0 on the large build and at most 11
-       (``+key_seed=3``) on the small build.
+       ``iso_diff_queued`` is charged 0 on the large build and at most 8
+       (the default key set) on the small build.
        Every abort of context 1's sorts whose window held a beat of
        context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
        its abort points were being set (six and eight aborts on the small
@@ -160,9 +161,8 @@ following table.
        build and the large build charge all six aborts 0 on this revision.
        ``iso_diff_abort_sweep`` aborts a sort of 500 records and an on-chip
        join of context 1 every 50 cycles of its life. On this revision it
-       charges at most 2 cycles on the large build (sorts) and 0 on the
-       small build, by the stream measure and by context 0's requests
-       matched by address
+       charges 0 cycles on both builds, by the stream measure and by
+       context 0's requests matched by address
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
@@ -194,30 +194,25 @@ following table.
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 24 min 30 s with 8 jobs on this revision, test phase 20 min 0 s
-       (21 min 49 s and 17 min 25 s in a run on revision 676f40c). Not
-       timed with 2 jobs
+     - 26 min 18 s with 8 jobs on this revision, test phase 20 min 7 s.
+       Not timed with 2 jobs
      - ``.ci/run``
      - The half hour of the requirements is kept with 8 jobs and the 20
-       minutes is not. The test phase used 9,487 CPU s, about 20 minutes of
-       8 cores, so it is bound by the tests' own CPU time. The top-level
-       testbench's tasks are now compiled out of line, and in an
-       integration run beside no other work the large build's testbench
-       took 271 s to build and the small build's 168 s (747 s and 472 s
-       before). The run with 2 jobs has not been timed
+       minutes is not. The test phase used 9,541 CPU s for 563 tests,
+       about 20 minutes of 8 cores, so it is bound by the tests' own CPU
+       time, and the mutants took 4 min 6 s. The run with 2 jobs has not
+       been timed
 
 3 Failing tests
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. On this revision's RTL
-the listed tests of the CI list were run in ``make test`` and failed with
-their expected messages after passing their end-of-test checks. The
-lines marked ``regress`` were run in ``make regress`` on the RTL of
-revision 3cdbbb7, before the write share and arbiter counts were
-restructured without a change of behaviour, where 660 tests passed, the listed ones failed with their expected
-messages, and ``top/probe_rate_k8_s4`` and ``top_small/iso_diff_plant``
-failed for the first time and are listed below.
+a row an entry or a group of entries with one reason. The listed tests of
+the CI list were run in ``.ci/run`` on revision 6c639b4, whose RTL and
+tests are those of this revision, and the lines marked ``regress`` in
+``make regress`` on the same revision, where 711 tests passed and every
+listed one failed with its expected message after passing its end-of-test
+checks.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +222,11 @@ failed for the first time and are listed below.
      - Reason
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
-     - Probe target missed with 12-byte keys (2.74 a cycle), 16-byte keys
-       (2.40) and as a full outer join (2.57), on this revision (section 2)
+     - Probe target missed with 12-byte keys (2.746 a cycle), 16-byte keys
+       (2.411) and as a full outer join (2.582), on this revision (section 2)
    * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
      - Probe target missed as a full outer join on the four added key sets
-       (2.427 to 2.570), on this revision (section 2)
+       (2.428 to 2.584), on this revision (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.95
@@ -254,7 +249,7 @@ failed for the first time and are listed below.
        small build passes with the owner's keys made distinct. The cause
        on the large build has not been traced
    * - ``top/probe_rate_k8_s4``
-     - 2.990 probes a cycle against 3.0 on the key set of
+     - 2.989 probes a cycle against 3.0 on the key set of
        ``+key_seed=4`` in ``make regress`` on this revision, 3.003 before
        the write floors of one a slot, the chain engine held by the output
        room and the outer scan's bucket marks. The cause has not been traced

@@ -13,16 +13,15 @@ that remain, with the last figures of missed targets, in the document
 *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision c66832e, whose RTL and tests are those of this revision (the
+revision 6c639b4, whose RTL and tests are those of this revision (the
 commits after it change only the documents), made from a clean clone with
 an empty home folder and ``JOBS=8`` on an 8-core machine with no other work
-on it. In its test phase 532 tests passed and none failed, besides the five
+on it. In its test phase 559 tests passed and none failed, besides the four
 listed failures. In the same run every formal task passed and 32 mutants
 were killed, with the waivers M39 and M46. The figures of sections 4 and 5
 were measured on revision c13d75c. ``make regress`` was run with ``JOBS=8`` on
-the RTL of revision 3cdbbb7, before the write share and arbiter counts were
-restructured without a change of behaviour: 660 tests passed, and two tests that passed before
-failed and are listed in the document *Known issues*.
+revision 6c639b4: 711 tests passed, and every listed failure failed with
+its expected message.
 
 2 Continuous integration
 ========================
@@ -84,15 +83,12 @@ The largest functions of the large build are now the coverage set-up
 which the testbench does not change.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). The run on revision c66832e took 24 min 30 s with 8
-jobs, over that aim and within the half hour of the requirements. A run on
-revision 676f40c, with the same tests and the same RTL but for a
-restructuring of the write share and arbiter counts, took 21 min 49 s with
-a test phase of 17 min 25 s and 8,260 CPU s. The run before the tasks were
-compiled out of line (revision c7c7de4) took 28 min 54 s, with a test phase
-of 24 min 2 s and 11,419 CPU s. The run with
-2 jobs has not been timed. The phase times are given in the following
-table.
+(design review, R4-5). The run on revision 6c639b4 took 26 min 18 s with 8
+jobs, over that aim and within the half hour of the requirements. Its test
+phase took 20 min 7 s and 9,541 CPU s for 563 tests, against 20 min 0 s and
+9,487 CPU s for 537 tests on revision c66832e. Its mutants took 4 min 6 s
+against 2 min 19 s, and the cause was not looked into. The run with 2 jobs has not been timed. The phase
+times are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -103,32 +99,32 @@ table.
      - CPU seconds, 8 jobs
      - Wall time, 2 jobs
    * - lint
-     - 0 min 30 s
-     - 47
+     - 0 min 29 s
+     - 43
      - not measured
    * - test
-     - 20 min 0 s
-     - 9,487
+     - 20 min 7 s
+     - 9,541
      - not measured
    * - coverage
-     - 0 min 13 s
-     - 13
+     - 0 min 14 s
+     - 14
      - not measured
    * - elab
-     - 1 min 13 s
-     - 114
+     - 1 min 8 s
+     - 104
      - not measured
    * - formal
-     - 0 min 15 s
-     - 47
+     - 0 min 14 s
+     - 45
      - not measured
    * - mutants
-     - 2 min 19 s
-     - 887
+     - 4 min 6 s
+     - 1,107
      - not measured
    * - Whole run
-     - 24 min 30 s
-     - 10,598
+     - 26 min 18 s
+     - 10,858
      - not measured
 
 3 Coverage
@@ -137,11 +133,11 @@ table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run on this revision took the data of 532 tests.
-The five listed failures stop before they write their data and are left
-out, so the large build's ``iso_diff_commit`` and ``held_two_slots``, the
-small build's ``iso_diff_commit`` and ``probe_rate_k8`` and the hash
-table's unit test ``iso_sweep`` add no points. The
+of the test plan hit. The run on this revision took the data of 559 tests.
+The four listed failures stop before they write their data and are left
+out, so the large build's ``iso_diff_commit``, the small build's
+``iso_diff_commit`` and ``probe_rate_k8`` and the hash table's unit test
+``iso_sweep`` add no points. The
 figures are given in the following table.
 
 .. list-table::
@@ -153,28 +149,28 @@ figures are given in the following table.
      - Branch points
      - Excluded
    * - col_reader
-     - 204 of 208 (98.1%)
-     - 186 of 186 (100%)
+     - 208 of 212 (98.1%)
+     - 188 of 188 (100%)
      - 0
    * - common
      - 33 of 34 (97.1%)
      - 72 of 72 (100%)
      - 0
    * - hash_table
-     - 533 of 536 (99.4%)
-     - 633 of 638 (99.2%)
+     - 533 of 538 (99.1%)
+     - 636 of 640 (99.4%)
      - 0
    * - host_if
-     - 118 of 119 (99.2%)
-     - 126 of 126 (100%)
+     - 130 of 131 (99.2%)
+     - 141 of 142 (99.3%)
      - 0
    * - key_norm
      - 85 of 93 (91.4%)
      - 120 of 120 (100%)
      - 8
    * - mem_port
-     - 126 of 133 (94.7%)
-     - 197 of 198 (99.5%)
+     - 134 of 141 (95.0%)
+     - 203 of 204 (99.5%)
      - 0
    * - partition
      - 179 of 183 (97.8%)
@@ -185,8 +181,8 @@ figures are given in the following table.
      - 48 of 48 (100%)
      - 0
    * - result_writer
-     - 103 of 103 (100%)
-     - 131 of 132 (99.2%)
+     - 110 of 110 (100%)
+     - 141 of 142 (99.3%)
      - 0
    * - sched
      - 177 of 180 (98.3%)
@@ -201,12 +197,12 @@ figures are given in the following table.
      - 462 of 470 (98.3%)
      - 0
    * - top
-     - 50 of 50 (100%)
-     - 71 of 72 (98.6%)
+     - 52 of 52 (100%)
+     - 73 of 74 (98.6%)
      - 0
    * - All of ``rtl/``
-     - 2,028 of 2,063 (98.3%)
-     - 2,691 of 2,712 (99.2%)
+     - 2,061 of 2,098 (98.2%)
+     - 2,729 of 2,750 (99.2%)
      - 8
    * - Cover points of the test plan hit
      - 53 of 53

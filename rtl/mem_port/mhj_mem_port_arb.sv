@@ -123,7 +123,8 @@ module mhj_mem_port_arb #(
   credit_t                shared_r;
   credit_t                shared_nxt;
   credit_t                unused_reserve  [N];
-  credit_t                shared_seen_nxt      [N];
+  credit_t                unused_sum;
+  credit_t                shared_seen_nxt [N];
   credit_t                used            [N];
   logic    [       N-1:0] floor_room_r;
   logic    [       N-1:0] shared_room_r;
@@ -195,15 +196,14 @@ module mhj_mem_port_arb #(
 
   // Unused reserves of the other clients
   always_comb begin
+    unused_sum = '0;
     for (int client = 0; client < N; client++) begin
       unused_reserve[client] = (shared_count_nxt[client] < reserve_limit[client]) ?
           reserve_limit[client] - shared_count_nxt[client] : '0;
+      unused_sum = unused_sum + unused_reserve[client];
     end
     for (int client = 0; client < N; client++) begin
-      shared_seen_nxt[client] = shared_nxt;
-      for (int other = 0; other < N; other++) begin
-        if (other != client) shared_seen_nxt[client] = shared_seen_nxt[client] + unused_reserve[other];
-      end
+      shared_seen_nxt[client] = shared_nxt + unused_sum - unused_reserve[client];
     end
   end
 

@@ -27,9 +27,9 @@ specification, section 1. The internal sizes are listed below.
    * - Hash banks of 32 KiB (256 buckets of four 32-byte slots)
      - 16
      - 4
-   * - Read reorder buffer, in 128-byte blocks
-     - 16 KiB
-     - 8 KiB
+   * - Read reorder buffer, in 128-byte blocks (stream and control pools)
+     - 16 KiB and 1.75 KiB
+     - 8 KiB and 1 KiB
    * - Scratch pages of 4 KiB
      - 16,384
      - 4,096
@@ -871,7 +871,12 @@ log).
 Every outstanding transaction has its own 6-bit ID, so memory may answer in
 any order. Reads are up to 1 KiB. Read data of an ordered client lands in a
 reorder buffer of 16 KiB in two beat-interleaved banks, allocated in 128-byte
-blocks from a free list, so a read takes as many blocks as it carries. An
+blocks from a free list, so a read takes as many blocks as it carries. The
+descriptor, plan and chunk table reads of the host interface and the
+scheduler take their blocks from a control pool of their own, one block for
+each read their caps allow (14 on the large build, 8 on the small build),
+which sits in the same banks above the stream pool and costs no macro,
+because the block area fills only half of each bank. An
 ordered client receives its data in request order. The chain engine and the
 merge tree receive their data in arrival order, each beat with its request's
 user field and beat index, and need no reorder blocks because they reserved
@@ -879,10 +884,12 @@ their own buffer space. A write response decrements its job's
 outstanding-write count.
 
 Reorder blocks are reserved at the read arbiter, so the issue stage never
-waits for them and a read short of blocks holds no read behind it. The free
-list keeps up to eight free blocks ready for the issue stage and refills them
-at one a cycle. The arbiter keeps a registered budget, the ready blocks less
-those reserved by reads between the arbiter and the issue stage. A take
+waits for them and a read short of blocks holds no read behind it. Each pool
+has its own free list, which keeps up to eight free blocks ready for the
+issue stage and refills them at one a cycle, and a freed block goes back to
+the list of its pool by its number. The arbiter keeps a registered budget
+for each pool, the ready blocks less those reserved by reads between the
+arbiter and the issue stage. A take
 lowers the budget by its read's blocks, a refill raises it by one, and a read
 refused by the window check gives its reservation back. An in-order read is
 eligible only if its blocks, computed from its own length in the cycle it is
@@ -892,9 +899,12 @@ reach the issue stage therefore always find their blocks ready.
 
 A read short of blocks could starve behind a stream of smaller reads that
 fit, so each in-order client counts the block reservations of other clients
-that pass its waiting read. At 4 the read asks for the block turn, a second
+of its own pool that pass its waiting read. A control read never asks for
+the turn and is never held by it, because its pool has a block for every
+read its client may hold. At 4 the read asks for the block turn, a second
 round robin over the asking clients grants the turn, and while it is held
-the arbiter accepts no other read that needs blocks. The turn ends when its
+the arbiter accepts no other read that needs blocks of the stream pool. The
+turn ends when its
 read is taken, or when its client's credit count stops it taking an ID,
 because blocks saved for a read that waits on a credit would stop every other
 in-order client for up to a memory round trip. Arrival-order reads are never
@@ -2304,7 +2314,7 @@ The large build's RAMs are listed below.
      - 16 × 32 KiB
      - 64 × fakeram7_256x256
    * - Read reorder buffer
-     - 16 KiB
+     - 16 KiB and 1.75 KiB of control blocks
      - Two beat-interleaved 512-bit banks
    * - Result writer burst buffer
      - 8 KiB

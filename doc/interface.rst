@@ -1370,13 +1370,24 @@ A read of a client that takes its data in request order (host interface,
 scheduler, column reader and partition reader) needs one reorder block for
 every 128 bytes it carries. The port reserves the blocks when it accepts the
 read, and it accepts such a read only while that many blocks are free and not
-reserved by an earlier read. A read that is short of blocks is not accepted
+reserved by an earlier read.
+
+The blocks form two pools. The control pool holds one block for every read
+that the host interface and the scheduler may hold at once (their caps below,
+14 blocks on the large build and 8 on the small build), and their reads, of
+64 bytes each, reserve only from it. The stream pool holds 128 blocks on the
+large build and 64 on the small build for the column reader and the
+partition reader. A descriptor, plan or chunk table read therefore never
+takes a block that another context's column read needs, and the rules below
+on blocks that are short, passing reservations and the block turn apply to
+each pool alone. A control read waits for a block only while a block of a
+control read that was delivered has not yet been made ready again. A read that is short of blocks is not accepted
 and holds no other client's read, so reads of the chain engine and the merge
 tree, which take no blocks, and smaller reads that fit go ahead of it. Blocks
 freed by delivered reads become free for reservation at one a cycle.
 
 A read that is short of blocks lets at most 4 block reservations of other
-clients pass. It then takes the block turn, and until it is accepted no
+clients of its pool pass. It then takes the block turn, and until it is accepted no
 other read reserves blocks. A read holds the turn only while its client may
 take another ID, so a read that waits for an ID holds back no other read.
 Reads waiting for the turn take it in round-robin order of their clients. A read short of blocks is therefore

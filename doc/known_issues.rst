@@ -239,6 +239,31 @@ checks.
        on both builds they were the committed join's own share of the hash
        table's write port, mostly its bucket scan. No stage held a beat of
        context 0 for the commit (section 2)
+   * - ``top/iso_diff_queued_empty_lead0_s2``,
+       ``top/iso_diff_queued_lead0_s2``, ``top/iso_diff_queued_lead0_s3``,
+       ``top/iso_diff_queued_empty_lead_m10_s4``
+     - The differential measure charged jobs queued behind context 1's
+       running right outer join, with both contexts rung in the same cycle,
+       101 cycles for the sort of zero records alone and 57 and 33 with the
+       full outer join as well, on the key sets 2, 2 and 3. With context 0
+       rung 10 cycles ahead the sort alone was charged 144 on key set 4.
+       Context 0's first column read after the queued job's descriptor read
+       moves by 1 to 10 cycles, with at most 58 of the 128 stream blocks
+       held by column reads, and later beats of context 0 come 33 to 144
+       cycles late. The cause has not been traced. The default key set
+       gives 9 and 17, and leads of 10 to 700 cycles, or of context 0 by 100
+       and 300 cycles, give at most 14 on key sets 0 to 5. Run alone on
+       this revision, not in ``.ci/run`` or ``make regress``
+   * - ``top/iso_diff_queued_empty_lead0_k8``, ``top/iso_diff_queued_lead0_k8``,
+       ``top_small/iso_diff_queued_empty_lead0_k8_s2``,
+       ``top_small/iso_diff_queued_lead0_k8_s1``
+     - The same tests with 8-byte keys on the on-chip joins were charged
+       215 and 210 cycles on the large build and 43 and 53 on the small
+       build, each on a column read of context 0 matched by address, more
+       than 800 cycles after the queued job's descriptor read. With
+       16-byte keys the column reads hold 126 of 128 blocks (62 of 64)
+       while that read is in flight and the charge is 5 (10).
+       Run alone on this revision, not in ``.ci/run`` or ``make regress``
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input

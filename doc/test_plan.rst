@@ -498,6 +498,26 @@ named in each unit's ``tests.txt``.
        alone. The event is their doorbell, and each request of context 0
        is also charged by its address (section 3.3). The largest charge
        must not exceed 32 cycles
+   * - ``iso_diff_queued_empty_lead0_s2``,
+       ``iso_diff_queued_empty_lead0_k16``, and in ``regress``
+       ``iso_diff_queued_lead0``, ``iso_diff_queued_empty_lead0``,
+       ``iso_diff_queued_lead0_s2``, ``_s3``, ``_k8``, ``_k16``,
+       ``iso_diff_queued_empty_lead0_k8`` and
+       ``iso_diff_queued_empty_lead_m10_s4`` (on the small build
+       ``iso_diff_queued_empty_lead0_s2`` and
+       ``iso_diff_queued_empty_lead0_k16``, and in ``regress``
+       ``iso_diff_queued_lead0``, ``iso_diff_queued_lead0_k16``,
+       ``iso_diff_queued_empty_lead0_k8_s2`` and
+       ``iso_diff_queued_lead0_k8_s1``)
+     - The tests above with both contexts rung in the same cycle, so that
+       the first queued job loads its shadow while the first column reads
+       of both running joins are in flight, and in ``_lead_m10`` with
+       context 0 rung 10 cycles ahead. The suffix ``_sN`` names the key
+       set, and ``_k8`` and ``_k16`` give the on-chip joins 8-byte and
+       16-byte keys. The ``_k16`` lines also require that the column reads
+       hold all but 4 blocks of the stream pool while the queued job's
+       descriptor read is in flight (section 3.3). The largest charge must
+       not exceed 32 cycles
    * - ``iso_diff_abort_sweep`` (``regress`` on the large build)
      - The differential measure applied to aborts of context 1 swept over
        the aborted job's life, beside an on-chip join and a partitioned left
@@ -817,6 +837,24 @@ listed below.
   request of context 0's watched ranges is matched by address, the n-th
   request of an address in one run with the n-th in the other, and
   charged its delay. The test judges the larger of the two charges.
+  ``+isocase_key_bytes=N`` gives both on-chip joins keys of 4 bytes (the
+  default), 8 bytes, or 16 bytes in two columns of 8.
+
+  After the charge the test prints three port observations. The first is
+  the cycle of the AR that reads the first queued job's descriptor in run
+  A, and of its last data beat. The second is the most reorder blocks held
+  by the column reads of the three joins at any column AR of the run
+  without the queued jobs while that descriptor read is in flight. A read
+  is counted with one block for every 128 bytes from its AR to its last
+  data beat, and the blocks of other in-order reads and the refill of freed
+  blocks at one a cycle are left out, so the figure is a lower bound. The
+  third is the first read of context 0 whose cycle differs between the
+  runs, matched by address. With ``+isocase_fill`` the test fails when no
+  descriptor read of the queued job follows the doorbell, or when the
+  column reads never come within 4 blocks of the stream pool (124 of 128
+  blocks on the large build, 60 of 64 on the small build). Such a run
+  shows that the queued job loads its shadow while another context's
+  column reads hold all but a few blocks.
 
 The sizes of these runs are listed in the following table. Rows are build
 and probe rows of one job.
@@ -1347,6 +1385,12 @@ same feature. A test is on both builds unless the table says otherwise.
      - Further isolation measures, the planted hold that checks the
        differential measure, and bank sweeps at a generation wrap
      - ``iso_commit``, ``iso_diff``, hash table unit ``iso_sweep``
+   * - ``iso_diff_queued_lead0``, ``iso_diff_queued_empty_lead0`` and
+       their other key sets, key widths and lead (section 2)
+     - Queued commits rung with no lead on more key sets, with 8-byte and
+       16-byte keys, and with context 0 rung 10 cycles ahead
+     - ``iso_diff_queued_empty_lead0_s2``,
+       ``iso_diff_queued_empty_lead0_k16``
    * - ``abort_spill``, ``reset_busy_part``
      - Abort in partition spill beside streams, reset with a partition
        read-back

@@ -1012,6 +1012,191 @@
   localparam int ISOCASE_RUNNING_PROBE = 1200;
 `endif
 
+  // Reorder blocks at the shadow load are seen at the ports only. The column
+  // reads of the three joins are found by address in each run's handshake
+  // log, and a read holds its blocks from its AR to its last beat. Blocks
+  // freed at one a cycle and reads of other clients are not counted, so the
+  // count is a floor on what the stream pool holds.
+`ifdef MHJ_SMALL
+  localparam int ISOCASE_STREAM_BLOCKS = 64;
+`else
+  localparam int ISOCASE_STREAM_BLOCKS = 128;
+`endif
+  localparam int ISOCASE_BLOCK_BYTES = 128;
+  localparam int ISOCASE_WIDE_BLOCKS = 4;
+
+  typedef struct {
+    longint at;
+    longint done;
+    u64_t   addr;
+    int     beats;
+  } isocase_read_t;
+
+  typedef struct {
+    u64_t lo;
+    u64_t hi;
+    bit   stream_ctx;
+  } isocase_range_t;
+
+  typedef struct {
+    longint desc_at;
+    longint desc_done;
+    int     held;
+    longint held_at;
+    bit     held_stream_ctx;
+    u64_t   held_addr;
+    longint moved_with;
+    longint moved_without;
+    u64_t   moved_addr;
+  } isocase_fill_t;
+
+  u64_t           isocase_desc_addr = '0;
+  isocase_range_t isocase_columns[$];
+
+  function automatic void isocase_add_columns(desc_t desc, bit stream_ctx);
+    plan_t plan;
+    plan = image.read_plan(desc.plan_addr);
+    for (int side = 0; side < 2; side++) begin
+      u64_t rows;
+      rows = u64_t'(side == 0 ? desc.build_rows : desc.probe_rows);
+      for (int i = 0; i < int'(plan.keys) && i < 4 && rows != 0; i++) begin
+        column_ref_t entry;
+        entry = image.read_column_ref(side == 0 ? desc.build_table : desc.probe_table, i);
+        isocase_columns.push_back('{entry.data, entry.data + rows * u64_t'(plan.col_width[i]) - 1,
+                                    stream_ctx});
+        if (entry.valid != 0)
+          isocase_columns.push_back('{entry.valid, entry.valid + (rows + 7) / 8 - 1, stream_ctx});
+      end
+    end
+  endfunction
+
+  // Column range that a read touches, or -1
+  function automatic int isocase_column_of(isocase_read_t read);
+    u64_t last;
+    last = read.addr + u64_t'(read.beats) * u64_t'(DW / 8) - 1;
+    foreach (isocase_columns[k])
+      if (last >= isocase_columns[k].lo && read.addr <= isocase_columns[k].hi) return k;
+    return -1;
+  endfunction
+
+  function automatic int isocase_blocks(isocase_read_t read);
+    return (read.beats * (DW / 8) + ISOCASE_BLOCK_BYTES - 1) / ISOCASE_BLOCK_BYTES;
+  endfunction
+
+  // Reads of a run in AR order. The memory model answers each ID in order.
+  function automatic void isocase_reads(int run, ref isocase_read_t reads[$]);
+    int waiting[64][$];
+    reads.delete();
+    foreach (isodiff_log[run][i]) begin
+      bit [127:0] entry;
+      int         id;
+      entry = isodiff_log[run][i];
+      id = int'(entry[77:72]);
+      if (entry[95:88] == 8'd0) begin
+        waiting[id].push_back(reads.size());
+        reads.push_back('{at: longint'(entry[127:96]), done: -1, addr: entry[63:0],
+                          beats: int'(entry[71:64]) + 1});
+      end else if (entry[95:88] == 8'd3 && entry[66] && waiting[id].size() != 0) begin
+        reads[waiting[id].pop_front()].done = longint'(entry[127:96]);
+      end
+    end
+  endfunction
+
+  // The queued job's descriptor read in the run with it, the most blocks that
+  // column reads held in the run without it at a column AR while that read
+  // was in flight, and the first read of context 0 that the event moved
+  function automatic isocase_fill_t isocase_fill(int with_run, int without_run);
+    isocase_read_t reads[$];
+    isocase_fill_t fill;
+    longint        from;
+    longint        with_at       [u64_t][$];
+    int            without_count [u64_t];
+    fill = '{desc_at: -1, desc_done: -1, held: 0, held_at: -1, held_stream_ctx: 1'b0,
+             held_addr: '0, moved_with: -1, moved_without: -1, moved_addr: '0};
+    from = isodiff_event_at[with_run][0];
+
+    // descriptor read
+    isocase_reads(with_run, reads);
+    foreach (reads[i]) begin
+      u64_t last;
+      last = reads[i].addr + u64_t'(reads[i].beats) * u64_t'(DW / 8) - 1;
+      if (reads[i].at >= from && reads[i].addr <= isocase_desc_addr &&
+          last >= isocase_desc_addr) begin
+        fill.desc_at = reads[i].at;
+        fill.desc_done = reads[i].done;
+        break;
+      end
+    end
+
+    // column blocks held in the run without the event
+    isocase_reads(without_run, reads);
+    if (fill.desc_at >= 0) begin
+      foreach (reads[i]) begin
+        int column;
+        int held = 0;
+        if (reads[i].at < fill.desc_at) continue;
+        if (fill.desc_done >= 0 && reads[i].at > fill.desc_done) break;
+        column = isocase_column_of(reads[i]);
+        if (column < 0) continue;
+        for (int j = 0; j <= i; j++)
+          if ((reads[j].done < 0 || reads[j].done > reads[i].at) &&
+              isocase_column_of(reads[j]) >= 0)
+            held += isocase_blocks(reads[j]);
+        if (held > fill.held) begin
+          fill.held = held;
+          fill.held_at = reads[i].at;
+          fill.held_addr = reads[i].addr;
+          fill.held_stream_ctx = isocase_columns[column].stream_ctx;
+        end
+      end
+    end
+
+    // first read of context 0 on another cycle, matched by address
+    foreach (isodiff_reqs[with_run][i]) begin
+      if (isodiff_reqs[with_run][i].is_write) continue;
+      with_at[isodiff_reqs[with_run][i].addr].push_back(isodiff_reqs[with_run][i].at);
+    end
+    foreach (isodiff_reqs[without_run][i]) begin
+      u64_t   addr;
+      int     n;
+      longint at;
+      if (isodiff_reqs[without_run][i].is_write) continue;
+      addr = isodiff_reqs[without_run][i].addr;
+      n = without_count.exists(addr) ? without_count[addr] : 0;
+      without_count[addr] = n + 1;
+      if (isodiff_reqs[without_run][i].at < from) continue;
+      at = with_at.exists(addr) && n < with_at[addr].size() ? with_at[addr][n] :
+          isodiff_stop_at[with_run];
+      if (at != isodiff_reqs[without_run][i].at) begin
+        fill.moved_with = at;
+        fill.moved_without = isodiff_reqs[without_run][i].at;
+        fill.moved_addr = addr;
+        break;
+      end
+    end
+    return fill;
+  endfunction
+
+  function automatic void isocase_fill_show(isocase_fill_t fill);
+    string line;
+    line = $sformatf("%s: queued job's descriptor read at cycle %0d, last beat at %0d", test_name,
+                     fill.desc_at, fill.desc_done);
+    if (fill.held_at >= 0)
+      line = {line, $sformatf(
+          "; without the event column reads held %0d of %0d reorder blocks at the AR of ctx %0d at %h (cycle %0d)",
+          fill.held, ISOCASE_STREAM_BLOCKS,
+          fill.held_stream_ctx ? ISOCASE_STREAM_CTX : ISOCASE_EVENT_CTX, fill.held_addr,
+          fill.held_at)};
+    $display("%s", line);
+    if (fill.moved_without >= 0)
+      $display("%s: first read of ctx %0d on another cycle: %h at cycle %0d, %0d without the event",
+               test_name, ISOCASE_STREAM_CTX, fill.moved_addr, fill.moved_with,
+               fill.moved_without);
+    else
+      $display("%s: every read of ctx %0d on the cycle of the run without the event", test_name,
+               ISOCASE_STREAM_CTX);
+  endfunction
+
   desc_t isocase_join;
   desc_t isocase_part;
   desc_t isocase_running;
@@ -1019,12 +1204,24 @@
   desc_t isocase_full;
   bit    isocase_with_full = 1'b0;
 
+  // Key bytes of the on-chip joins (+isocase_key_bytes=N), where 16 bytes are
+  // two columns of 8
+  int    isocase_key_bytes = 4;
+
   // On-chip join of distinct build keys of any join type
   function automatic desc_t isocase_join_job(int c, bit [7:0] join_type, int build_rows,
                                              int probe_rows);
     /* verilator no_inline_task */
-    gen_t g;
-    g = gen_default(join_plan(join_type, CT_UNSIGNED, 4, 1'b0), build_rows, probe_rows);
+    gen_t  g;
+    plan_t plan;
+    plan = join_plan(join_type, CT_UNSIGNED, isocase_key_bytes == 16 ? 8 : isocase_key_bytes,
+                     1'b0);
+    if (isocase_key_bytes == 16) begin
+      plan.keys = 2;
+      plan.col_type[1] = CT_UNSIGNED;
+      plan.col_width[1] = 8'd8;
+    end
+    g = gen_default(plan, build_rows, probe_rows);
     g.unique_build = 1'b1;
     g.match_pct = 50;
     g.null_pct = 0;
@@ -1067,6 +1264,10 @@
     g = gen_default(join_plan(JT_FULL, CT_UNSIGNED, 4, 1'b0), 10, 20);
     g.null_pct = 0;
     isocase_full = jobs.make_join(ISOCASE_EVENT_CTX, g);
+    isocase_columns.delete();
+    isocase_add_columns(isocase_join, 1'b1);
+    isocase_add_columns(isocase_part, 1'b1);
+    isocase_add_columns(isocase_running, 1'b0);
   endfunction
 
   // Key columns and output of one job of context 0
@@ -1074,13 +1275,17 @@
     plan_t plan;
     plan = image.read_plan(desc.plan_addr);
     for (int side = 0; side < 2; side++) begin
-      column_ref_t entry;
-      u64_t        rows;
-      entry = image.read_column_ref(side == 0 ? desc.build_table : desc.probe_table, 0);
+      u64_t rows;
       rows = u64_t'(side == 0 ? desc.build_rows : desc.probe_rows);
-      isodiff_stream(ISOCASE_STREAM_CTX, $sformatf("%s %s column", name,
-                                                   side == 0 ? "build" : "probe"),
-                     entry.data, entry.data + rows * u64_t'(plan.col_width[0]) - 1, 1'b0);
+      for (int i = 0; i < int'(plan.keys) && i < 4; i++) begin
+        column_ref_t entry;
+        string       label;
+        entry = image.read_column_ref(side == 0 ? desc.build_table : desc.probe_table, i);
+        label = $sformatf("%s %s column", name, side == 0 ? "build" : "probe");
+        if (i != 0) label = $sformatf("%s %0d", label, i);
+        isodiff_stream(ISOCASE_STREAM_CTX, label, entry.data,
+                       entry.data + rows * u64_t'(plan.col_width[i]) - 1, 1'b0);
+      end
     end
     isodiff_stream(ISOCASE_STREAM_CTX, {name, " output"}, desc.out_addr,
                    desc.out_addr + desc.out_size - 1, 1'b1);
@@ -1104,6 +1309,8 @@
     if (!queued) return;
     isodiff_event(0, isocase_with_full ? 2 : 1);
     mix_submit(ISOCASE_EVENT_CTX, KIND_SORT, isocase_empty_sort);
+    isocase_desc_addr = sq_base[ISOCASE_EVENT_CTX] + u64_t'(DESC_BYTES) *
+        u64_t'(16'(sw_tail[ISOCASE_EVENT_CTX] - 16'd1) & 16'(ring_size(ISOCASE_EVENT_CTX) - 1));
     if (isocase_with_full) mix_submit(ISOCASE_EVENT_CTX, KIND_JOIN, isocase_full);
     if (isodiff_cpl_at[run].size() != 0)
       $fatal(1, "%s: the running join of ctx %0d ended before its queued jobs were rung",
@@ -1197,10 +1404,14 @@
     isodiff_charge_t     charge;
     isodiff_req_charge_t requests;
     longint              stall;
+    isocase_fill_t       fill;
     string               failures[$];
     void'($value$plusargs("key_seed=%d", key_seed));
     void'($value$plusargs("isocase_lead=%d", isocase_lead));
     void'($value$plusargs("isocase_open=%d", isocase_open));
+    void'($value$plusargs("isocase_key_bytes=%d", isocase_key_bytes));
+    if (isocase_key_bytes != 4 && isocase_key_bytes != 8 && isocase_key_bytes != 16)
+      $fatal(1, "%s: +isocase_key_bytes=%0d, expected 4, 8 or 16", test_name, isocase_key_bytes);
     void'($value$plusargs("isodiff_trace=%s", isodiff_trace_prefix));
     void'($value$plusargs("isodiff_trace_from=%d", isodiff_trace_from));
     void'($value$plusargs("isodiff_trace_to=%d", isodiff_trace_to));
@@ -1226,6 +1437,18 @@
     stall = charge.charge > requests.charge ? charge.charge : requests.charge;
     $display("isolation diff stall=%0d at %s, key set %0d, lead %0d, limit=%0d", stall,
              isodiff_event_name(0), key_seed, isocase_lead, ISO_STALL_LIMIT);
+
+    // The case needs column reads that leave less than one wide read's
+    // blocks while the shadow load is in flight (+isocase_fill).
+    fill = isocase_fill(ISODIFF_RUN_A, isodiff_without(0));
+    isocase_fill_show(fill);
+    if ($test$plusargs("isocase_fill") && fill.desc_at < 0)
+      failures.push_back("no descriptor read of the queued job after its doorbell");
+    else if ($test$plusargs("isocase_fill") &&
+             fill.held < ISOCASE_STREAM_BLOCKS - ISOCASE_WIDE_BLOCKS)
+      failures.push_back($sformatf(
+          "column reads held at most %0d of %0d reorder blocks while the queued job's descriptor read was in flight, fewer than %0d",
+          fill.held, ISOCASE_STREAM_BLOCKS, ISOCASE_STREAM_BLOCKS - ISOCASE_WIDE_BLOCKS));
     if (charge.judged == 0 || requests.judged == 0)
       failures.push_back("the event met no beat of another context in its window");
     if (stall > ISO_STALL_LIMIT)

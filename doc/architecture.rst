@@ -28,7 +28,7 @@ specification, section 1. The internal sizes are listed below.
      - 16
      - 4
    * - Read reorder buffer, in 128-byte blocks (stream and control pools)
-     - 16 KiB and 1.75 KiB
+     - 16 KiB and 2 KiB
      - 8 KiB and 1 KiB
    * - Scratch pages of 4 KiB
      - 16,384
@@ -399,11 +399,9 @@ one read together, so one data register assembles them all. A context has at
 most one job being loaded, so it has at most one entry and one read.
 
 The entries' reads leave through one request register in round-robin order.
-The host read client has a cap of 2 (interface specification, section 14.2),
-which covers both slots of the small build. On the large build a third and a
-fourth read wait at the port until one of the two in flight has returned.
-Such a read waits for a read of another context, which happens only while
-three or four slots load shadow jobs at once.
+The host read client has a cap of one read a slot (interface specification,
+section 14.2), so no entry's read waits at the port for the return of
+another context's read.
 
 An entry advances SQ_HEAD on the last beat of its read, or on the error
 response that faults it, and not when the memory port takes the request,
@@ -874,7 +872,7 @@ reorder buffer of 16 KiB in two beat-interleaved banks, allocated in 128-byte
 blocks from a free list, so a read takes as many blocks as it carries. The
 descriptor, plan and chunk table reads of the host interface and the
 scheduler take their blocks from a control pool of their own, one block for
-each read their caps allow (14 on the large build, 8 on the small build),
+each read their caps allow (16 on the large build, 8 on the small build),
 which sits in the same banks above the stream pool and costs no macro,
 because the block area fills only half of each bank. An
 ordered client receives its data in request order. The chain engine and the
@@ -2314,7 +2312,7 @@ The large build's RAMs are listed below.
      - 16 × 32 KiB
      - 64 × fakeram7_256x256
    * - Read reorder buffer
-     - 16 KiB and 1.75 KiB of control blocks
+     - 16 KiB and 2 KiB of control blocks
      - Two beat-interleaved 512-bit banks
    * - Result writer burst buffer
      - 8 KiB

@@ -1374,26 +1374,30 @@ reserved by an earlier read.
 
 The blocks form two pools. The control pool holds one block for every read
 that the host interface and the scheduler may hold at once (their caps below,
-14 blocks on the large build and 8 on the small build), and their reads, of
+16 blocks on the large build and 8 on the small build), and their reads, of
 64 bytes each, reserve only from it. The stream pool holds 128 blocks on the
 large build and 64 on the small build for the column reader and the
 partition reader. A descriptor, plan or chunk table read therefore never
 takes a block that another context's column read needs, and the rules below
 on blocks that are short, passing reservations and the block turn apply to
 each pool alone. A control read waits for a block only while a block of a
-control read that was delivered has not yet been made ready again. A read that is short of blocks is not accepted
-and holds no other client's read, so reads of the chain engine and the merge
-tree, which take no blocks, and smaller reads that fit go ahead of it. Blocks
+control read that was delivered has not yet been made ready again.
+
+A read that is short of blocks is not accepted and holds no other client's
+read, so reads of the chain engine and the merge tree, which take no blocks,
+and smaller reads that fit go ahead of it. Blocks
 freed by delivered reads become free for reservation at one a cycle.
 
-A read that is short of blocks lets at most 4 block reservations of other
-clients of its pool pass. It then takes the block turn, and until it is accepted no
-other read reserves blocks. A read holds the turn only while its client may
-take another ID, so a read that waits for an ID holds back no other read.
-Reads waiting for the turn take it in round-robin order of their clients. A read short of blocks is therefore
-accepted at the latest once it has seen 4 reservations pass, one turn of
-each other in-order client, and the return of the blocks held by reads
-accepted before its turn.
+A stream read that is short of blocks lets at most 4 block reservations of
+the other stream client pass. It then takes the block turn, and until it is
+accepted no other stream read reserves blocks. A read holds the turn only
+while its client may take another ID, so a read that waits for an ID holds
+back no other read. Reads waiting for the turn take it in round-robin order
+of their clients. A stream read short of blocks is therefore accepted at the
+latest once it has seen 4 reservations pass, one turn of the other stream
+client, and the return of the blocks held by reads accepted before its turn.
+Control reads never ask for the turn, are never held by it, and do not count
+as passing reservations.
 
 A floor stays reserved while its client raises no request with
 ``above_floor`` at 0, for example because every job it serves has been
@@ -1418,7 +1422,7 @@ holds 53 read IDs on the large build and 23 on the small build.
      - Small cap
    * - Host interface
      - 1
-     - 2
+     - 4
      - 1
      - 2
    * - Scheduler (plans, chunk tables)
@@ -1452,12 +1456,9 @@ holds 53 read IDs on the large build and 23 on the small build.
      - 9
      -
 
-The host interface reads only descriptors, at most one a plan slot. Its cap
-covers the two slots of the small build. On the large build a third and a
-fourth descriptor read in flight at once wait at the port for one of the two
-to return. The scheduler's cap is three reads a slot, the plan and both chunk
-tables, so the table reads of one slot's shadow load never wait for an ID
-that another slot's load holds.
+The host interface reads only descriptors, at most one a plan slot, and its
+cap is one read a slot, so a descriptor read never waits for the return of
+another slot's descriptor read.
 
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot

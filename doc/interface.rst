@@ -1458,7 +1458,9 @@ holds 53 read IDs on the large build and 23 on the small build.
 
 The host interface reads only descriptors, at most one a plan slot, and its
 cap is one read a slot, so a descriptor read never waits for the return of
-another slot's descriptor read.
+another slot's descriptor read. The scheduler's cap is three reads a slot,
+the plan and both chunk tables, so the table reads of one slot's shadow load
+never wait for an ID that another slot's load holds.
 
 The floors and caps of the write clients are listed below. The floor of the
 result writer, the chain log and the match bytes is the sum of their slot

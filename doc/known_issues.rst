@@ -15,9 +15,12 @@ which the test runner and the coverage report read. A line holds the build
 variant and test, the message the failing line of the log must contain and
 the reason, separated by bars (test plan, section 4). A listed test is run
 and reported. Its failure does not fail ``make test`` when the failing line
-matches the expected message, and any other failure of it does. Where a
-figure below was last measured before the present revision, the entry says
-so, and the sign-off document gives the figures of the present revision.
+matches the expected message, and any other failure of it does.
+
+Every figure below names the revision it was measured on. Revision 6c639b4
+is the last with a run of ``.ci/run`` and ``make regress``, and its RTL
+differs from the present RTL in the memory port's arbiter
+(``mhj_mem_port_arb``).
 
 2 Missed targets
 ================
@@ -37,165 +40,134 @@ following table.
      - Reason
    * - 3.0 probes a cycle with 8-byte keys on every key set, large build
      - ``top/probe_rate_k8_s4``
-     - 2.989 on this revision
+     - 2.989 on 6c639b4
      - ``make regress``
-     - Missed by 0.011 on the key set of ``+key_seed=4``, which gave 3.003
-       before the write floors of one a slot, the chain engine room and
-       the outer scan marks. The default key set gives 3.212 and the three
-       others 3.073 to 3.220. Not traced
+     - Missed by 0.011 on the key set of ``+key_seed=4``. The same run
+       gives 3.212 on the default key set and 3.073 to 3.220 on the three
+       others. The key set gave 3.003 on a4d7b12, before the write floors
+       of one a slot, the chain engine room and the outer scan marks. Not
+       traced
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.746 on this revision
+     - 2.746 on 6c639b4
      - ``make regress``
-     - Chain node reads hold their read ID 220 to 230 cycles and column
-       reads 225 to 315. The two clients can hold 60 of the 64 read IDs,
-       because the other clients' floors stay reserved, and about 64 are
-       needed at 3.0 probes a cycle. The chain engine fills, and the column
-       reader waits for destination credit. The read ID figures were
-       measured before this revision
+     - Chain node reads held their read ID 220 to 230 cycles and column
+       reads 225 to 315 on e8ae25c. The two clients can hold 60 of the 64
+       read IDs, because the other clients' floors stay reserved, and about
+       64 are needed at 3.0 probes a cycle. The chain engine fills, and the
+       column reader waits for destination credit
    * - 3.0 probes a cycle with 16-byte keys, large build
      - ``top/probe_rate_k16``
-     - 2.411 on this revision
+     - 2.411 on 6c639b4
      - ``make regress``
-     - The read channel carries 0.87 beats a cycle. Sixteen bytes of key
-       and about 8.3 bytes of node reads a probe allow about 2.6 probes a
-       cycle, and about 74 read IDs would be needed at 3.0
+     - The read channel carried 0.87 beats a cycle on 626cb02. Sixteen
+       bytes of key and about 8.3 bytes of node reads a probe allow about
+       2.6 probes a cycle, and about 74 read IDs would be needed at 3.0
    * - 3.0 probes a cycle as a full outer join, scan included, large build
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
      - 2.582 on the default key set and 2.428 to 2.584 on the four other
-       key sets in ``make regress`` on this revision (2.594, and 2.436 to
-       2.600, before the write floors, the chain engine room and the outer
-       scan's bucket marks)
+       key sets, on 6c639b4
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
-       cycles. Reading the log takes at least 1,526 cycles of the read
-       channel, so a faster scan alone would give about 2.8 on the default
-       key set. The key sets are those of ``probe_rate_k8_s1`` to
-       ``probe_rate_k8_s4``, and the lowest figure is on the key set with
-       the most chain node reads
+       cycles. Reading the log took at least 1,526 cycles of the read
+       channel on 626cb02, so a faster scan alone would give about 2.8 on
+       the default key set. The key sets are those of
+       ``probe_rate_k8_s1`` to ``probe_rate_k8_s4``, and the lowest figure
+       is on the key set with the most chain node reads
    * - One probe a cycle, small build (test plan, section 2)
      - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
      - 0.993 with 8-byte keys, 0.990 with 12 and 16, and 0.946 as a full
-       outer join on this revision (0.945 to 0.949 on the key sets of
+       outer join (0.945 to 0.949 on the key sets of
        ``probe_rate_full_floor`` and ``probe_rate_full_floor_s1`` to
-       ``_s5``)
+       ``_s5``), on 6c639b4
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
-       a full outer join the probe phase ends about 2,380 cycles after its
-       last beat enters the table, bound by the log scan's 24 chain engine
-       entries (architecture, section 8.4). Within the probe stream its
-       slot is closed for walk places in about 340 cycles, and its input
-       queue stage is empty in about 770 more. The run made no chain node
-       read beyond the model's, so no walk or scan node was read again.
-   * - Stall of at most 32 cycles, differential measure, both builds
+       a full outer join the probe phase ended about 2,380 cycles after its
+       last beat entered the table on 2d77d59, bound by the log scan's 24
+       chain engine entries (architecture, section 8.4). Within the probe
+       stream its slot was closed for walk places in about 340 cycles, and
+       its input queue stage was empty in about 770 more. The run made no
+       chain node read beyond the model's, so no walk or scan node was read
+       again. The revision of the 0.35% figure is not recorded
+   * - Stall of at most 32 cycles for a commit, differential measure, both
+       builds
      - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - Missed on both builds, on this revision. 33 cycles on the large
-       build, on beat 2,208 of context 0's probe column (cycle 20,874
-       against 20,841), and 40 on the small build, on beat 1,284 of the
-       join output (cycle 23,649 against 23,609), each for the commit of a
-       full outer join of 10 by 20 rows behind a running join. Before the
-       outer scan's bucket marks the charges were 146 and 290.
-       ``iso_diff`` passes on both builds on this revision,
-       with 23 cycles at most on the large build (commit 3) and 2 on the
-       small build, and
-       ``iso_diff_abort`` charges all six aborts 0 on both builds
+     - 33 cycles on the large build, on beat 2,208 of context 0's probe
+       column, and 40 on the small build, on beat 1,284 of the join output,
+       each for the commit of a full outer join of 10 by 20 rows behind a
+       running join, on 6c639b4
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
-       section 3.3). In ``iso_diff_commit`` on the small build, the
-       traces of run A and the run without the commit of the full outer
-       join match at every stage until the running join of context 1 ends,
-       and context 0's streams match until cycle 23,346. From 23,259 the
-       full outer join's own work takes turns at the hash table's write
-       port. Its 30 build and probe beats alternate with context 0's beats
-       at the beat arbiter, and from 23,578 to 24,089 its bucket scan of
-       one bank (256 buckets) takes every other cycle of the port
-       (architecture, section 8.4). Context 0's beats entered the table on
-       709 of the 1,000 cycles from 23,200 against 1,000 without the
-       commit, and waited on the 256 cycles the scan took. The column
-       reader, the table's result output, the result mux and the result
-       writer then ran 291 to 293 cycles behind, which gives the charge on
-       beat 1,316 of the join output (cycle 24,163 against 23,870). No
-       hold bit was raised from cycle 22,300 to 24,400, and no stage held
-       a beat of context 0 for the commit itself. The charge is therefore
-       the sharing of the write port with the committed job, whose scan
-       visits every bucket of its bank group whatever the number of its
-       rows. The trace was taken on the RTL before the output room and the
-       window's chained entry count, when the charge was 293. The large
-       build's charge has the same cause. Its trace (``+isodiff_trace``,
-       cycles 19,000 to 21,600 of run A and of the run without the commit)
-       was taken before the marks, when the charge was 146 on beat 2,240 of
-       context 0's probe column (cycle 21,050 against 20,904). Context 0's
-       table input matched the run without the commit until cycle 20,293,
-       where the first of the full outer join's 8 beats entered. From
-       20,574 to 20,825 the join's bucket scan of its one bank claimed every
-       other cycle of the write port, 126 cycles. Each of its 64 takes held
-       four lookups of that one bank, which leave the window one a cycle,
-       so the window had no room on 62 of the claimed cycles. Context 0
-       took 127 beats into the table in those 253 cycles against 245
-       without the commit, and no hold bit of context 0's slot was raised
-       in the traced cycles. The scan now reads only the bucket pairs that
-       the build marked, one lookup a bank a take (architecture, section
-       8.4). The hash table unit test ``scan_marks`` counts 14 takes for the
-       scan of 10 build rows on one bank of the large build, where the RTL
-       before the marks took 64 of four lookups each. The small build's
-       charge also holds the committed join's own 30 beats, one a row, so
-       it cannot fall to 32 through the scan alone. In
-       ``iso_diff_commit`` the commit of a sort of zero records is charged
-       0 cycles on both builds. Queued behind
-       a running join as in ``iso_diff_queued_empty`` it is charged 0 on
-       both builds with every key set, since the descriptor fetch keeps a
-       read outstanding for each plan slot and the scheduler's table reads
-       may take three IDs a slot (architecture, section 5). The charges
-       were up to 182 cycles on the large build and 194 on the small build
-       while the fetch read one descriptor at a time.
-       ``iso_diff_queued`` is charged 0 on the large build and at most 8
-       (the default key set) on the small build.
-       Every abort of context 1's sorts whose window held a beat of
-       context 0 was charged 0 in the runs of ``iso_diff_abort`` made while
-       its abort points were being set (six and eight aborts on the small
-       build, eight on the large). With its present abort points the small
-       build and the large build charge all six aborts 0 on this revision.
-       ``iso_diff_abort_sweep`` aborts a sort of 500 records and an on-chip
-       join of context 1 every 50 cycles of its life. On this revision it
-       charges 0 cycles on both builds, by the stream measure and by
-       context 0's requests matched by address
+       section 3.3). The charge is the committed join's own share of the
+       hash table's write port. Its build and probe beats alternate with
+       context 0's beats at the beat arbiter, and its bucket scan takes
+       every other cycle of the port for the bucket pairs that its build
+       marked (architecture, section 8.4). No stage holds a beat of
+       context 0 for the commit itself. On the small build the join's own
+       30 beats, one a row, are part of the charge, so it cannot fall to 32
+       through the scan alone
+   * - Stall of at most 32 cycles for the shadow load and commit of a job
+       queued behind a running join, large build
+     - None in the test lists
+     - 65 and 66 cycles for a sort of zero records on two data sets, and
+       133 for that sort with a full outer join of 10 by 20 rows queued
+       behind it, on d5242dd, with every doorbell at cycle 0 and a fixed
+       200-cycle memory latency
+     - None, runs made by hand
+     - Context 0 runs an on-chip inner join and then a partitioned left
+       outer join, and context 1 a right outer join with the queued jobs
+       behind it. The descriptor, plan and chunk table reads take their
+       reorder blocks from the pool of the column reader's and partition
+       reader's reads, and no block is reserved for either side. The
+       column reader may hold 48 reads of up to 512 bytes, so the column
+       reads of two running joins hold nearly all 128 blocks. A shadow
+       load's reads then take blocks that another context's next column
+       read needs, and that read waits for the first reads to return, up
+       to a memory round trip (65 cycles, where the sort's descriptor read
+       took the 125th block and a 512-byte column read of context 0 found
+       three free). The wait also moves the event context's own stream,
+       which changes the turn order at the stages that both contexts share
+       and moves later beats of the other context by more than the wait
+       itself (133 cycles on context 0's output bursts after a 65-cycle
+       wait of context 1's own column read). The design bounds neither
+       effect. The control pool of the interface specification, section
+       14.2, is not built, and it removes the first cause only
    * - 400 MHz at the slow corner, large build
      - None
-     - -729.3 ps worst setup slack, 13,524 failing endpoints, before this
-       revision. Not measured whole on this revision. The merge tree of 64
-       ways with its 63 cells meets 2.5 ns with +84.6 ps and no failing
-       endpoint on this revision
+     - -729.3 ps worst setup slack and 13,524 failing endpoints on
+       35b989d, the last run of the whole design. The merge tree of 64 ways
+       with its 63 cells meets 2.5 ns with +84.6 ps and no failing
+       endpoint on 675c1f5
      - ``make synth``
      - Every failing endpoint was in the merge tree, on a path from the
        leaf feed's pick into a pool RAM write register. The feed and fetch
        now choose on registers only. The merge tree of the large build
        with its cells (``syn/synth_design.sh mhj_merge_tree``, sign-off,
-       section 6) has its worst path in the fetch (+84.6 ps), and the
+       section 6) has its worst path in the fetch, and the
        merge network's worst path, from a leaf cell's ready through the
        feed's choice to the record that reaches every leaf, has +167.9 ps.
        Both margins are from before placement, and the record net will
        gain buffers and wire in layout. The whole design has not been
-       synthesized since, because a run needs about 17 GB and more than
-       the time left beside the other runs. The hash table
-       has no figure on this revision. Its run (``run_synth.sh
-       mhj_hash_table``) first stopped at the flow's memory check, whose
-       limit was below the 16,384 bits it counts for the walk store's keys,
-       and with the limit raised it was stopped after 65 minutes, 43 of them
-       in ABC's mapping of the walk store. ABC spends that time in the
-       choice computation of the flow's script, about ten minutes each of
-       six times on the walk store's 330,000 AND nodes (sign-off,
-       section 6). The walk store's netlist is also 146 cells deep before
-       mapping, through the priority chain of its dead walk pick, a path
-       that no run has timed
+       synthesized since 35b989d, because a run needs about 17 GB and more
+       than the time left beside the other runs. The hash table has no
+       figure. Its run (``run_synth.sh mhj_hash_table``) on 671d6f7 first
+       stopped at the flow's memory check, whose limit was below the
+       16,384 bits it counts for the walk store's keys, and with the limit
+       raised it was stopped after 65 minutes, 43 of them in ABC's mapping
+       of the walk store. ABC spends that time in the choice computation
+       of the flow's script, about ten minutes each of six times on the
+       walk store's 330,000 AND nodes (sign-off, section 6). The walk
+       store's netlist is also 146 cells deep before mapping, through the
+       priority chain of its dead walk pick, a path that no run has timed
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 26 min 18 s with 8 jobs on this revision, test phase 20 min 7 s.
-       Not timed with 2 jobs
+     - 26 min 18 s with 8 jobs, test phase 20 min 7 s, on 6c639b4. Not
+       timed with 2 jobs
      - ``.ci/run``
      - The half hour of the requirements is kept with 8 jobs and the 20
        minutes is not. The test phase used 9,541 CPU s for 563 tests,
@@ -207,12 +179,11 @@ following table.
 ===============
 
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
-a row an entry or a group of entries with one reason. The listed tests of
-the CI list were run in ``.ci/run`` on revision 6c639b4, whose RTL and
-tests are those of this revision, and the lines marked ``regress`` in
-``make regress`` on the same revision, where 711 tests passed and every
-listed one failed with its expected message after passing its end-of-test
-checks.
+a row an entry or a group of entries with one reason. Unless a row names
+another revision, its tests failed with their expected messages after
+passing their end-of-test checks in ``.ci/run`` on 6c639b4 (the CI list) and
+in ``make regress`` on 6c639b4 (the lines marked ``regress``), where 711
+tests passed.
 
 .. list-table::
    :header-rows: 1
@@ -222,37 +193,32 @@ checks.
      - Reason
    * - ``top/probe_rate_k12``, ``top/probe_rate_k16``,
        ``top/probe_rate_full``
-     - Probe target missed with 12-byte keys (2.746 a cycle), 16-byte keys
-       (2.411) and as a full outer join (2.582), on this revision (section 2)
+     - Probe target missed with 12-byte keys, 16-byte keys and as a full
+       outer join (section 2)
    * - ``top/probe_rate_full_s1`` to ``top/probe_rate_full_s4``
      - Probe target missed as a full outer join on the four added key sets
-       (2.428 to 2.584), on this revision (section 2)
+       (section 2)
    * - ``top_small/probe_rate_k8``, ``top_small/probe_rate_k12``,
        ``top_small/probe_rate_k16``, ``top_small/probe_rate_full``
-     - Below one probe a cycle. 0.99 with 8-, 12- and 16-byte keys and 0.95
-       as a full outer join, on this revision (section 2)
+     - Below one probe a cycle with 8-, 12- and 16-byte keys and as a full
+       outer join (section 2)
    * - ``top/iso_diff_commit``, ``top_small/iso_diff_commit``
-     - The differential measure charged the commit of a full outer join of
-       10 by 20 rows behind a running join of context 1 with 33 cycles on
-       the large build and 40 on the small, over 32, on this revision. The
-       charges were 146 and 290 before the outer scan's bucket marks, and
-       on both builds they were the committed join's own share of the hash
-       table's write port, mostly its bucket scan. No stage held a beat of
-       context 0 for the commit (section 2)
+     - The differential measure charges the commit of a full outer join of
+       10 by 20 rows behind a running join of context 1 over 32 cycles on
+       both builds, through the committed join's own share of the hash
+       table's write port (section 2)
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input
-       for 5 cycles, not over the bound, so the test cannot show that its
-       measure sees the hold. It fails on the large build since a beat
-       written with a chained lookup closes its slot and the testbench
+       for 5 cycles on 1e0a8b8, not over the bound, so the test cannot show
+       that its measure sees the hold. It fails on the large build since a
+       beat written with a chained lookup closes its slot and the testbench
        reads the open flags after the taken beat has left its wires. The
        small build passes with the owner's keys made distinct. The cause
        on the large build has not been traced
    * - ``top/probe_rate_k8_s4``
-     - 2.989 probes a cycle against 3.0 on the key set of
-       ``+key_seed=4`` in ``make regress`` on this revision, 3.003 before
-       the write floors of one a slot, the chain engine held by the output
-       room and the outer scan's bucket marks. The cause has not been traced
+     - Probe target missed with 8-byte keys on the key set of
+       ``+key_seed=4`` (section 2). The cause has not been traced
 
 4 Waived and incomplete checks
 ==============================
@@ -267,7 +233,7 @@ following table.
    * - Check
      - State and reason
    * - Lint waivers
-     - 79 Verilator ``lint_off`` comments in 47 RTL files, each with its
+     - 87 Verilator ``lint_off`` comments in 49 RTL files, each with its
        reason beside it, and one slang waiver
        (``-Wno-unused-but-set-variable``) with its reason in the Makefile
    * - Coverage exclusions
@@ -283,7 +249,8 @@ following table.
      - ``merge_cell`` ``prove_w4``, ``prove_w4_narrow`` and ``bmc_w4``: the
        four-lane merge cell was undecided after 40 minutes, and a bounded
        run checked five steps but not the sixth in 15 minutes.
-       ``grant_bound`` ``prove_large``: undecided after 10 minutes
+       ``grant_bound`` ``prove_large``: undecided after 10 minutes. Both
+       were run on 96868df
    * - Grant bound
      - Proved on the small build only, for the grant stage with fixed
        weights. With changing weights, and on the large build, it is
@@ -294,12 +261,12 @@ following table.
    * - Weight written in the cycle of a turn's first grant
      - Not checked by a top-level test
    * - Waived mutants
-     - M39 and M46, with their reasons in ``dv/mutants/waivers.tsv``. M39's
-       proof passed on the small build and did not finish within an hour
-       on the large one. M39's line now lies in a liveness function of
-       ``mhj_pkg`` that every unit calls, so the row changes all of them,
-       while its proof was made through the partitioner's harness. No legal
-       input shows M46, but eqy cannot use that invariant
+     - M39 and M46, with their reasons in ``dv/mutants/waivers.tsv``. On
+       c3b302e M39's proof passed on the small build and did not finish
+       within an hour on the large one. M39's line now lies in a liveness
+       function of ``mhj_pkg`` that every unit calls, so the row changes all
+       of them, while its proof was made through the partitioner's harness.
+       No legal input shows M46, but eqy cannot use that invariant
    * - Recorded mutant proofs
      - A proof is keyed to the sha256 of the mutated file alone. The
        proofs of M10 and M39 also read other files, and a change to those
@@ -334,7 +301,7 @@ following table.
        ``syn/run_synth.sh`` with the small build's parameters on an earlier
        revision
    * - Whole-design synthesis (``make synth``)
-     - Not run on this revision (section 2)
+     - Not run since 35b989d (section 2)
    * - Unit timing with black boxes
      - ``syn/run_synth.sh`` with ``MHJ_BLACKBOXES`` fails in its timing
        step, because the black-box instances keep their parameter lists
@@ -345,9 +312,9 @@ following table.
      - With the balance and the chain run, the output's deepest path grew
        from 48 to 61 levels of two-input gates (Yosys generic gates, no
        cell library), from the bank result merge through the queue push
-       and the slot counts. Neither the hash table's own synthesis nor
-       ``syn/unit_paths.sh`` has been run on this revision
-   * - Design review of this revision's changes
+       and the slot counts, on 6d7cf77. No later synthesis of the hash
+       table has finished, and ``syn/unit_paths.sh`` has not been run since
+   * - Design review of later changes
      - The write shares a slot of the result writer, the chain log and the
        match bytes, the walk places, the advance of SQ_HEAD, the output room
        and the window's chained entries were reviewed from the documents
@@ -423,7 +390,7 @@ needs. ``syn/unit_paths.sh`` lists them.
    * - Memory port
      - Every client's request valid to its request ready. A two-entry
        request buffer a client with the ready from its count was built and
-       is not in this revision, because a client could then hold more
+       left out, because a client could then hold more
        requests than its credits. The partition reader's
        ``a_outstanding_bound`` fired in ``credit_part_hold`` on the large
        build with it, and the clients size their buffers by their credits
@@ -448,15 +415,14 @@ needs. ``syn/unit_paths.sh`` lists them.
        a register of the writer
    * - Key normalizer queue
      - Slot state to the queue's valid. A head judged on slot state a
-       cycle old was built and is not in this revision, because no
-       top-level test has run on it
+       cycle old was built and left out, because no top-level test has run
+       on it
 
 The run writer, the run generator and the partitioner are registered at
-their boundaries in this revision, and so is the result multiplexer apart
-from the record ready above. After
-those changes ``syn/unit_paths.sh`` listed 27 rule-breaking paths on both
-builds, on a tree without this revision's column reader and host interface
-changes, which touch no boundary; it has not been run on this revision.
+their boundaries, and so is the result multiplexer apart from the record
+ready above. ``syn/unit_paths.sh`` last listed 27 rule-breaking paths on
+both builds, on a tree before 8e25814 whose revision is not recorded, and
+it has not been run since.
 
 6.2 Isolation and progress
 --------------------------
@@ -483,24 +449,25 @@ The weaknesses of isolation and progress are listed in the following table.
        without reading a bank or waiting for a forced write, and the column
        reader's unit test ``kill_stall`` shows a hold of at most one cycle.
        At the top level the kill hold reached 1 cycle, its bound, in
-       ``iso_diff`` and ``abort_reclaim`` on both builds and in the large
-       build's ``iso_abort`` and ``abort_spill`` on this revision
+       ``iso_diff`` and ``abort_reclaim`` on both builds on 64d03c0, and in
+       the large build's ``iso_abort`` and ``abort_spill`` on a962e46
    * - Destination hold
      - A held partitioner or run generator stopped the column streams of
        every slot through the normalizer's ready (architecture, section
        13.5). Destination credits and the reservations and cap of the
-       column block pools are built in this revision for it.
-       ``credit_part_hold``, ``credit_sort_hold`` and ``credit_kill`` pass
-       on both builds on this revision, and so do ``hold_spill`` and
-       ``hold_sort``. On the small build the join's step from build to probe
-       reads takes 538 cycles beside the held writes and 538 alone
+       column block pools are built for it. ``credit_part_hold``,
+       ``credit_sort_hold``, ``credit_kill``, ``hold_spill`` and
+       ``hold_sort`` pass on both builds on 6c639b4. On the small build the
+       join's step from build to probe reads took 538 cycles beside the
+       held writes and 538 alone on e2744d7
    * - Outer log scan beside long walks
      - A log scan held to its slot's floor of chain engine entries keeps 2
        nodes in flight on the large build and 4 on the small build, mostly
        in bursts of one node (design review, R5-4). In the ht_chain unit
        test ``scan_floor`` such a scan read 64 nodes in 5,707 cycles on the
-       large build and 2,770 on the small build. The top-level test
-       ``scan_beside_walk`` covers the case (section 3)
+       large build and 2,770 on the small build on b959814. The top-level
+       test ``scan_beside_walk`` covers the case and passes on both builds
+       on 6c639b4
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port while beats wait, which halves the other slots'
@@ -536,30 +503,18 @@ The weaknesses of isolation and progress are listed in the following table.
        rewrite of a ring whose fetch or write is in flight is covered by
        the unit tests alone. ``ring_fault``, ``ring_fault_cq``, ``cq_full``,
        ``cq_pending``, ``cpl_pending``, ``reset_mid`` and ``ring_rewrite``
-       pass on both builds on this revision, and ``ring_fault`` and
-       ``ring_rewrite`` pass on six further seeds of the large build
+       pass on both builds on 6c639b4, and ``ring_fault`` and
+       ``ring_rewrite`` also on six further seeds
    * - Walk isolation on the large build
-     - Beside a walk of 64 probes down 2,000 equal keys, the on-chip join
-       of another context went 604 cycles and the partitioned join 639
-       cycles without a move on the memory port, against the test's 500
-       (``walk_isolation``, before the result path shared by rows). Every scratch request was
-       charged to the context the engine issued it for, and no on-chip join
-       wrote a chain log (``+walk_trace``). In the join's gap its beats
-       kept entering the hash table, 219 in 605 cycles, while one of them
-       waited at the table input on 320 cycles. The column reader read no
-       further while its blocks were full, and the gap ended with the next
-       read of the same column (0x40_0156_3280, after 0x40_0156_3000). In
-       the partitioned join's gap 55 read-back beats entered the table, in
-       235 cycles with a beat waiting there, and 100 result beats left it
-       before the next output burst. The walk's chain reads, the partition
-       reads and the merge reads of the sort ran in both gaps. Both streams
-       worked through data already read, so the test now counts a beat of a
-       context's job at a shared stage as a move. On this revision, with
-       the result path shared by rows, it passes with longest gaps of 186,
-       323 and 324 cycles for the on-chip join, partitioned join and sort
-       (``make regress``). Why the table input took
-       the other contexts' beats on only a third of the cycles beside the
-       walk has not been found
+     - Beside a walk of 64 probes down 2,000 equal keys, the longest gaps
+       without a move of another context's on-chip join, partitioned join
+       and sort were 186, 323 and 324 cycles on c13d75c, against the test's
+       500 (``walk_isolation``, ``make regress``). A beat of a context's job
+       at a shared stage counts as a move. At the memory port alone the two
+       joins went 604 and 639 cycles without a move on a962e46, while they
+       worked through data already read and the table input took the other
+       contexts' beats on only a third of the cycles beside the walk. Why
+       it took so few has not been found
    * - Reorder room and the read ID floors
      - Reorder blocks are reserved at the read arbiter, so a read short of
        blocks no longer holds other clients at the issue stage. The free
@@ -568,11 +523,10 @@ The weaknesses of isolation and progress are listed in the following table.
        stream of column reads, waits for the block turn while the buffer
        has room. Such a wait lies outside the floor bound of the interface
        specification, section 14.2, and ``id_floors`` prints it apart. On
-       the large build on this revision no client waited more than 2 cycles
-       below its floor with its blocks free, and the column reader spent
-       32,077 cycles and the partition reader 53,445 short of blocks or
-       behind the block turn (``make regress``, top ``id_floors``, on the
-       RTL before the output room)
+       the large build no client waited more than 2 cycles below its floor
+       with its blocks free on c13d75c, and the column reader spent 32,077
+       cycles and the partition reader 53,445 short of blocks or behind the
+       block turn on d8c8cc6 (``make regress``, top ``id_floors``)
    * - Other slots beside held output writes
      - The result writer's room is summed over the slots, and a join
        slot that has held requests for 1,024 cycles since its last write
@@ -582,10 +536,9 @@ The weaknesses of isolation and progress are listed in the following table.
        on the small build in ``held_out_writes``). Beside one such slot
        the other context's join of 60 by 4,000 rows took 5,389 cycles,
        as alone, on the large build and 5,490 against 5,470 on the small
-       build (8,764 and 9,137 before the share). Beside two, contexts 2
-       and 3 took 11,578 and 11,798 cycles against 6,108 and 6,308 alone
-       and their bound of 14,616 (``held_two_slots``, 14,228 and more
-       than 14,616 before). Why they still take nearly twice their time
+       build. Beside two, contexts 2 and 3 took 11,578 and 11,798 cycles
+       against 6,108 and 6,308 alone and their bound of 14,616
+       (``held_two_slots``). Why they still take nearly twice their time
        alone has not been traced. Two cases still hold every other slot
        to its floor requests while the sum is over the limit. A join
        whose responses stop after it has run with the lifted share keeps
@@ -596,7 +549,7 @@ The weaknesses of isolation and progress are listed in the following table.
        a bound of 43,088. Every new join also starts with the share
        until its first response, so a job that closes more bursts than
        its share within its first write latency waits for that response
-       (all figures from the top-level tests named, ``make test``)
+       (all figures from the top-level tests named, run alone on b6adbc7)
    * - Result writer room against the port's shared part
      - The room counts the writer's 16 requests above the floors (7 on the
        small build), not the port's shared part of the write IDs. While
@@ -629,34 +582,35 @@ The weaknesses of isolation and progress are listed in the following table.
        write sent with ``above_floor`` at 0. It derives each client's shared
        count from its held requests, not from the count the port keeps
        with each ID. It passes on both builds with the present table on
-       this revision (``make test``, top_small ``id_floors``, and ``make
+       6c639b4 (``make test``, top_small ``id_floors``, and ``make
        regress``, top ``id_floors``)
    * - Abort charges between the sweep's points
-     - ``iso_diff_abort_sweep`` judges aborts every 50 cycles of a job's
-       life for one data set, one doorbell order and one pair of workloads
-       on each build. An abort that falls between two points, or beside
-       other data or other phases of context 0's streams, is not measured,
-       and a charge over 32 cycles there would not be seen. The plusargs
-       of the test (test plan, section 3.3) run further points by hand
+     - The largest charge found at an abort is 0 cycles on both builds on
+       6c639b4, over the six aborts of ``iso_diff_abort`` and the aborts of
+       ``iso_diff_abort_sweep``, which aborts a sort of 500 records and an
+       on-chip join of context 1 every 50 cycles of their lives, by the
+       stream measure and by context 0's requests matched by address. The
+       sweep covers one data set, one doorbell order and one pair of
+       workloads on each build. An abort that falls between two points, or
+       beside other data or other phases of context 0's streams, is not
+       measured, and a charge over 32 cycles there would not be seen. The
+       plusargs of the test (test plan, section 3.3) run further points by
+       hand
    * - Differential measure on other seeds
-     - ``iso_diff`` charges 23 cycles on its own seed on the large build of
-       this revision (commit 3), and run by hand with
+     - ``iso_diff`` charges 23 cycles on the large build and 2 on the small
+       build on 6c639b4, the large build's at commit 3. Run by hand on
+       4f5e47e, whose RTL is that of 6c639b4, with
        ``+verilator+seed+11``, ``12`` and ``13`` it charged 20, 27 and 16
-       cycles. Before the column reader's fewest-blocks rule it charged 44
-       on its own seed, at commit 4 on a column read of context 2's sort.
-       Column 0's block pool was full, with the partitioned join of
-       context 3 at half the pool, and the freed blocks went to whichever
-       waiting stream the fetch's round robin reached (architecture,
-       section 4). Before the result writer's reserve of the write shared
-       part it charged 60, 29, 57 and 22. The 60 cycles were a join slot's
-       request above its floor waiting at the port for a shared write ID,
-       which the partitioner and the run writer held, because the event had
-       moved the burst's close by three cycles. The margin to the bound on
-       these seeds is 5 to 16 cycles, and no other seed was run. No unit
-       test of the column reader checks which stream a short pool serves
-       first. Among streams that hold equal counts the round robin still
-       decides, so an event can still move a read by the phase of a freed
-       block
+       cycles on the large build. The margin to the bound on these seeds is
+       5 to 16 cycles, and no other seed was run. An event moves the phase
+       of the other contexts' streams, and where they then meet a shared
+       resource that is full, a later beat can wait for a whole memory
+       round trip. A freed block of a short column block pool goes to the
+       stream of that column that holds the fewest blocks (architecture,
+       section 4), but among streams that hold equal counts the round robin
+       still decides, so an event can still move a read by the phase of a
+       freed block. No unit test of the column reader checks which stream a
+       short pool serves first
    * - Merge tree feed drop path
      - The drop of a beat already read from the pool (``s1_drop``) is not
        reached by the unit test ``claim_stage`` on either build
@@ -673,9 +627,7 @@ The weaknesses of isolation and progress are listed in the following table.
 6.3 Rate and size
 -----------------
 
-The weaknesses of rate and size are listed in the following table. The
-figures were measured before this revision unless the row names this
-revision.
+The weaknesses of rate and size are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -685,21 +637,21 @@ revision.
      - Effect
    * - Merge tree read credits
      - The sort target is met with a thin margin on the read side. Over
-       the final pass of ``sort_rate_random`` on this revision the merge
-       tree holds 49.6 of its 54 read credits on average and all 54 on 54%
-       of the cycles, and the root waits for a leaf on 1.2% of the cycles
-       and for the result writer on 7.2% (top ``sort_rate_random`` with
-       ``+sort_stats``). In its own testbench it gives 3.55 records a
-       cycle with reads held 235 cycles under 54 read credits on this
-       revision (``rate_port_random``). At 250 and 270 cycles of read hold
-       it gave 3.37 and 3.14 (``rate_random`` with ``+credit_limit=54``),
-       because a leaf's forecast key does not move while its lent blocks
-       are in flight
+       the final pass of ``sort_rate_random`` on e36754e the merge tree
+       held 49.6 of its 54 read credits on average and all 54 on 54% of the
+       cycles, and the root waited for a leaf on 1.2% of the cycles and for
+       the result writer on 7.2% (top ``sort_rate_random`` with
+       ``+sort_stats``). In its own testbench the merge tree gave 3.55
+       records a cycle with reads held 235 cycles on c13d75c
+       (``rate_port_random``), and 3.37 and 3.14 at 250 and 270 cycles on
+       64d03c0 (``rate_random`` with ``+credit_limit=54``), because a
+       leaf's forecast key does not move while its lent blocks are in
+       flight
    * - Sort output beside other output
      - A 1 KiB output burst holds its write ID about 218 cycles, so a sort
        at 3.5 records a cycle keeps about 12 output writes in flight. The
-       result writer lets one sort hold 12.4 on average and 14 at
-       most over the final pass on this revision. The room is summed over
+       result writer let one sort hold 12.4 on average and 14 at most over
+       the final pass of ``sort_rate_random`` on e36754e. The room is summed over
        the slots, so a sort beside joins whose output writes are in flight,
        or beside a slot whose responses are held, gets fewer and can fall
        below the target. The target is stated for one sort, and no test
@@ -708,9 +660,9 @@ revision.
      - The partitioner's cap fell from 26 to 18 writes with the write
        floors of one a slot, and the result writer's reserve of the write
        shared part leaves it 16 while the writer holds no request above its
-       floors. ``part_rate`` gives 0.55 spilled records a cycle on this
-       revision with write responses 200 cycles after the last W beat (0.62
-       with 18 writes and 0.90 with 26), and 0.23 on the small build
+       floors. ``part_rate`` gives 0.55 spilled records a cycle on 6c639b4
+       with write responses 200 cycles after the last W beat, and gave 0.23
+       on the small build on 46e1461
    * - Run writer requests
      - The run writer raises a write request with its burst's first beat,
        which limits run generation and intermediate merge passes but not
@@ -719,8 +671,8 @@ revision.
      - Processes one node every two cycles (three on the small build) and
        runs one log scan at a time over all slots
    * - Hash table build
-     - A 12,288-row build takes 3,917 cycles in the hash table alone on
-       this revision (unit test ``build_rate``), against the architecture's
+     - A 12,288-row build took 3,917 cycles in the hash table alone on
+       a9dfd4d (unit test ``build_rate``), against the architecture's
        estimate of about 3,100
    * - Page allocator
      - One list operation at a time, a draw every three cycles. Owner
@@ -741,13 +693,15 @@ revision.
        controller is tied quiet
    * - Merge tree size
      - 245,007 of the large build's 450,581 flip-flops, about 196,000 of
-       them in the 63 merge cells of 24 records of 129 bits
+       them in the 63 merge cells of 24 records of 129 bits, in the
+       whole-design synthesis recorded at c043bbc
    * - Unsynthesized storage
      - The three destination queues of 14 beats each (about 33,000 flops on
-       the large build) and the column block pools of 32 blocks have not
-       been synthesized
+       the large build, an estimate) and the column block pools of 32
+       blocks have not been synthesized
    * - Run generator on the small build
-     - Keeps the same 12,500 flops as on the large build
+     - Keeps the same 12,500 flops as on the large build (recorded at
+       85c62ef)
 
 6.4 Array parameters in simulation
 ----------------------------------
@@ -759,7 +713,7 @@ Yosys elaborate the values as written. The hash table's share instances no
 longer take an array parameter. The memory port, its arbiter, its reorder
 buffer and its write path still take their floors and caps as unpacked
 arrays, overridden only by named arrays, and elaborate them as written on
-this revision (memory port unit tests, both builds). The arbiter is built
+d5242dd (memory port unit tests, both builds). The arbiter is built
 for six clients against a default of two, so an assignment pattern given
 to either arbiter instance stops the Verilator build on the arbiter's
 elaboration check of its floors and caps, as a copy of the memory port with
@@ -767,4 +721,4 @@ its write arbiter's caps given as ``'{default: 4}`` showed. The reorder
 buffer and the write path have defaults of the sizes they are built with.
 Each of these modules also asserts from the first clock that every array
 parameter has one value for each client (``a_param_size``), which no run
-of this revision has seen fail.
+up to d5242dd has seen fail.

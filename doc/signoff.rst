@@ -5,23 +5,22 @@ Morehead-JSE sign-off
 1 Revision
 ==========
 
-The figures of this document are those of the present revision only, each
-with the make target that measured it and the revision it was measured on.
-A cell that says "not measured on this revision" has no run on it yet. The
-targets measured by the testbench are given in the README, and the issues
-that remain, with the last figures of missed targets, in the document
-*Known issues*.
+Every figure of this document is given with the make target that measured
+it and the revision it was measured on. A cell that says "not measured" has
+no run on the present RTL. The targets measured by the testbench are given
+in the README, and the issues that remain, with the last figures of missed
+targets, in the document *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision 6c639b4, whose RTL and tests are those of this revision (the
-commits after it change only the documents), made from a clean clone with
-an empty home folder and ``JOBS=8`` on an 8-core machine with no other work
-on it. In its test phase 559 tests passed and none failed, besides the four
-listed failures. In the same run every formal task passed and 32 mutants
-were killed, with the waivers M39 and M46. The figures of sections 4 and 5
-were measured on revision c13d75c. ``make regress`` was run with ``JOBS=8`` on
-revision 6c639b4: 711 tests passed, and every listed failure failed with
-its expected message.
+revision 6c639b4, made from a clean clone with an empty home folder and
+``JOBS=8`` on an 8-core machine with no other work on it. In its test phase
+559 tests passed and none failed, besides the four listed failures. In the
+same run every formal task passed and 32 mutants were killed, with the
+waivers M39 and M46. ``make regress`` was run with ``JOBS=8`` on 6c639b4,
+where 711 tests passed and every listed failure failed with its expected
+message. The RTL of 6c639b4 differs from the present RTL in the memory
+port's arbiter (``mhj_mem_port_arb``). The figures of sections 4 and 5 were
+measured on revision c13d75c.
 
 2 Continuous integration
 ========================
@@ -54,9 +53,9 @@ inlined into every process that reaches them. The tasks that drive the
 engine's reset stay inlined with their callers, because Verilator's
 scheduler does not see a write made inside a task that is not inlined. The
 C++ that Verilator writes for the top-level testbench with ``COVERAGE=1``
-and ``FAST_BUILD=1`` is compared with that of the previous revision
-(675c1f5), whose tasks were all inlined, in the following table. Lines are
-counted inside function bodies.
+and ``FAST_BUILD=1`` with the tasks out of line (revision d0a8552) is
+compared with that of revision 675c1f5, whose tasks were all inlined, in the
+following table. Lines are counted inside function bodies.
 
 .. list-table::
    :header-rows: 1
@@ -78,16 +77,14 @@ counted inside function bodies.
      - 92,984 (``iso_diff``)
      - 18,354 (``iso_diff``)
 
-The largest functions of the large build are now the coverage set-up
-(33,498 lines) and a block of the engine's clocked logic (26,028 lines),
-which the testbench does not change.
+With the tasks out of line, the largest functions of the large build are
+the coverage set-up (33,498 lines) and a block of the engine's clocked
+logic (26,028 lines), which the testbench does not change.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
 (design review, R4-5). The run on revision 6c639b4 took 26 min 18 s with 8
-jobs, over that aim and within the half hour of the requirements. Its test
-phase took 20 min 7 s and 9,541 CPU s for 563 tests, against 20 min 0 s and
-9,487 CPU s for 537 tests on revision c66832e. Its mutants took 4 min 6 s
-against 2 min 19 s, and the cause was not looked into. The run with 2 jobs has not been timed. The phase
+jobs, over that aim and within the half hour of the requirements, and its
+test phase ran 563 tests. The run with 2 jobs has not been timed. The phase
 times are given in the following table.
 
 .. list-table::
@@ -133,7 +130,7 @@ times are given in the following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run on this revision took the data of 559 tests.
+of the test plan hit. The run on 6c639b4 took the data of 559 tests.
 The four listed failures stop before they write their data and are left
 out, so the large build's ``iso_diff_commit``, the small build's
 ``iso_diff_commit`` and ``probe_rate_k8`` and the hash table's unit test
@@ -342,7 +339,9 @@ design, the worst setup slack and the failing and unconstrained endpoints,
 and the worst setup path from a register of one instance to a register of
 another. ``syn/run_synth.sh`` fails if either section is missing, if a line
 does not parse or if its counts do not add up to the report's totals. The
-whole design is given in the following table.
+last run of the whole design, on 35b989d, is given in the following table.
+The section of its report for each unit came out empty, and the whole
+design has not been synthesized since.
 
 .. list-table::
    :header-rows: 1
@@ -352,28 +351,28 @@ whole design is given in the following table.
      - Value
      - Revision
    * - Cells, macros included
-     - not measured on this revision
-     -
+     - 3,382,766
+     - 35b989d
    * - Flip-flops
-     - not measured on this revision
-     -
+     - 476,594
+     - 35b989d
    * - Macros
-     - not measured on this revision
-     -
+     - 165
+     - 35b989d
    * - Area
-     - not measured on this revision
-     -
+     - 861,151 um2
+     - 35b989d
    * - Worst setup slack, slow corner
-     - not measured on this revision
-     -
+     - -729.3 ps
+     - 35b989d
    * - Total negative slack
-     - not measured on this revision
-     -
+     - -3,845,333.2 ps
+     - 35b989d
    * - Failing endpoints
-     - not measured on this revision
-     -
+     - 13,524
+     - 35b989d
    * - Worst path between two instances
-     - not measured on this revision
+     - not measured
      -
 
 The flip-flops and worst setup slack of each unit, read from every endpoint
@@ -388,69 +387,69 @@ of the joined netlist, are given in the following table.
      - Worst setup slack
      - Failing endpoints
    * - Merge tree (``u_merge_tree``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Hash table (``u_hash_table``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Memory port (``u_mem_port``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Scheduler (``u_sched``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Column reader (``u_col_reader``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Host interface (``u_host_if``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Run generator (``u_run_gen``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Result writer (``u_result_writer``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Partitioner (``u_partitioner``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Key normalizer (``u_key_norm``) and its queues
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Run writer (``u_run_writer``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Partition reader (``u_part_reader``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Page allocator (``u_page_alloc``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Reconfiguration and abort controller (``u_rac``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Hash table beat arbiter (``u_ht_beat_arb``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
    * - Result multiplexer (``u_result_mux``)
-     - not measured on this revision
-     - not measured on this revision
-     - not measured on this revision
+     - not measured
+     - not measured
+     - not measured
 
 ``syn/unit_paths.sh`` reads each unit of ``mhj_top`` alone with Yosys, with
 the parameters the top gives it, lists every combinational path from an
@@ -488,8 +487,8 @@ table.
      - From the pool's fill read pointer through the feed's key forecast
        to the fetch's forecast key register
 
-The flip-flops and worst setup slack of each instance of the merge tree are
-given in the following table.
+The flip-flops and worst setup slack of each instance of the merge tree in
+the same run are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -545,8 +544,8 @@ figure for this unit alone. With the earlier limit of 12,288 bits the run on
 revision 671d6f7 stopped at the memory check, before mapping. The run with
 the raised limit, on the same RTL, was stopped after 65 minutes on a shared
 machine, 43 of them in ABC's mapping of the walk store (``mhj_ht_walks``),
-so the hash table has no figures on this revision. The walk store has not
-changed since.
+so the hash table has no figures. The walk store has changed since
+671d6f7.
 
 The walk store alone was taken through the flow's Yosys steps up to ABC
 on revision 675c1f5, and its ABC input was then mapped by ABC with the
@@ -578,17 +577,17 @@ table.
    * - Quantity
      - Value
    * - Instances
-     - not measured on this revision
+     - not measured
    * - Flip-flops
-     - not measured on this revision
+     - not measured
    * - Area
-     - not measured on this revision
+     - not measured
    * - Worst setup slack, slow corner
-     - not measured on this revision
+     - not measured
    * - Total negative slack, failing endpoints
-     - not measured on this revision
+     - not measured
    * - Worst path
-     - not measured on this revision
+     - not measured
 
 7 Layout
 ========

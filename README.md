@@ -114,35 +114,36 @@ submodules.
 
 ## 4 Measured results
 
-The targets of the requirements and the other rates the testbenches print
-are given in the following table. The memory model counts a write response
-from the write's last W beat (interface specification, section 19). The
-probe, sort, spill, isolation and reclaim figures come from one run of
-`make regress` on revision 6c639b4, whose RTL and tests are those of this
-revision. That run also holds the CI list.
-The unit rates come from one run of `.ci/run` on revision c13d75c and the
-`make regress` tests run on its binaries. Each figure names the make target
-and test that measure it. The large build is meant unless the figure says
-otherwise.
+The targets of the requirements and the other rates that the testbenches
+print are given in the following table, each with the make target and test
+that measure it and the revision it was measured on. The memory model counts
+a write response from the write's last W beat (interface specification,
+section 19). The large build is meant unless the figure says otherwise.
+Revision 6c639b4 is the last with a run of `.ci/run` and `make regress`,
+and its RTL differs from the present RTL in the memory port's arbiter
+(`mhj_mem_port_arb`).
 
-| Figure | Requirement | Measured | Make target |
-|---|---|---|---|
-| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.989 to 3.220, 3.212 on the default key set (missed by 0.011 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) |
-| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.746, 2.411 and 2.428 to 2.584 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.993, 0.990, 0.990 and 0.946 (missed); the full outer join gives 0.945 to 0.948 over six key sets, above the 0.93 it gave before | `make test` (top_small `probe_rate_k8`, `probe_rate_full_floor`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_floor_s1` to `_s5`) |
-| Records a cycle at the merge root, 64 runs of 1,024, 12-byte keys, 200-cycle latency, random keys | at least 3.5 | 3.667 (met), with 0.900 read and 0.917 write beats a cycle and 12.4 output writes outstanding over the final pass | `make test` (top `sort_rate_random`) |
-| The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) |
-| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 5 large and 1 small in `iso_commit`, 1 and 4 in `abort_reclaim`, 4 and 1 in run A of `iso_diff`; `make regress`: 2 and 3 in `iso_abort`, 2 and 4 in `iso_part`, 2 and 2 in `abort_spill`, 3 and 1 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) |
-| Largest delay of another context's beat charged to one event against a run without that event alone, both builds | at most 32 cycles | 33 large and 40 small for the commit of a full outer join behind a running join in `iso_diff_commit` (missed on both builds); 23 large and 2 small in `iso_diff` (20, 27 and 16 large with `+verilator+seed+11`, `12` and `13`, run by hand); 0 large and at most 8 small for a sort of zero records, alone or with a full outer join, queued behind a running join in `iso_diff_queued` and `iso_diff_queued_empty` over four key sets; 0 for every abort of `iso_diff_abort` and of `iso_diff_abort_sweep`, which aborts a sort and a join every 50 cycles of their lives, on both builds | `make test` (top and top_small `iso_diff`, `iso_diff_commit`, `iso_diff_abort`, `iso_diff_queued`, `iso_diff_queued_empty`, top_small `iso_diff_abort_sweep`), `make regress` (top `iso_diff_abort_sweep`, both builds `iso_diff_queued_s1` to `_s3`, `iso_diff_queued_empty_s1` to `_s3`) |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 116 large and 96 small in `abort_reclaim`; `make regress`: 28 and 184 in `iso_abort`, 47 and 122 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) |
-| Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) |
-| Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) |
-| Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) |
-| Memory port read beats a cycle at 200-cycle latency | none | 1.000 with 256-byte, 1 KiB and arrival-order reads (small build 0.982 with 256-byte reads, 1.000 with the others) | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) |
-| Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) |
-| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.956 and 0.951 (small build 0.963 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) |
-| Result path shared by rows: join and sort rows a cycle through the result multiplexer, and table and chain pairs a cycle at the hash table's output | none | 0.944 and 0.941 with full join beats against one-record sort beats; 0.748 and 0.748 with four-pair results and the writer ready a quarter of the cycles | `make test` (result writer `mux_share`, hash table `out_share`) |
-| Partition spill records a cycle, and read-back rows a cycle | none | spill 0.55, where the result writer's reserve of 2 shared write IDs leaves the partitioner 16 of its cap of 18 writes (0.62 with all 18 and 0.90 with 26, before the reserve), read-back 1.998 (small build 0.989) | `make regress` (top `part_rate`), `make test` (partition reader `rate`) |
+| Figure | Requirement | Measured | Make target | Revision |
+|---|---|---|---|---|
+| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.989 to 3.220, 3.212 on the default key set (missed by 0.011 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) | 6c639b4 |
+| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.746, 2.411 and 2.428 to 2.584 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) | 6c639b4 |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.993, 0.990, 0.990 and 0.946 (missed), and 0.945 to 0.949 as a full outer join over six key sets | `make test` (top_small `probe_rate_k8`, `probe_rate_full_floor`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_floor_s1` to `_s5`) | 6c639b4 |
+| Records a cycle at the merge root, 64 runs of 1,024, 12-byte keys, 200-cycle latency, random keys | at least 3.5 | 3.667 (met), with 0.900 read and 0.917 write beats a cycle and 12.4 output writes outstanding over the final pass | `make test` (top `sort_rate_random`) | 6c639b4 |
+| The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) | 6c639b4 |
+| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 5 large and 1 small in `iso_commit`, 1 and 4 in `abort_reclaim`, 4 and 1 in run A of `iso_diff`; `make regress`: 2 and 3 in `iso_abort`, 2 and 4 in `iso_part`, 2 and 2 in `abort_spill`, 3 and 1 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) | 6c639b4 |
+| Largest delay of another context's beat charged to one commit against a run without that commit alone, both builds | at most 32 cycles | 33 large and 40 small for the commit of a full outer join behind a running join (missed on both builds), 23 large and 2 small over the commits of `iso_diff` | `make test` (top and top_small `iso_diff_commit`, `iso_diff`) | 6c639b4 |
+| The same for jobs queued behind a running join, with every doorbell at cycle 0 and a fixed 200-cycle latency, large build | at most 32 cycles | 65 and 66 for a sort of zero records on two data sets, and 133 for that sort with a full outer join of 10 by 20 rows, the largest charge found (missed) | none, runs made by hand | d5242dd |
+| The same for an abort, both builds | at most 32 cycles | 0, the largest charge at any abort of `iso_diff_abort` and of `iso_diff_abort_sweep`, which aborts a sort and a join every 50 cycles of their lives | `make test` (top and top_small `iso_diff_abort`, top_small `iso_diff_abort_sweep`), `make regress` (top `iso_diff_abort_sweep`) | 6c639b4 |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 116 large and 96 small in `abort_reclaim`; `make regress`: 28 and 184 in `iso_abort`, 47 and 122 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) | 6c639b4 |
+| Partition spill records a cycle | none | 0.55, where the result writer's reserve of 2 shared write IDs leaves the partitioner 16 of its cap of 18 writes | `make regress` (top `part_rate`) | 6c639b4 |
+| Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) | c13d75c |
+| Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) | c13d75c |
+| Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) | c13d75c |
+| Memory port read beats a cycle at 200-cycle latency | none | 1.000 with 256-byte, 1 KiB and arrival-order reads (small build 0.982 with 256-byte reads, 1.000 with the others) | `make test` (memory port `tput`, `tput_long`, `tput_arrival`) | c13d75c |
+| Run generator records a cycle | none | 4.00 (small build 1.00) | `make test` (run generator `throughput`) | c13d75c |
+| Result writer W beats a cycle, alone and with the memory port's request path | none | 0.956 and 0.951 (small build 0.963 and 0.961) | `make test` (result writer `throughput`, `throughput_port`, `small_throughput`, `small_throughput_port`) | 310c4ba |
+| Result path shared by rows: join and sort rows a cycle through the result multiplexer, and table and chain pairs a cycle at the hash table's output | none | 0.944 and 0.941 with full join beats against one-record sort beats; 0.748 and 0.748 with four-pair results and the writer ready a quarter of the cycles | `make test` (result writer `mux_share`, hash table `out_share`) | c13d75c |
+| Partition read-back rows a cycle | none | 1.998 (small build 0.989) | `make test` (partition reader `rate`) | c13d75c |
 
 The figures of synthesis, layout, gate-level runs, coverage, formal proofs,
 mutants and continuous integration are given in the document *Sign-off*.

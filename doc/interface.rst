@@ -1364,7 +1364,7 @@ ID. While the address channel accepts, a write request with ``above_floor``
 at 0 from a client below its floor is accepted within 8 cycles of being
 raised, whatever the other clients hold. A read client below its floor is
 accepted within the same 8 cycles while the reorder blocks its read needs
-are free and no other read holds the block turn.
+are free and, for a stream read, no other read holds the block turn.
 
 A read of a client that takes its data in request order (host interface,
 scheduler, column reader and partition reader) needs one reorder block for
@@ -1385,8 +1385,8 @@ control read that was delivered has not yet been made ready again.
 
 A read that is short of blocks is not accepted and holds no other client's
 read, so reads of the chain engine and the merge tree, which take no blocks,
-and smaller reads that fit go ahead of it. Blocks
-freed by delivered reads become free for reservation at one a cycle.
+and smaller reads that fit go ahead of it. Blocks freed by delivered reads
+become free for reservation at one a cycle in each pool.
 
 A stream read that is short of blocks lets at most 4 block reservations of
 the other stream client pass. It then takes the block turn, and until it is

@@ -1672,18 +1672,32 @@ its reorder blocks are not free or another read holds or asks for the block
 turn starts the count of that client's wait again, and such cycles are
 printed a client apart. The plusarg ``+floor_trace``
 prints each cycle of a wait below a floor that passes 8 cycles, with the
-arbiter's, firewall's and issue stages, the read arbiter's block budget and
-the free blocks, so that such a wait can be told apart.
+arbiter's, firewall's and issue stages, and the read arbiter's block budget
+and the ready blocks of each pool, so that such a wait can be told apart.
 
 The memory port unit test ``floor_blocks`` covers the reads that the
-reorder buffer holds back. Partition reads with a 3,000-cycle latency take
-all but seven reorder blocks, and a column read of 1 KiB then asks for eight.
-While it waits, chain engine and merge tree reads must go on being accepted,
-each within 8 cycles of asking below its floor, and the scheduler's first
-one-block read must be accepted within 8 cycles. The column read must not be
-accepted before its blocks are free, exactly 4 scheduler reads must pass it
-before it takes the block turn, and it must be accepted within 3,400 cycles
-of asking.
+reorder buffer holds back. Column reads with a 3,000-cycle latency take all
+but seven blocks of the stream pool, and a partition read of 1 KiB then asks
+for eight. While it waits, chain engine and merge tree reads must go on
+being accepted, each within 8 cycles of asking below its floor, and the
+scheduler's first one-block read must be accepted within 8 cycles. The
+partition read must not be accepted before its blocks are free, exactly 4
+one-block column reads must pass it before it takes the block turn, the
+scheduler's reads must still be accepted while it holds the turn, and it
+must be accepted within 3,400 cycles of asking.
+
+The memory port unit test ``ctrl_pool`` runs the case of a queued job's
+shadow load beside another context's column reads twice from reset, once
+without and once with the load. Column reads hold all but three blocks of
+the stream pool, the first of them a one-block read that returns 1,500
+cycles before the others, and a column read of 512 bytes then asks for four
+blocks. In the second run a scheduler read and a host read of 64 bytes ask
+while it waits. Each must be accepted within 8 cycles, and the column read
+must be accepted in the same cycle after reset in both runs. Column reads
+of 1 KiB then hold every block of the stream pool, and as many one-block
+scheduler and host reads as the control pool holds must each be accepted
+without a cycle short of blocks. The data of every read is checked as in the
+other tests.
 
 7 Random multi-context test
 ===========================
@@ -1773,7 +1787,7 @@ and partition phase, its loader, the job-end controller and each term of the
 slot's quiet flag, its page reservation, walk places and chain engine
 entries, and the result writer's flush state. The same lines give the
 partition and sort lock owners, the page and bank waits, the table input and
-the read arbiter's credits, block budget and block turn.
+the read arbiter's credits, block budgets and block turn.
 
 The CI list runs seed 1 on each build, and ``make regress`` adds seeds 2, 3
 and 4. On the small build, without coverage, the four seeds run 176,000 to

@@ -519,7 +519,7 @@
 
   function automatic string floor_rd_line(int i, int total);
     return $sformatf(
-        "[%0d] floor_trace rd %-9s held %2d below %3d | arb v%0d r%0d client %0d | fw v%0d r%0d client %0d | issue v%0d r%0d pass %0d len %0d | ar v%0d r%0d | budget %0d blocks %0d | held %2d",
+        "[%0d] floor_trace rd %-9s held %2d below %3d | arb v%0d r%0d client %0d | fw v%0d r%0d client %0d | issue v%0d r%0d pass %0d len %0d | ar v%0d r%0d | budget %0d blocks %0d | control budget %0d blocks %0d | held %2d",
         cycle, FLOOR_RD_NAME[i], floor_rd[i].held, floor_rd[i].below,
         u_dut.u_mem_port.u_rd_arb.o_valid, u_dut.u_mem_port.u_rd_arb.i_ready,
         u_dut.u_mem_port.u_rd_arb.o_client, u_dut.u_mem_port.u_rd_fw.o_valid,
@@ -527,7 +527,9 @@
         u_dut.u_mem_port.u_rd_issue.i_valid, u_dut.u_mem_port.u_rd_issue.o_ready,
         u_dut.u_mem_port.u_rd_issue.i_pass, u_dut.u_mem_port.u_rd_issue.i_len,
         u_dut.u_mem_port.u_rd_issue.o_axi_valid, u_dut.u_mem_port.u_rd_issue.i_axi_ready,
-        u_dut.u_mem_port.u_rd_arb.budget_r, u_dut.u_mem_port.u_rob.o_blocks_avail, total);
+        u_dut.u_mem_port.u_rd_arb.budget_r, u_dut.u_mem_port.u_rob.o_blocks_avail,
+        u_dut.u_mem_port.u_rd_arb.control_budget_r, u_dut.u_mem_port.u_rob.o_control_blocks_avail,
+        total);
   endfunction
 
   function automatic string floor_wr_line(int i, int total);

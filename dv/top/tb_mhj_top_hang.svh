@@ -65,17 +65,21 @@
 
   always @(posedge clk) begin
     if (hang_tick) begin
-      $display("[%0d] hang: read req %b ready %b credit_ok %b budget %0d turn %0d owner %b, arb %0d/%0d fw %0d/%0d issue %0d/%0d ar %0d/%0d, blocks ready %0d returned %0d hwm %0d",
+      $display("[%0d] hang: read req %b ready %b credit_ok %b budget %0d control %0d turn %0d owner %b, arb %0d/%0d fw %0d/%0d issue %0d/%0d ar %0d/%0d, blocks ready %0d returned %0d hwm %0d, control blocks ready %0d returned %0d hwm %0d",
                cycle, u_dut.u_mem_port.u_rd_arb.i_req_valid,
                u_dut.u_mem_port.u_rd_arb.o_req_ready, u_dut.u_mem_port.u_rd_arb.id_room,
-               u_dut.u_mem_port.u_rd_arb.budget_r, u_dut.u_mem_port.u_rd_arb.turn_r,
+               u_dut.u_mem_port.u_rd_arb.budget_r, u_dut.u_mem_port.u_rd_arb.control_budget_r,
+               u_dut.u_mem_port.u_rd_arb.turn_r,
                u_dut.u_mem_port.u_rd_arb.turn_owner_r, u_dut.u_mem_port.u_rd_arb.o_valid,
                u_dut.u_mem_port.u_rd_arb.i_ready, u_dut.u_mem_port.u_rd_fw.o_valid,
                u_dut.u_mem_port.u_rd_fw.i_ready, u_dut.u_mem_port.u_rd_issue.i_valid,
                u_dut.u_mem_port.u_rd_issue.o_ready, axi_arvalid, axi_arready,
                u_dut.u_mem_port.u_rob.u_blocks.count_r,
                u_dut.u_mem_port.u_rob.u_blocks.ret_count,
-               u_dut.u_mem_port.u_rob.u_blocks.hwm_r);
+               u_dut.u_mem_port.u_rob.u_blocks.hwm_r,
+               u_dut.u_mem_port.u_rob.u_control_blocks.count_r,
+               u_dut.u_mem_port.u_rob.u_control_blocks.ret_count,
+               u_dut.u_mem_port.u_rob.u_control_blocks.hwm_r);
     end
   end
 

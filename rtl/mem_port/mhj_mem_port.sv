@@ -221,25 +221,35 @@ module mhj_mem_port #(
   logic                                rd_err_valid;
   mhj_pkg::job_tag_t                   rd_err_tag;
 
-  // In-order reads reserve their reorder blocks at the arbiter. Its budget
-  // gains a block for each one the free list makes ready and the blocks of
-  // each refused in-order read.
+  // In-order reads reserve their reorder blocks at the arbiter, from the
+  // control pool for descriptor, plan and chunk table reads and from the
+  // stream pool for the others. Each budget gains a block for each one its
+  // free list makes ready and the blocks of each refused read of its pool.
   localparam int BLOCK_BEATS = mhj_mem_port_pkg::BLOCK_BYTES / (AXI_DW / 8);
   localparam int BLOCK_LOG2 = $clog2(BLOCK_BEATS);
   localparam int MAX_TAKE = mhj_mem_port_pkg::RD_MAX_BLOCKS;
   localparam int TAKE_W = $clog2(MAX_TAKE + 1);
   localparam int BUDGET_W = mhj_mem_port_pkg::BUDGET_W;
+  localparam bit [NRD-1:0] RD_CONTROL = NRD'((1 << mhj_pkg::RD_HOST) | (1 << mhj_pkg::RD_SCHED));
 
   logic [  TAKE_W-1:0] rob_blocks_avail;
   logic                rob_blocks_refill;
+  logic [  TAKE_W-1:0] rob_control_blocks_avail;
+  logic                rob_control_blocks_refill;
   logic                rd_refused_ordered;
+  logic                rd_fw_control;
   logic [BUDGET_W-1:0] rd_refused_blocks;
   logic [BUDGET_W-1:0] rd_blocks_back;
+  logic [BUDGET_W-1:0] rd_control_blocks_back;
 
   assign rd_refused_ordered = rd_alloc_valid && rd_alloc_refused && !RD_ARRIVAL[rd_fw_client];
+  assign rd_fw_control = RD_CONTROL[rd_fw_client];
   assign rd_refused_blocks = rd_refused_ordered ?
       BUDGET_W'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : '0;
-  assign rd_blocks_back = rd_refused_blocks + BUDGET_W'(rob_blocks_refill);
+  assign rd_blocks_back = (rd_fw_control ? '0 : rd_refused_blocks)
+                        + BUDGET_W'(rob_blocks_refill);
+  assign rd_control_blocks_back = (rd_fw_control ? rd_refused_blocks : '0)
+                                + BUDGET_W'(rob_control_blocks_refill);
 
   mhj_mem_port_arb #(
       .N         (NRD),
@@ -247,23 +257,25 @@ module mhj_mem_port #(
       .FLOORS    (RD_FLOORS),
       .CAPS      (RD_CREDITS),
       .ORDERED   (~RD_ARRIVAL),
+      .CONTROL   (RD_CONTROL),
       .BLOCK_LOG2(BLOCK_LOG2)
   ) u_rd_arb (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req_valid    (i_rd_req_valid),
-      .o_req_ready    (o_rd_req_ready),
-      .i_req          (i_rd_req),
-      .i_credit_return(rd_credit_return),
-      .i_credit_shared(rd_credit_shared),
-      .i_blocks_back  (rd_blocks_back),
-      .o_take         (rd_take),
-      .o_take_tag     (rd_take_tag),
-      .o_take_host    (rd_take_host),
-      .o_valid        (rd_arb_valid),
-      .i_ready        (rd_arb_ready),
-      .o_req          (rd_arb_req),
-      .o_client       (rd_arb_client)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_req_valid          (i_rd_req_valid),
+      .o_req_ready          (o_rd_req_ready),
+      .i_req                (i_rd_req),
+      .i_credit_return      (rd_credit_return),
+      .i_credit_shared      (rd_credit_shared),
+      .i_blocks_back        (rd_blocks_back),
+      .i_control_blocks_back(rd_control_blocks_back),
+      .o_take               (rd_take),
+      .o_take_tag           (rd_take_tag),
+      .o_take_host          (rd_take_host),
+      .o_valid              (rd_arb_valid),
+      .i_ready              (rd_arb_ready),
+      .o_req                (rd_arb_req),
+      .o_client             (rd_arb_client)
   );
 
   mhj_mem_port_fw #(
@@ -319,41 +331,44 @@ module mhj_mem_port #(
       .BUILD     (BUILD),
       .NRD       (NRD),
       .RD_CREDITS(RD_CREDITS),
-      .RD_ARRIVAL(RD_ARRIVAL)
+      .RD_ARRIVAL(RD_ARRIVAL),
+      .RD_CONTROL(RD_CONTROL)
   ) u_rob (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc_valid  (rd_alloc_valid),
-      .i_alloc_client (rd_fw_client),
-      .i_alloc_id     (rd_alloc_id),
-      .i_alloc_refused(rd_alloc_refused),
-      .i_alloc_len    (rd_fw_req.len),
-      .i_alloc_host   (rd_fw_req.host),
-      .i_alloc_tag    (rd_fw_req.tag),
-      .i_alloc_user   (rd_fw_req.user),
-      .i_alloc_shared (rd_fw_req.above_floor),
-      .o_blocks_avail (rob_blocks_avail),
-      .o_blocks_refill(rob_blocks_refill),
-      .i_axi_rvalid   (i_axi_rvalid),
-      .o_axi_rready   (o_axi_rready),
-      .i_axi_rid      (i_axi_rid),
-      .i_axi_rdata    (i_axi_rdata),
-      .i_axi_rresp    (i_axi_rresp),
-      .i_slot_state   (i_slot_state),
-      .o_rd_valid     (o_rd_valid),
-      .o_rd_data      (o_rd_data),
-      .o_rd_err       (o_rd_err),
-      .o_rd_last      (o_rd_last),
-      .o_rd_user      (o_rd_user),
-      .o_rd_beat      (o_rd_beat),
-      .o_free_valid   (rd_free_valid),
-      .o_free_id      (rd_free_id),
-      .o_credit_return(rd_credit_return),
-      .o_credit_shared(rd_credit_shared),
-      .o_done_valid   (rd_done_valid),
-      .o_done_tag     (rd_done_tag),
-      .o_err_valid    (rd_err_valid),
-      .o_err_tag      (rd_err_tag)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_alloc_valid          (rd_alloc_valid),
+      .i_alloc_client         (rd_fw_client),
+      .i_alloc_id             (rd_alloc_id),
+      .i_alloc_refused        (rd_alloc_refused),
+      .i_alloc_len            (rd_fw_req.len),
+      .i_alloc_host           (rd_fw_req.host),
+      .i_alloc_tag            (rd_fw_req.tag),
+      .i_alloc_user           (rd_fw_req.user),
+      .i_alloc_shared         (rd_fw_req.above_floor),
+      .o_blocks_avail         (rob_blocks_avail),
+      .o_blocks_refill        (rob_blocks_refill),
+      .o_control_blocks_avail (rob_control_blocks_avail),
+      .o_control_blocks_refill(rob_control_blocks_refill),
+      .i_axi_rvalid           (i_axi_rvalid),
+      .o_axi_rready           (o_axi_rready),
+      .i_axi_rid              (i_axi_rid),
+      .i_axi_rdata            (i_axi_rdata),
+      .i_axi_rresp            (i_axi_rresp),
+      .i_slot_state           (i_slot_state),
+      .o_rd_valid             (o_rd_valid),
+      .o_rd_data              (o_rd_data),
+      .o_rd_err               (o_rd_err),
+      .o_rd_last              (o_rd_last),
+      .o_rd_user              (o_rd_user),
+      .o_rd_beat              (o_rd_beat),
+      .o_free_valid           (rd_free_valid),
+      .o_free_id              (rd_free_id),
+      .o_credit_return        (rd_credit_return),
+      .o_credit_shared        (rd_credit_shared),
+      .o_done_valid           (rd_done_valid),
+      .o_done_tag             (rd_done_tag),
+      .o_err_valid            (rd_err_valid),
+      .o_err_tag              (rd_err_tag)
   );
 
   // ===========================================================================
@@ -398,21 +413,22 @@ module mhj_mem_port #(
       .RESERVES   (WR_RESERVES),
       .SLOT_FLOORS(WR_SLOT_FLOORS)
   ) u_wr_arb (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req_valid    (i_wr_req_valid),
-      .o_req_ready    (o_wr_req_ready),
-      .i_req          (i_wr_req),
-      .i_credit_return(wr_credit_return),
-      .i_credit_shared(wr_credit_shared),
-      .i_blocks_back  ('0),
-      .o_take         (wr_take),
-      .o_take_tag     (wr_take_tag),
-      .o_take_host    (wr_take_host),
-      .o_valid        (wr_arb_valid),
-      .i_ready        (wr_arb_ready),
-      .o_req          (wr_arb_req),
-      .o_client       (wr_arb_client)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_req_valid          (i_wr_req_valid),
+      .o_req_ready          (o_wr_req_ready),
+      .i_req                (i_wr_req),
+      .i_credit_return      (wr_credit_return),
+      .i_credit_shared      (wr_credit_shared),
+      .i_blocks_back        ('0),
+      .i_control_blocks_back('0),
+      .o_take               (wr_take),
+      .o_take_tag           (wr_take_tag),
+      .o_take_host          (wr_take_host),
+      .o_valid              (wr_arb_valid),
+      .i_ready              (wr_arb_ready),
+      .o_req                (wr_arb_req),
+      .o_client             (wr_arb_client)
   );
 
   mhj_mem_port_fw #(
@@ -751,16 +767,24 @@ module mhj_mem_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_fire |-> wr_out_r[i_axi_bid[WR_ID_W-1:0]] && int'(i_axi_bid) < WR_IDS);
 
-  // Blocks reserved by reads between the arbiter and the issue stage
+  // Blocks reserved by reads between the arbiter and the issue stage, per
+  // pool
   int rd_reserved_r;
+  int rd_control_reserved_r;
+  int rd_fw_blocks;
+
+  assign rd_fw_blocks = (rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ?
+      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_reserved_r <= 0;
+      rd_reserved_r         <= 0;
+      rd_control_reserved_r <= 0;
     end else begin
       rd_reserved_r <= rd_reserved_r + int'(u_rd_arb.take_blocks)
-          - ((rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ?
-             int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : 0);
+          - (RD_CONTROL[rd_fw_client] ? 0 : rd_fw_blocks);
+      rd_control_reserved_r <= rd_control_reserved_r + int'(u_rd_arb.control_take_blocks)
+          - (RD_CONTROL[rd_fw_client] ? rd_fw_blocks : 0);
     end
   end
 
@@ -768,10 +792,16 @@ module mhj_mem_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_reserved_r >= 0 && int'(u_rd_arb.budget_r) + rd_reserved_r == int'(rob_blocks_avail));
 
+  a_control_blocks_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_control_reserved_r >= 0 && int'(u_rd_arb.control_budget_r) + rd_control_reserved_r
+      == int'(rob_control_blocks_avail));
+
   a_issue_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_fw_valid && rd_fw_pass && !RD_ARRIVAL[rd_fw_client] |->
-      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) <= int'(rob_blocks_avail));
+      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) <=
+      (RD_CONTROL[rd_fw_client] ? int'(rob_control_blocks_avail) : int'(rob_blocks_avail)));
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -11,6 +11,8 @@ module mhj_mem_port_arb #(
     parameter  int           RESERVES[N] = '{default: 0},
     // bit c set: client c reserves reorder blocks for each request
     parameter  bit   [N-1:0] ORDERED     = '0,
+    // bit c set: client c reserves from the control pool, not the stream pool
+    parameter  bit   [N-1:0] CONTROL     = '0,
     // bit c set: client c gives its slots floors and marks requests above them
     parameter  bit   [N-1:0] SLOT_FLOORS = '0,
     parameter  int           BLOCK_LOG2  = 1,
@@ -26,8 +28,9 @@ module mhj_mem_port_arb #(
     input  logic              [       N-1:0] i_credit_return,
     // set with a return of a request held in the shared part
     input  logic              [       N-1:0] i_credit_shared,
-    // reorder blocks made ready or given back by refused requests
+    // reorder blocks made ready or given back by refused requests, per pool
     input  logic              [BUDGET_W-1:0] i_blocks_back,
+    input  logic              [BUDGET_W-1:0] i_control_blocks_back,
     // accepted request, in the cycle of the handshake
     output logic                             o_take,
     output mhj_pkg::job_tag_t                o_take_tag,
@@ -69,6 +72,10 @@ module mhj_mem_port_arb #(
     $error("mhj_mem_port_arb: reserves leave no open shared part");
   end
 
+  if ((CONTROL & ~ORDERED) != '0) begin : g_bad_control
+    $error("mhj_mem_port_arb: a control client must be ordered");
+  end
+
   credit_t floor_limit[N];
   credit_t above_limit[N];
   credit_t reserve_limit[N];
@@ -94,14 +101,17 @@ module mhj_mem_port_arb #(
   typedef logic [BUDGET_W-1:0] budget_t;
   typedef logic [PASSED_W-1:0] passed_t;
 
-  budget_t                need        [N];
+  budget_t                need                [N];
   budget_t                take_blocks;
+  budget_t                control_take_blocks;
   budget_t                budget_r;
+  budget_t                control_budget_r;
+  logic    [       N-1:0] stream;
   logic    [       N-1:0] fits;
   logic    [       N-1:0] short_blocks;
   logic    [       N-1:0] block_ok;
   logic    [       N-1:0] ordered_take;
-  passed_t                passed_r    [N];
+  passed_t                passed_r            [N];
   logic    [       N-1:0] want_turn;
   logic    [       N-1:0] turn_grant;
   /* verilator lint_off UNUSEDSIGNAL */  // the grant vector names the owner
@@ -243,38 +253,51 @@ module mhj_mem_port_arb #(
 
   // The block count is taken from the request's own length in the cycle it
   // is offered, not from a register, because registering it would add a
-  // cycle to every wait below a floor.
+  // cycle to every wait below a floor. Each client compares against the
+  // budget of its own pool, which is fixed by parameter.
+  assign stream = ORDERED & ~CONTROL;
+
   always_comb begin
     for (int client = 0; client < N; client++) begin
       need[client] = ORDERED[client] ?
           budget_t'(mhj_mem_port_pkg::read_blocks(i_req[client].len, BLOCK_LOG2)) : '0;
-      fits[client] = need[client] <= budget_r;
-      short_blocks[client] = ORDERED[client] && i_req_valid[client] && !fits[client];
+      fits[client] = need[client] <= (CONTROL[client] ? control_budget_r : budget_r);
+      short_blocks[client] = stream[client] && i_req_valid[client] && !fits[client];
     end
   end
 
-  // A request that asks for the turn stops every other reservation at once,
-  // so exactly PATIENCE reservations pass it.
+  // A request that asks for the turn stops every other stream reservation at
+  // once, so exactly PATIENCE reservations pass it. Control requests have
+  // a pool of their own and never see the turn.
   always_comb begin
-    take_blocks = '0;
+    take_blocks         = '0;
+    control_take_blocks = '0;
     for (int client = 0; client < N; client++) begin
-      block_ok[client] = !ORDERED[client] ||
-          (fits[client] && (turn_r ? turn_owner_r[client] : want_turn == '0));
-      if (take_vec[client]) take_blocks = take_blocks | need[client];
+      block_ok[client] = !ORDERED[client] || (fits[client] && (CONTROL[client] ||
+          (turn_r ? turn_owner_r[client] : want_turn == '0)));
+      if (take_vec[client] && stream[client]) take_blocks = take_blocks | need[client];
+      if (take_vec[client] && CONTROL[client]) begin
+        control_take_blocks = control_take_blocks | need[client];
+      end
     end
   end
 
-  assign ordered_take = take_vec & ORDERED;
+  assign ordered_take = take_vec & stream;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) budget_r <= '0;
-    else budget_r <= budget_r + i_blocks_back - take_blocks;
+    if (!i_rst_n) begin
+      budget_r         <= '0;
+      control_budget_r <= '0;
+    end else begin
+      budget_r         <= budget_r + i_blocks_back - take_blocks;
+      control_budget_r <= control_budget_r + i_control_blocks_back - control_take_blocks;
+    end
   end
 
-  // Reservations of other clients that pass a waiting in-order request
+  // Stream reservations of other clients that pass a waiting stream request
   always_ff @(posedge i_clk) begin
     for (int client = 0; client < N; client++) begin
-      if (!i_rst_n || !ORDERED[client] || !i_req_valid[client] || take_vec[client]) begin
+      if (!i_rst_n || !stream[client] || !i_req_valid[client] || take_vec[client]) begin
         passed_r[client] <= '0;
       end else if ((ordered_take & ~(N'(1'b1) << client)) != '0 &&
                    passed_r[client] != passed_t'(PATIENCE)) begin
@@ -396,12 +419,30 @@ module mhj_mem_port_arb #(
   a_ids_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_sum <= IDS);
 
+  // Each budget counts ready blocks less reservations, so it never goes
+  // below zero and never passes the ready set of its pool.
   a_budget_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(budget_r) <= MAX_BLOCKS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(budget_r) <= MAX_BLOCKS && int'(control_budget_r) <= MAX_BLOCKS);
+
+  a_budget_under :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(budget_r) + int'(i_blocks_back) >= int'(take_blocks) &&
+      int'(control_budget_r) + int'(i_control_blocks_back) >= int'(control_take_blocks));
 
   a_take_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_take && ORDERED[grant_idx] |-> need[grant_idx] <= budget_r);
+      o_take && ORDERED[grant_idx] |->
+      need[grant_idx] <= (CONTROL[grant_idx] ? control_budget_r : budget_r));
+
+  // A control take leaves the stream budget, pass counts and turn alone.
+  a_control_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_take && CONTROL[grant_idx] |-> take_blocks == '0 && ordered_take == '0);
+
+  a_control_no_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (want_turn & CONTROL) == '0 && (turn_owner_r & CONTROL) == '0);
 
   a_turn_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -159,6 +159,12 @@ package mhj_mem_port_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 8192 : 16384;
   endfunction
 
+  // Descriptor, plan and chunk table reads are 64 bytes, so the control pool
+  // holds one block for every read the two caps allow.
+  function automatic int rd_control_blocks(mhj_pkg::build_e build);
+    return rd_credit(build, mhj_pkg::RD_HOST) + rd_credit(build, mhj_pkg::RD_SCHED);
+  endfunction
+
   localparam int RD_MAX_BLOCKS = RD_MAX_BYTES / BLOCK_BYTES;
   localparam int BUDGET_W = $clog2(RD_MAX_BLOCKS + 1);
 

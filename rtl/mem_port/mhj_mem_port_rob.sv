@@ -7,6 +7,8 @@ module mhj_mem_port_rob #(
     parameter int NRD = mhj_pkg::NUM_RD_CLIENTS,
     parameter int RD_CREDITS[NRD] = '{default: 2},
     parameter bit [NRD-1:0] RD_ARRIVAL = '0,
+    // bit c set: read client c takes its blocks from the control pool
+    parameter bit [NRD-1:0] RD_CONTROL = '0,
     localparam int SLOTS = mhj_pkg::num_slots(BUILD),
     localparam int AXI_DW = mhj_pkg::axi_data_w(BUILD),
     localparam int RD_IDS = mhj_pkg::num_rd_ids(BUILD),
@@ -28,9 +30,11 @@ module mhj_mem_port_rob #(
     input  mhj_pkg::job_tag_t                              i_alloc_tag,
     input  logic                 [mhj_pkg::MEM_USER_W-1:0] i_alloc_user,
     input  logic                                           i_alloc_shared,
-    // blocks ready for in-order reads, and a block made ready
+    // blocks ready for in-order reads, and a block made ready, per pool
     output logic                 [             TAKE_W-1:0] o_blocks_avail,
     output logic                                           o_blocks_refill,
+    output logic                 [             TAKE_W-1:0] o_control_blocks_avail,
+    output logic                                           o_control_blocks_refill,
     // AXI4 read data
     input  logic                                           i_axi_rvalid,
     output logic                                           o_axi_rready,
@@ -64,14 +68,20 @@ module mhj_mem_port_rob #(
   localparam int BEAT_W = $clog2(RD_BEATS);
   localparam int COUNT_W = BEAT_W + 1;
   localparam int OFFSET_W = $clog2(BLOCK_BEATS);
-  localparam int BLOCKS = mhj_mem_port_pkg::rob_bytes(BUILD) / mhj_mem_port_pkg::BLOCK_BYTES;
+  // Control blocks are numbered above the stream blocks, in the same RAM.
+  localparam int STREAM_BLOCKS = mhj_mem_port_pkg::rob_bytes(BUILD) / mhj_mem_port_pkg::BLOCK_BYTES;
+  localparam int CONTROL_BLOCKS = mhj_mem_port_pkg::rd_control_blocks(BUILD);
+  localparam int BLOCKS = STREAM_BLOCKS + CONTROL_BLOCKS;
   localparam int BLOCK_W = $clog2(BLOCKS);
+  localparam int STREAM_W = $clog2(STREAM_BLOCKS);
+  localparam int CONTROL_W = $clog2(CONTROL_BLOCKS);
   localparam int RING_BEATS = mhj_mem_port_pkg::RING_BEATS;
   localparam int RING_W = $clog2(RING_BEATS);
   localparam int AREA_BEATS = BLOCKS * BLOCK_BEATS;
   // The ring sits above the block area. Rounding up costs no macro, because
-  // each bank is a 256-deep macro that the block area fills only half.
+  // each bank is a 256-deep macro that the stream blocks fill only half.
   localparam int ROB_DEPTH = 2 ** $clog2(AREA_BEATS + RING_BEATS);
+  localparam int BANK_MACRO_DEPTH = 256;
   localparam int ROB_ADDR_W = $clog2(ROB_DEPTH);
   localparam int LEN_W = mhj_pkg::MEM_LEN_W;
   localparam int USER_W = mhj_pkg::MEM_USER_W;
@@ -85,10 +95,20 @@ module mhj_mem_port_rob #(
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [STREAM_W-1:0] stream_block_t;
+  typedef logic [CONTROL_W-1:0] control_block_t;
   typedef logic [RING_W-1:0] ring_ptr_t;
   typedef logic [ROB_ADDR_W-1:0] rob_addr_t;
   typedef logic [PICK_W-1:0] pick_t;
   typedef logic [TAKE_W-1:0] take_t;
+
+  if (ROB_DEPTH != 2 * BANK_MACRO_DEPTH) begin : g_depth_check
+    $error("mhj_mem_port_rob: the reorder RAM must stay one macro deep in each bank");
+  end
+
+  if ((RD_CONTROL & RD_ARRIVAL) != '0) begin : g_control_check
+    $error("mhj_mem_port_rob: a control client must take its data in order");
+  end
 
   // a beat goes out while its tag is live; host reads carry no job tag
   function automatic logic beat_live(mhj_pkg::slot_state_t state[SLOTS], logic host,
@@ -232,11 +252,15 @@ module mhj_mem_port_rob #(
   logic                             ring_pick;
   logic                             ring_retire;
 
-  logic              [  TAKE_W-1:0] pool_avail;
+  stream_block_t     [MAX_TAKE-1:0] stream_blocks;
+  control_block_t    [MAX_TAKE-1:0] control_blocks;
   block_t            [MAX_TAKE-1:0] pool_blocks;
-  logic                             pool_take;
+  logic                             alloc_control;
+  logic                             stream_take;
+  logic                             control_take;
   logic                             block_free_valid;
   block_t                           block_free;
+  logic                             free_control;
 
   assign beat_id = rbeat.id;
   assign beat_count = arrived_r[beat_id];
@@ -254,7 +278,9 @@ module mhj_mem_port_rob #(
   assign ram_wr_valid = rbeat_valid && (!beat_ring || ring_room);
   assign rbeat_take = ram_wr_valid && ram_wr_ready;
   assign alloc_id = i_alloc_valid && !i_alloc_refused;
-  assign pool_take = alloc_id && !RD_ARRIVAL[i_alloc_client];
+  assign alloc_control = RD_CONTROL[i_alloc_client];
+  assign stream_take = alloc_id && !RD_ARRIVAL[i_alloc_client] && !alloc_control;
+  assign control_take = alloc_id && alloc_control;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -304,25 +330,47 @@ module mhj_mem_port_rob #(
   end
 
   // ===========================================================================
-  // Block pool
+  // Block pools
   // ===========================================================================
 
   mhj_mem_port_blocks #(
-      .BLOCKS  (BLOCKS),
+      .BLOCKS  (STREAM_BLOCKS),
       .MAX_TAKE(MAX_TAKE)
   ) u_blocks (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .o_avail     (pool_avail),
-      .o_blocks    (pool_blocks),
+      .o_avail     (o_blocks_avail),
+      .o_blocks    (stream_blocks),
       .o_refill    (o_blocks_refill),
-      .i_take_valid(pool_take),
+      .i_take_valid(stream_take),
       .i_take_count(blocks_of(i_alloc_len)),
-      .i_free_valid(block_free_valid),
-      .i_free_block(block_free)
+      .i_free_valid(block_free_valid && !free_control),
+      .i_free_block(stream_block_t'(block_free))
   );
 
-  assign o_blocks_avail = pool_avail;
+  mhj_mem_port_blocks #(
+      .BLOCKS  (CONTROL_BLOCKS),
+      .MAX_TAKE(MAX_TAKE)
+  ) u_control_blocks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_avail     (o_control_blocks_avail),
+      .o_blocks    (control_blocks),
+      .o_refill    (o_control_blocks_refill),
+      .i_take_valid(control_take),
+      .i_take_count(blocks_of(i_alloc_len)),
+      .i_free_valid(block_free_valid && free_control),
+      .i_free_block(control_block_t'(block_free - block_t'(STREAM_BLOCKS)))
+  );
+
+  always_comb begin
+    for (int index = 0; index < MAX_TAKE; index++) begin
+      pool_blocks[index] = alloc_control ?
+          block_t'(STREAM_BLOCKS) + block_t'(control_blocks[index]) : block_t'(stream_blocks[index]);
+    end
+  end
+
+  assign free_control = int'(block_free) >= STREAM_BLOCKS;
 
   // ===========================================================================
   // Reorder RAM
@@ -638,10 +686,35 @@ module mhj_mem_port_rob #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> queue_room[i_alloc_client]);
 
+  logic alloc_blocks_in_pool;
+
+  always_comb begin
+    alloc_blocks_in_pool = 1'b1;
+    for (int index = 0; index < MAX_TAKE; index++) begin
+      if (index < int'(blocks_of(i_alloc_len)) && (int'(pool_blocks[index]) >= BLOCKS ||
+          (int'(pool_blocks[index]) >= STREAM_BLOCKS) != alloc_control)) begin
+        alloc_blocks_in_pool = 1'b0;
+      end
+    end
+  end
+
   a_blocks_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_take |-> blocks_of(
-      i_alloc_len
-  ) <= pool_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_take |-> blocks_of(i_alloc_len) <= o_blocks_avail);
+
+  a_control_blocks_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      control_take |-> blocks_of(i_alloc_len) <= o_control_blocks_avail);
+
+  // Every block of a read lies in its client's pool.
+  a_alloc_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_take || control_take |-> alloc_blocks_in_pool);
+
+  // A freed block goes back to the pool of the read that held it.
+  a_free_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_free_valid |-> int'(block_free) < BLOCKS && free_control == RD_CONTROL[s_r.client]);
 
   a_beat_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1157,6 +1157,7 @@ module mhj_top
   // in any slot, every unit idle, no request or error event of any tag in the
   // memory port and no completion write outstanding.
   localparam int ROB_BLOCKS = mhj_mem_port_pkg::rob_bytes(BUILD) / mhj_mem_port_pkg::BLOCK_BYTES;
+  localparam int ROB_CONTROL_BLOCKS = mhj_mem_port_pkg::rd_control_blocks(BUILD);
   localparam int LEAF_BLOCKS = (BUILD == BUILD_SMALL) ? 64 : 256;
 
   logic       engine_idle;
@@ -1197,6 +1198,12 @@ module mhj_top
       engine_idle |-> int'(u_mem_port.u_rob.u_blocks.count_r) +
       int'(u_mem_port.u_rob.u_blocks.ret_count) + ROB_BLOCKS -
       int'(u_mem_port.u_rob.u_blocks.hwm_r) == ROB_BLOCKS);
+
+  a_idle_rob_control_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_idle |-> int'(u_mem_port.u_rob.u_control_blocks.count_r) +
+      int'(u_mem_port.u_rob.u_control_blocks.ret_count) + ROB_CONTROL_BLOCKS -
+      int'(u_mem_port.u_rob.u_control_blocks.hwm_r) == ROB_CONTROL_BLOCKS);
 
   a_idle_rd_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module tb_mhj_mem_port
   localparam int RD_BEATS = mhj_mem_port_pkg::RD_MAX_BYTES / STRB_W;
   localparam int LEGAL_RD_BEATS = 256 / STRB_W;
   localparam int BLOCKS = mhj_mem_port_pkg::rob_bytes(BUILD) / mhj_mem_port_pkg::BLOCK_BYTES;
+  localparam int CONTROL_BLOCKS = mhj_mem_port_pkg::rd_control_blocks(BUILD);
   localparam int PAGES = mhj_pkg::scratch_pages(BUILD);
   localparam int WR_BEATS = MAX_WR_BYTES / STRB_W;
   localparam int RD_IDS = num_rd_ids(BUILD);
@@ -1299,14 +1300,20 @@ module tb_mhj_mem_port
 
   task automatic check_idle();
     int free_blocks;
+    int free_control;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (tag_busy[slot] != 2'b00) $fatal(1, "slot %0d still busy after drain", slot);
     end
-    // Every reorder block is back: returned, prefetched or never used.
+    // Every reorder block of each pool is back: returned, prefetched or never
+    // used.
     free_blocks = int'(u_dut.u_rob.u_blocks.ret_count) + int'(u_dut.u_rob.u_blocks.count_r)
                 + BLOCKS - int'(u_dut.u_rob.u_blocks.hwm_r);
-    if (free_blocks != BLOCKS)
-      $fatal(1, "%0d of %0d reorder blocks free after drain", free_blocks, BLOCKS);
+    free_control = int'(u_dut.u_rob.u_control_blocks.ret_count)
+                 + int'(u_dut.u_rob.u_control_blocks.count_r)
+                 + CONTROL_BLOCKS - int'(u_dut.u_rob.u_control_blocks.hwm_r);
+    if (free_blocks != BLOCKS || free_control != CONTROL_BLOCKS)
+      $fatal(1, "%0d of %0d stream and %0d of %0d control blocks free after drain", free_blocks,
+             BLOCKS, free_control, CONTROL_BLOCKS);
   endtask
 
   // Scratch pages held by live tags, by other tags, stale entries and pages
@@ -1634,28 +1641,31 @@ module tb_mhj_mem_port
     while (rd_pending[client] != null) @(negedge clk);
   endtask
 
-  // Partition reads with a long latency hold all but seven reorder blocks, and
-  // a column read of 1 KiB then waits short of blocks. Chain engine and merge
-  // tree reads, and the scheduler's one-block reads, must not wait behind it.
-  // The column read takes the block turn once the scheduler's reads have
-  // passed it BLOCK_PATIENCE times, and is accepted once the partition reads'
-  // blocks come back.
+  // Column reads with a long latency hold all but seven blocks of the stream
+  // pool, and a partition read of 1 KiB then waits short of blocks. Chain
+  // engine, merge tree and scheduler reads must not wait behind it. The
+  // partition read takes the block turn once one-block column reads have
+  // passed it BLOCK_PATIENCE times, and is accepted once the long column
+  // reads' blocks come back. Scheduler reads take the control pool, so they
+  // neither pass it nor stop at its turn.
   task automatic floor_blocks();
     localparam int PATIENCE = mhj_mem_port_pkg::BLOCK_PATIENCE;
     localparam int LONG_LATENCY = 3000;
-    int     part_reads;
-    longint col_asked;
-    longint col_taken;
+    int     col_reads;
+    longint part_asked;
+    longint part_taken;
+    longint part_issued;
     longint sched_asked;
     longint sched_taken;
     longint sched_before;
-    longint sched_passed;
+    longint sched_in_turn;
+    longint col_before;
+    longint col_passed;
     longint chain_before;
     longint merge_before;
-    longint col_issued;
-    item_c  col_item;
-    int     col_count;
-    bit     col_early;
+    item_c  part_item;
+    int     part_count;
+    bit     part_early;
     u_mem.lat_min      = LONG_LATENCY;
     u_mem.lat_max      = LONG_LATENCY;
     u_mem.ar_ready_pct = 100;
@@ -1666,80 +1676,264 @@ module tb_mhj_mem_port
     legal_only = 1'b1;
     issue_enable = 1'b1;
 
-    // all but seven blocks held by partition reads
-    part_reads = BLOCKS / mhj_mem_port_pkg::RD_MAX_BLOCKS - 1;
-    fill_reads(RD_PART, RD_BEATS, part_reads);
-    fill_reads(RD_PART, mhj_mem_port_pkg::BLOCK_BYTES / STRB_W, part_reads + 1);
-    col_asked = cycle;
-    while (u_mem.rd_outstanding != part_reads + 1) begin
+    // all but seven stream blocks held by column reads
+    col_reads = BLOCKS / mhj_mem_port_pkg::RD_MAX_BLOCKS - 1;
+    fill_reads(RD_COL, RD_BEATS, col_reads);
+    fill_reads(RD_COL, mhj_mem_port_pkg::BLOCK_BYTES / STRB_W, col_reads + 1);
+    part_asked = cycle;
+    while (u_mem.rd_outstanding != col_reads + 1) begin
       @(negedge clk);
-      if (cycle - col_asked > 1000)
-        $fatal(1, "%0d partition reads issued of %0d", u_mem.rd_outstanding, part_reads + 1);
+      if (cycle - part_asked > 1000)
+        $fatal(1, "%0d column reads issued of %0d", u_mem.rd_outstanding, col_reads + 1);
     end
     repeat (20) @(negedge clk);
 
-    // a column read short of blocks
+    // a partition read short of blocks
     u_mem.lat_min = 100;
     u_mem.lat_max = 100;
-    rd_beats_of[RD_COL] = RD_BEATS;
-    rd_issue_pct[RD_COL] = 100;
-    while (!rd_req_valid[RD_COL]) @(negedge clk);
-    col_asked = cycle;
-    col_item  = rd_pending[RD_COL];
-    col_count = u_mem.count_of(col_item.req.addr);
-    rd_issue_pct[RD_COL] = 0;
+    rd_beats_of[RD_PART] = RD_BEATS;
+    rd_issue_pct[RD_PART] = 100;
+    while (!rd_req_valid[RD_PART]) @(negedge clk);
+    part_asked = cycle;
+    part_item  = rd_pending[RD_PART];
+    part_count = u_mem.count_of(part_item.req.addr);
+    rd_issue_pct[RD_PART] = 0;
     repeat (10) @(negedge clk);
-    col_early = (rd_accepted[RD_COL] != 0);
+    part_early = (rd_accepted[RD_PART] != 0);
 
     // the others ask while it waits
     for (int client = 0; client < NRD; client++) rd_floor_wait_max[client] = 0;
     rd_beats_of[RD_SCHED] = mhj_mem_port_pkg::BLOCK_BYTES / STRB_W;
+    rd_beats_of[RD_COL] = mhj_mem_port_pkg::BLOCK_BYTES / STRB_W;
     sched_before = rd_accepted[RD_SCHED];
+    col_before = rd_accepted[RD_COL];
     chain_before = rd_accepted[RD_CHAIN];
     merge_before = rd_accepted[RD_MERGE];
     rd_issue_pct[RD_SCHED] = 100;
+    rd_issue_pct[RD_COL] = 100;
     rd_issue_pct[RD_CHAIN] = 100;
     rd_issue_pct[RD_MERGE] = 100;
     sched_asked = 0;
     sched_taken = 0;
-    col_taken = col_early ? col_asked : 0;
-    col_issued = 0;
-    sched_passed = -1;
-    while (col_issued == 0) begin
+    sched_in_turn = 0;
+    part_taken = part_early ? part_asked : 0;
+    part_issued = 0;
+    col_passed = -1;
+    while (part_issued == 0) begin
       @(negedge clk);
       if (sched_asked == 0 && rd_req_valid[RD_SCHED]) sched_asked = cycle;
       if (sched_taken == 0 && rd_accepted[RD_SCHED] != sched_before) sched_taken = cycle;
-      if (col_taken == 0 && rd_accepted[RD_COL] != 0) begin
-        col_taken = cycle;
-        sched_passed = rd_accepted[RD_SCHED] - sched_before;
+      if (u_dut.u_rd_arb.turn_r && rd_req_valid[RD_SCHED] && rd_req_ready[RD_SCHED])
+        sched_in_turn++;
+      if (part_taken == 0 && rd_accepted[RD_PART] != 0) begin
+        part_taken = cycle;
+        col_passed = rd_accepted[RD_COL] - col_before;
       end
-      if (u_mem.count_of(col_item.req.addr) > col_count) col_issued = cycle;
-      if (cycle - col_asked > 2 * LONG_LATENCY) $fatal(1, "column read never issued");
+      if (u_mem.count_of(part_item.req.addr) > part_count) part_issued = cycle;
+      if (cycle - part_asked > 2 * LONG_LATENCY) $fatal(1, "partition read never issued");
     end
     issue_enable = 1'b0;
     legal_only = 1'b0;
     rd_beats_of = '{default: 0};
 
     $display(
-        "column read accepted after %0d and issued after %0d cycles; meanwhile %0d scheduler, %0d chain and %0d merge reads accepted, longest floor waits %0d (scheduler's first), %0d (chain), %0d (merge)",
-        col_taken - col_asked, col_issued - col_asked, sched_passed, rd_accepted[RD_CHAIN] - chain_before,
+        "partition read accepted after %0d and issued after %0d cycles; meanwhile %0d column, %0d scheduler (%0d in the turn), %0d chain and %0d merge reads accepted, longest floor waits %0d (scheduler's first), %0d (chain), %0d (merge)",
+        part_taken - part_asked, part_issued - part_asked, col_passed,
+        rd_accepted[RD_SCHED] - sched_before, sched_in_turn, rd_accepted[RD_CHAIN] - chain_before,
         rd_accepted[RD_MERGE] - merge_before, sched_taken - sched_asked,
         rd_floor_wait_max[RD_CHAIN], rd_floor_wait_max[RD_MERGE]);
     if (rd_floor_wait_max[RD_CHAIN] > FLOOR_WAIT || rd_floor_wait_max[RD_MERGE] > FLOOR_WAIT)
       $fatal(1, "arrival-order reads waited %0d (chain) and %0d (merge) cycles below their floors",
              rd_floor_wait_max[RD_CHAIN], rd_floor_wait_max[RD_MERGE]);
     if (sched_taken == 0 || sched_taken - sched_asked > FLOOR_WAIT)
-      $fatal(1, "the scheduler's first read waited %0d cycles behind the column read",
+      $fatal(1, "the scheduler's first read waited %0d cycles behind the partition read",
              sched_taken - sched_asked);
     if (rd_accepted[RD_CHAIN] - chain_before < 20 || rd_accepted[RD_MERGE] - merge_before < 20)
-      $fatal(1, "only %0d chain and %0d merge reads accepted while the column read waited",
+      $fatal(1, "only %0d chain and %0d merge reads accepted while the partition read waited",
              rd_accepted[RD_CHAIN] - chain_before, rd_accepted[RD_MERGE] - merge_before);
-    if (col_early) $fatal(1, "column read accepted without its blocks");
-    if (sched_passed != PATIENCE)
-      $fatal(1, "%0d scheduler reads passed the column read, expected %0d", sched_passed,
-             PATIENCE);
-    if (col_taken - col_asked > LONG_LATENCY + 400)
-      $fatal(1, "column read accepted after %0d cycles", col_taken - col_asked);
+    if (part_early) $fatal(1, "partition read accepted without its blocks");
+    if (col_passed != PATIENCE)
+      $fatal(1, "%0d column reads passed the partition read, expected %0d", col_passed, PATIENCE);
+    if (sched_in_turn == 0)
+      $fatal(1, "no scheduler read accepted while the partition read held the block turn");
+    if (part_taken - part_asked > LONG_LATENCY + 400)
+      $fatal(1, "partition read accepted after %0d cycles", part_taken - part_asked);
+    drain();
+  endtask
+
+  // Cycles in which a control read is offered and does not fit its budget
+  longint control_short_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_req_valid[RD_HOST] && !u_dut.u_rd_arb.fits[RD_HOST]) control_short_cycles++;
+      if (rd_req_valid[RD_SCHED] && !u_dut.u_rd_arb.fits[RD_SCHED]) control_short_cycles++;
+    end
+  end
+
+  // Resets the port between two runs that must see the same cycles.
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_clients();
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      tb_win_copy[slot][0] = '0;
+      tb_win_copy[slot][1] = '0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    set_windows(0);
+  endtask
+
+  // Presents one legal read of the client without waiting for it.
+  task automatic present_read(int client, int beats, output item_c item);
+    rd_beats_of[client] = beats;
+    legal_only = 1'b1;
+    item = null;
+    while (item == null) item = make_item(client, 1'b0);
+    legal_only = 1'b0;
+    @(negedge clk);
+    rd_pending[client] = item;
+  endtask
+
+  // Presents one legal read and returns the cycles until the port takes it,
+  // after waiting for its AR as well when issue is set.
+  task automatic offer_read(int client, int beats, bit issue, output int waited,
+                            output item_c item);
+    longint start;
+    int     count;
+    present_read(client, beats, item);
+    count = u_mem.count_of(item.req.addr);
+    start = cycle;
+    while (rd_pending[client] == item) begin
+      @(negedge clk);
+      if (cycle - start > 20000) $fatal(1, "read client %0d never taken", client);
+    end
+    waited = int'(item.taken_cycle - start);
+    while (issue && u_mem.count_of(item.req.addr) == count) @(negedge clk);
+  endtask
+
+  // Column reads hold all but three stream blocks, the first of them a
+  // one-block read that returns long before the others, and a 512-byte column
+  // read then waits for one more block. It must be accepted in the same cycle
+  // after reset whether or not a scheduler read and a host read of 64 bytes,
+  // which must each be taken at once and are still outstanding when the first
+  // read returns, ask while it waits. Column reads then
+  // hold every stream block, and as many control reads as the control pool
+  // holds must be taken without a cycle short of blocks.
+  task automatic ctrl_pool();
+    localparam int EARLY_LATENCY = 1500;
+    localparam int LONG_LATENCY = 3000;
+    localparam int CONTROL_LATENCY = 2000;
+    localparam int BLOCK_BEATS = mhj_mem_port_pkg::BLOCK_BYTES / STRB_W;
+    localparam int CONTROL_BEATS = 64 / STRB_W;
+    localparam int COLUMN_BEATS = 512 / STRB_W;
+    localparam int MAX_BLOCKS = mhj_mem_port_pkg::RD_MAX_BLOCKS;
+    longint taken[2];
+    longint early_issued;
+    longint base;
+    longint col_before;
+    int     waited;
+    int     sched_reads;
+    int     host_reads;
+    item_c  item;
+    item_c  col_item;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_busy_pct   = 0;
+    u_mem.interleave   = 1'b0;
+    u_mem.err_every    = 0;
+    u_mem.err_page.delete();
+    rd_issue_pct = '{default: 0};
+    wr_issue_pct = '{default: 0};
+
+    for (int run = 0; run < 2; run++) begin
+      restart();
+      base = cycle;
+
+      // one-block read that returns first, then all but three blocks held
+      u_mem.lat_min = EARLY_LATENCY;
+      u_mem.lat_max = EARLY_LATENCY;
+      offer_read(RD_COL, BLOCK_BEATS, 1'b1, waited, item);
+      early_issued = cycle;
+      u_mem.lat_min = LONG_LATENCY;
+      u_mem.lat_max = LONG_LATENCY;
+      for (int index = 0; index < (BLOCKS - 4) / MAX_BLOCKS; index++) begin
+        offer_read(RD_COL, RD_BEATS, 1'b1, waited, item);
+      end
+      for (int index = 0; index < (BLOCKS - 4) % MAX_BLOCKS; index++) begin
+        offer_read(RD_COL, BLOCK_BEATS, 1'b1, waited, item);
+      end
+
+      // a column read of four blocks, and the shadow load in the second run
+      u_mem.lat_min = CONTROL_LATENCY;
+      u_mem.lat_max = CONTROL_LATENCY;
+      control_short_cycles = 0;
+      present_read(RD_COL, COLUMN_BEATS, col_item);
+      repeat (10) @(negedge clk);
+      if (rd_pending[RD_COL] != col_item)
+        $fatal(1, "column read accepted with %0d stream blocks held", BLOCKS - 3);
+      if (run == 1) begin
+        offer_read(RD_SCHED, CONTROL_BEATS, 1'b0, waited, item);
+        if (waited > FLOOR_WAIT) $fatal(1, "scheduler read taken after %0d cycles", waited);
+        offer_read(RD_HOST, CONTROL_BEATS, 1'b0, waited, item);
+        if (waited > FLOOR_WAIT) $fatal(1, "host read taken after %0d cycles", waited);
+      end
+      while (rd_pending[RD_COL] == col_item) begin
+        @(negedge clk);
+        if (cycle - early_issued > 2 * LONG_LATENCY) $fatal(1, "column read never taken");
+      end
+      taken[run] = col_item.taken_cycle - base;
+      if (col_item.taken_cycle < early_issued + EARLY_LATENCY ||
+          col_item.taken_cycle >= early_issued + LONG_LATENCY)
+        $fatal(1, "column read taken %0d cycles after the first read's issue",
+               col_item.taken_cycle - early_issued);
+      drain();
+    end
+    $display("column read taken %0d cycles after reset without the shadow load and %0d with it",
+             taken[0], taken[1]);
+    if (taken[0] != taken[1])
+      $fatal(1, "the shadow load moved the column read from cycle %0d to %0d after reset",
+             taken[0], taken[1]);
+
+    // every stream block held and a column read waiting
+    u_mem.lat_min = LONG_LATENCY;
+    u_mem.lat_max = LONG_LATENCY;
+    for (int index = 0; index < BLOCKS / MAX_BLOCKS; index++) begin
+      offer_read(RD_COL, RD_BEATS, 1'b1, waited, item);
+    end
+    col_before = rd_accepted[RD_COL];
+    present_read(RD_COL, RD_BEATS, col_item);
+    repeat (20) @(negedge clk);
+    if (u_dut.u_rd_arb.budget_r != '0) $fatal(1, "stream budget %0d with every block held",
+                                             u_dut.u_rd_arb.budget_r);
+
+    // the control pool's worth of reads, none returned before the last
+    u_mem.lat_min = 1000;
+    u_mem.lat_max = 1000;
+    sched_reads = (RD_CREDITS[RD_SCHED] < CONTROL_BLOCKS) ? RD_CREDITS[RD_SCHED] : CONTROL_BLOCKS;
+    host_reads = CONTROL_BLOCKS - sched_reads;
+    if (host_reads > RD_CREDITS[RD_HOST]) host_reads = RD_CREDITS[RD_HOST];
+    for (int index = 0; index < sched_reads || index < host_reads; index++) begin
+      if (index < sched_reads) begin
+        offer_read(RD_SCHED, CONTROL_BEATS, 1'b0, waited, item);
+        if (waited > FLOOR_WAIT)
+          $fatal(1, "scheduler read %0d taken after %0d cycles with the stream pool empty", index,
+                 waited);
+      end
+      if (index < host_reads) begin
+        offer_read(RD_HOST, CONTROL_BEATS, 1'b0, waited, item);
+        if (waited > FLOOR_WAIT)
+          $fatal(1, "host read %0d taken after %0d cycles with the stream pool empty", index,
+                 waited);
+      end
+    end
+    if (rd_accepted[RD_COL] != col_before || rd_pending[RD_COL] != col_item)
+      $fatal(1, "column read taken with every stream block held");
+    if (control_short_cycles != 0)
+      $fatal(1, "control reads were short of blocks for %0d cycles", control_short_cycles);
+    $display("%0d scheduler and %0d host reads taken with the stream pool empty",
+             sched_reads, host_reads);
+    rd_beats_of = '{default: 0};
     drain();
   endtask
 
@@ -1924,6 +2118,9 @@ module tb_mhj_mem_port
       end
       "floor_blocks": begin
         floor_blocks();
+      end
+      "ctrl_pool": begin
+        ctrl_pool();
       end
       "above_floor": begin
         above_floor_shares();

@@ -35,7 +35,7 @@
   localparam int FLOOR_SORT_ROWS = 8192;
 `else
   localparam int FLOOR_RD_FLOOR[6] = '{1, 1, 4, 3, 1, 1};
-  localparam int FLOOR_RD_CAP[6] = '{2, 12, 48, 52, 54, 16};
+  localparam int FLOOR_RD_CAP[6] = '{4, 12, 48, 52, 54, 16};
   localparam int FLOOR_WR_FLOOR[6] = '{1, 4, 4, 4, 1, 2};
   localparam int FLOOR_WR_CAP[6] = '{4, 20, 11, 7, 16, 18};
   localparam int HOLD_JOIN_BUILD = 2000;

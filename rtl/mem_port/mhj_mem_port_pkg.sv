@@ -10,7 +10,8 @@ package mhj_mem_port_pkg;
 
   localparam int CREDIT_W = 8;
 
-  localparam int RD_CREDIT_HOST = 2;
+  // A descriptor read of one slot never waits for another slot's read.
+  localparam int RD_CREDIT_HOST_SLOT = 1;
   // A shadow load reads its plan and up to two chunk tables, and every slot
   // may load at once, so the scheduler can hold three reads a slot.
   localparam int RD_CREDIT_SCHED_SLOT = 3;
@@ -70,7 +71,7 @@ package mhj_mem_port_pkg;
     logic small_build;
     small_build = (build == mhj_pkg::BUILD_SMALL);
     case (client)
-      mhj_pkg::RD_HOST:  return RD_CREDIT_HOST;
+      mhj_pkg::RD_HOST:  return RD_CREDIT_HOST_SLOT * mhj_pkg::num_slots(build);
       mhj_pkg::RD_SCHED: return RD_CREDIT_SCHED_SLOT * mhj_pkg::num_slots(build);
       mhj_pkg::RD_COL:   return small_build ? RD_CREDIT_COL_SMALL : RD_CREDIT_COL_LARGE;
       mhj_pkg::RD_CHAIN: return small_build ? RD_CREDIT_CHAIN_SMALL : RD_CREDIT_CHAIN_LARGE;

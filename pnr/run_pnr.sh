@@ -45,6 +45,7 @@ mhj_host_if             mhj_host_if              u_host_if                      
 mhj_result_writer       mhj_result_writer        u_result_writer                       40
 mhj_mem_port_wr         mhj_mem_port_wr          u_mem_port.u_wr                       40
 mhj_mem_port_blocks     mhj_mem_port_blocks      u_mem_port.u_rob.u_blocks             40
+mhj_mem_port_blocks_control mhj_mem_port_blocks u_mem_port.u_rob.u_control_blocks   40
 mhj_col_reader_bitmap   mhj_col_reader_bitmap    u_col_reader.u_bitmap                 40
 mhj_col_reader_assembler mhj_col_reader_assembler u_col_reader.u_assembler             40
 mhj_col_reader_fetch    mhj_col_reader_fetch     u_col_reader.u_fetch                  40
@@ -71,7 +72,7 @@ blocked="
 mhj_run_gen             u_run_gen                  131967  one module with no submodule
 mhj_col_reader_buffer   u_col_reader.u_buffer       44499  one module with no submodule
 mhj_merge_tree_fetch    u_merge_tree.u_fetch        43650  one module with no submodule
-mhj_mem_port_rob        u_mem_port.u_rob            35000  own logic alone, past 40,000 with its block list
+mhj_mem_port_rob        u_mem_port.u_rob            35000  own logic alone, past 40,000 with its block lists
 mhj_partitioner_buf     u_partitioner.u_buf         51600  past 40,000 with its own logic beside the write stage
 mhj_ht_chain            u_hash_table.u_chain        40000  own logic beside the emit, match, node and scan stages
 "

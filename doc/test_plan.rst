@@ -1692,12 +1692,13 @@ without and once with the load. Column reads hold all but three blocks of
 the stream pool, the first of them a one-block read that returns 1,500
 cycles before the others, and a column read of 512 bytes then asks for four
 blocks. In the second run a scheduler read and a host read of 64 bytes ask
-while it waits. Each must be accepted within 8 cycles, and the column read
-must be accepted in the same cycle after reset in both runs. Column reads
-of 1 KiB then hold every block of the stream pool, and as many one-block
-scheduler and host reads as the control pool holds must each be accepted
-without a cycle short of blocks. The data of every read is checked as in the
-other tests.
+while it waits, with a 2,000-cycle latency that keeps them outstanding past
+the first read's return. Each must be accepted within 8 cycles, and the
+column read must be accepted in the same cycle after reset in both runs.
+Column reads of 1 KiB then hold every block of the stream pool, and as many
+one-block scheduler and host reads as the control pool holds must each be
+accepted without a cycle short of blocks. The data of every read is checked
+as in the other tests.
 
 7 Random multi-context test
 ===========================

@@ -813,7 +813,13 @@ listed below.
   descriptor read of context 0's first job. ``+isocase_lead=N`` sets the
   lead (negative to ring context 0 first) and ``+key_seed=N`` the key set.
   Run A comes first, and the run without the queued jobs stops at the end
-  of their window. Beside the charge by beat order, every AR and AW
+  of their window. Context 0's doorbells are written in the same cycle of
+  both runs. A lead shorter than the register writes of the queued jobs'
+  doorbells (about four cycles each) would otherwise ring context 0 later
+  in run A than in the run without them, and the measure would charge
+  that shift of context 0's own stream to the event. The run without the
+  queued jobs therefore waits for the cycle of run A, and the test fails
+  if the two cycles differ. Beside the charge by beat order, every AR and AW
   request of context 0's watched ranges is matched by address, the n-th
   request of an address in one run with the n-th in the other, and
   charged its delay. The test judges the larger of the two charges.

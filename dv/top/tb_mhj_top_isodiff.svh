@@ -1088,11 +1088,23 @@
 
   // Lead of context 1 over context 0 in cycles (+isocase_lead=N), where a
   // negative lead rings context 0 first
-  int isocase_lead = ISOCASE_LEAD;
-  int isocase_open = ISODIFF_OPEN_AT;
+  int     isocase_lead = ISOCASE_LEAD;
+  int     isocase_open = ISODIFF_OPEN_AT;
+  longint isocase_stream_at[ISODIFF_RUNS];
 
-  task automatic isocase_ring_stream();
+  // The queued jobs' doorbell writes hold the register port for a few
+  // cycles, so the run without them waits for run A's cycle. Otherwise a
+  // short lead would ring context 0 earlier in that run alone.
+  task automatic isocase_ring_stream(int run, bit queued);
     /* verilator no_inline_task */
+    if (!queued) begin
+      while (isodiff_now() < isocase_stream_at[ISODIFF_RUN_A]) @(posedge clk);
+      if (isodiff_now() != isocase_stream_at[ISODIFF_RUN_A])
+        $fatal(1, "%s: ctx %0d rung at cycle %0d in run %s and %0d in run %s", test_name,
+               ISOCASE_STREAM_CTX, isodiff_now(), isodiff_run_name(run),
+               isocase_stream_at[ISODIFF_RUN_A], isodiff_run_name(ISODIFF_RUN_A));
+    end
+    isocase_stream_at[run] = isodiff_now();
     submit(ISOCASE_STREAM_CTX, isocase_join);
     submit(ISOCASE_STREAM_CTX, isocase_part);
   endtask
@@ -1156,13 +1168,13 @@
     isocase_watch("join", isocase_join);
     isocase_watch("partitioned join", isocase_part);
     if (isocase_lead < 0) begin
-      isocase_ring_stream();
+      isocase_ring_stream(run, queued);
       while (isodiff_now() < isocase_open - isocase_lead) @(posedge clk);
     end
     isocase_ring_events(run, queued);
     if (isocase_lead >= 0) begin
       while (isodiff_now() < isocase_open + isocase_lead) @(posedge clk);
-      isocase_ring_stream();
+      isocase_ring_stream(run, queued);
     end
 
     // every job completes and is checked, unless the run stops first

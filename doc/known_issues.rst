@@ -112,12 +112,22 @@ following table.
        through the scan alone
    * - Stall of at most 32 cycles for the shadow load and commit of a job
        queued behind a running join, large build
-     - None in the test lists
-     - 65 and 66 cycles for a sort of zero records on two data sets, and
+     - ``top/iso_diff_queued_empty_lead_m10_s4``,
+       ``top/iso_diff_queued_empty_lead0_k16`` and the other lines of the
+       queued commits with little or no lead (test plan, section 2)
+     - At most 14 cycles on this revision. The large build was run over
+       leads of -300, -100, -10, 0, 100, 300 and 700 cycles with key sets
+       0 to 3 (0 to 5 at -10) and with 8- and 16-byte keys at lead 0, and
+       the small build at lead 0 with key sets 0 to 3 and 4-, 8- and
+       16-byte keys and at -10 with key sets 2 and 4. On the RTL
+       of d5242dd the same tests charged 144 and 62 cycles with context 0
+       rung 10 cycles ahead (key sets 4 and 2) and at most 14 otherwise.
+       65 and 66 cycles for a sort of zero records on two data sets, and
        133 for that sort with a full outer join of 10 by 20 rows queued
-       behind it, on d5242dd, with every doorbell at cycle 0 and a fixed
-       200-cycle memory latency
-     - None, runs made by hand
+       behind it, were found by hand on d5242dd with every doorbell at
+       cycle 0 and a fixed 200-cycle memory latency, and those runs have
+       not been made again
+     - ``make test``, ``make regress``
      - Context 0 runs an on-chip inner join and then a partitioned left
        outer join, and context 1 a right outer join with the queued jobs
        behind it. The descriptor, plan and chunk table reads take their
@@ -133,9 +143,12 @@ following table.
        which changes the turn order at the stages that both contexts share
        and moves later beats of the other context by more than the wait
        itself (133 cycles on context 0's output bursts after a 65-cycle
-       wait of context 1's own column read). The design bounds neither
-       effect. The control pool of the interface specification, section
-       14.2, is not built, and it removes the first cause only
+       wait of context 1's own column read). The control pool of the
+       interface specification, section 14.2, removes the first cause, and
+       the design does not bound the second. In the tests' 144 cycles on
+       d5242dd, context 0's first read after the queued job's descriptor
+       read moved by one cycle while column reads held at most 58 of the
+       128 stream blocks. That charge has not been traced
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack and 13,524 failing endpoints on
@@ -207,31 +220,6 @@ tests passed.
        10 by 20 rows behind a running join of context 1 over 32 cycles on
        both builds, through the committed join's own share of the hash
        table's write port (section 2)
-   * - ``top/iso_diff_queued_empty_lead0_s2``,
-       ``top/iso_diff_queued_lead0_s2``, ``top/iso_diff_queued_lead0_s3``,
-       ``top/iso_diff_queued_empty_lead_m10_s4``
-     - The differential measure charged jobs queued behind context 1's
-       running right outer join, with both contexts rung in the same cycle,
-       101 cycles for the sort of zero records alone and 57 and 33 with the
-       full outer join as well, on the key sets 2, 2 and 3. With context 0
-       rung 10 cycles ahead the sort alone was charged 144 on key set 4.
-       Context 0's first column read after the queued job's descriptor read
-       moves by 1 to 10 cycles, with at most 58 of the 128 stream blocks
-       held by column reads, and later beats of context 0 come 33 to 144
-       cycles late. The cause has not been traced. The default key set
-       gives 9 and 17, and leads of 10 to 700 cycles, or of context 0 by 100
-       and 300 cycles, give at most 14 on key sets 0 to 5. Run alone on
-       this revision, not in ``.ci/run`` or ``make regress``
-   * - ``top/iso_diff_queued_empty_lead0_k8``, ``top/iso_diff_queued_lead0_k8``,
-       ``top_small/iso_diff_queued_empty_lead0_k8_s2``,
-       ``top_small/iso_diff_queued_lead0_k8_s1``
-     - The same tests with 8-byte keys on the on-chip joins were charged
-       215 and 210 cycles on the large build and 43 and 53 on the small
-       build, each on a column read of context 0 matched by address, more
-       than 800 cycles after the queued job's descriptor read. With
-       16-byte keys the column reads hold 126 of 128 blocks (62 of 64)
-       while that read is in flight and the charge is 5 (10).
-       Run alone on this revision, not in ``.ci/run`` or ``make regress``
    * - ``unit-hash_table/iso_sweep``
      - The planted hold of this test, inserts of slot 1 written into the
        window while their bank is still being swept, held slot 0's input

@@ -498,24 +498,23 @@ named in each unit's ``tests.txt``.
        alone. The event is their doorbell, and each request of context 0
        is also charged by its address (section 3.3). The largest charge
        must not exceed 32 cycles
-   * - ``iso_diff_queued_empty_lead0_s2``,
+   * - ``iso_diff_queued_empty_lead_m10_s4``,
        ``iso_diff_queued_empty_lead0_k16``, and in ``regress``
-       ``iso_diff_queued_lead0``, ``iso_diff_queued_empty_lead0``,
-       ``iso_diff_queued_lead0_s2``, ``_s3``, ``_k8``, ``_k16``,
-       ``iso_diff_queued_empty_lead0_k8`` and
-       ``iso_diff_queued_empty_lead_m10_s4`` (on the small build
-       ``iso_diff_queued_empty_lead0_s2`` and
+       ``iso_diff_queued_lead_m10_s4``, ``_lead_m10_s2``,
+       ``iso_diff_queued_empty_lead_m10_s2``, ``iso_diff_queued_lead0``,
+       ``_lead0_s2``, ``_lead0_s3``, ``_lead0_k8``, ``_lead0_k16``,
+       ``iso_diff_queued_empty_lead0``, ``_lead0_s2`` and ``_lead0_k8``
+       (on the small build ``iso_diff_queued_empty_lead_m10_s4`` and
        ``iso_diff_queued_empty_lead0_k16``, and in ``regress``
-       ``iso_diff_queued_lead0``, ``iso_diff_queued_lead0_k16``,
-       ``iso_diff_queued_empty_lead0_k8_s2`` and
-       ``iso_diff_queued_lead0_k8_s1``)
-     - The tests above with both contexts rung in the same cycle, so that
-       the first queued job loads its shadow while the first column reads
-       of both running joins are in flight, and in ``_lead_m10`` with
-       context 0 rung 10 cycles ahead. The suffix ``_sN`` names the key
-       set, and ``_k8`` and ``_k16`` give the on-chip joins 8-byte and
-       16-byte keys. The ``_k16`` lines also require that the column reads
-       hold all but 4 blocks of the stream pool while the queued job's
+       ``iso_diff_queued_lead0``, ``_lead0_k16``, ``_lead0_k8_s1``,
+       ``iso_diff_queued_empty_lead0_s2`` and ``_lead0_k8_s2``)
+     - The tests above with context 0 rung 10 cycles ahead of context 1
+       (``_lead_m10``) or in the same cycle (``_lead0``), so that the first
+       queued job loads its shadow while the first column reads of both
+       running joins are in flight. The suffix ``_sN`` names the key set,
+       and ``_k8`` and ``_k16`` give the on-chip joins 8-byte and 16-byte
+       keys. The ``_k16`` lines also require that the column reads hold
+       all but 4 blocks of the stream pool while the queued job's
        descriptor read is in flight (section 3.3). The largest charge must
        not exceed 32 cycles
    * - ``iso_diff_abort_sweep`` (``regress`` on the large build)
@@ -1392,10 +1391,11 @@ same feature. A test is on both builds unless the table says otherwise.
        differential measure, and bank sweeps at a generation wrap
      - ``iso_commit``, ``iso_diff``, hash table unit ``iso_sweep``
    * - ``iso_diff_queued_lead0``, ``iso_diff_queued_empty_lead0`` and
-       their other key sets, key widths and lead (section 2)
-     - Queued commits rung with no lead on more key sets, with 8-byte and
-       16-byte keys, and with context 0 rung 10 cycles ahead
-     - ``iso_diff_queued_empty_lead0_s2``,
+       the other ``regress`` lines of the queued commits with little or no
+       lead (section 2)
+     - Queued commits rung with little or no lead on more key sets and
+       with 8-byte and 16-byte keys
+     - ``iso_diff_queued_empty_lead_m10_s4``,
        ``iso_diff_queued_empty_lead0_k16``
    * - ``abort_spill``, ``reset_busy_part``
      - Abort in partition spill beside streams, reset with a partition

@@ -718,7 +718,9 @@ job runs from a descriptor that the host may already have overwritten.
 ------------------
 
 A job descriptor is 64 bytes, laid out as below. Every address in it is a
-host address checked against the job's window.
+host address checked against the job's window. Bits 5:0 of the plan and
+chunk table addresses are ignored, so each of these tables is read as one
+64-byte request.
 
 .. list-table::
    :header-rows: 1

@@ -20,16 +20,17 @@
   // Jobs without scratch traffic
   // ===========================================================================
 
-  // An inner join whose build keys never put a fifth row in a bucket, so it
-  // writes no chain log and reads nothing from scratch
-  function automatic desc_t flat_join_job(int c, int build_rows, int probe_rows);
+  // A join whose build keys never put a fifth row in a bucket, so it writes
+  // no chain log and reads nothing from scratch
+  function automatic desc_t flat_join_job(int c, int build_rows, int probe_rows,
+                                          bit [7:0] join_type = JT_INNER);
     plan_t  plan;
     tuple_t build     [$];
     tuple_t probe     [$];
     int     fill      [int];
     bit     used      [u64_t];
     int     group_log2;
-    plan = join_plan(JT_INNER, CT_UNSIGNED, 8, 1'b0);
+    plan = join_plan(join_type, CT_UNSIGNED, 8, 1'b0);
     group_log2 = bank_group_log2(u64_t'(build_rows), BANKS);
     while (build.size() < build_rows) begin
       tuple_t tuple;

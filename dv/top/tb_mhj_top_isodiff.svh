@@ -1012,12 +1012,48 @@
   localparam int ISOCASE_RUNNING_PROBE = 1200;
 `endif
 
+  // Kinds of context 0's stream
+  localparam int ISOCASE_MIXED = 0;
+  localparam int ISOCASE_PART = 1;
+  localparam int ISOCASE_SORT = 2;
+  localparam int ISOCASE_CHAIN = 3;
+  localparam int ISOCASE_KINDS = 4;
+  localparam string ISOCASE_KIND_NAME[ISOCASE_KINDS] = '{
+      "on-chip and partitioned joins", "partitioned join", "sort", "on-chip join with long chains"
+  };
+
+  // Probe partitions of 1,000 rows keep the partition reader's buffer full
+  // of 1 KiB reads. The chained build fills half the banks, so context 1's
+  // running join finds a bank group beside it, and puts its rows in every
+  // sixth bucket, about 12 to a bucket.
+`ifdef MHJ_SMALL
+  localparam int ISOCASE_KIND_PART_BUILD = 1000;
+  localparam int ISOCASE_KIND_PART_PROBE = 4000;
+  localparam int ISOCASE_KIND_FANOUT = 4;
+  localparam int ISOCASE_KIND_SORT_ROWS = 4096;
+  localparam int ISOCASE_KIND_CHAIN_BUILD = 1024;
+  localparam int ISOCASE_KIND_CHAIN_PROBE = 4096;
+  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -8000, -8000, -4000};
+`else
+  localparam int ISOCASE_KIND_PART_BUILD = 2000;
+  localparam int ISOCASE_KIND_PART_PROBE = 8000;
+  localparam int ISOCASE_KIND_FANOUT = 8;
+  localparam int ISOCASE_KIND_SORT_ROWS = 16384;
+  localparam int ISOCASE_KIND_CHAIN_BUILD = 4096;
+  localparam int ISOCASE_KIND_CHAIN_PROBE = 16384;
+  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -8000, -8000, -4000};
+`endif
+  localparam int ISOCASE_KIND_CHAIN_SPREAD = 6;
+  localparam int ISOCASE_KIND_CHAIN_MATCH = 25;
+
   desc_t isocase_join;
   desc_t isocase_part;
   desc_t isocase_running;
   desc_t isocase_empty_sort;
   desc_t isocase_full;
+  desc_t isocase_stream_job;
   bit    isocase_with_full = 1'b0;
+  int    isocase_kind = ISOCASE_MIXED;
 
   // On-chip join of distinct build keys of any join type
   function automatic desc_t isocase_join_job(int c, bit [7:0] join_type, int build_rows,
@@ -1057,6 +1093,10 @@
   function automatic void isocase_make_jobs();
     /* verilator no_inline_task */
     gen_t g;
+    if (isocase_kind != ISOCASE_MIXED) begin
+      isocase_make_kind_jobs();
+      return;
+    end
     isocase_join = isocase_join_job(ISOCASE_STREAM_CTX, JT_INNER, ISOCASE_JOIN_BUILD,
                                     ISOCASE_JOIN_PROBE);
     isocase_part = isocase_part_job(ISOCASE_STREAM_CTX, ISOCASE_PART_BUILD, ISOCASE_PART_PROBE,
@@ -1067,6 +1107,68 @@
     g = gen_default(join_plan(JT_FULL, CT_UNSIGNED, 4, 1'b0), 10, 20);
     g.null_pct = 0;
     isocase_full = jobs.make_join(ISOCASE_EVENT_CTX, g);
+  endfunction
+
+  // Inner join of distinct 8-byte keys whose build rows fall only into
+  // every spread-th bucket of the group
+  function automatic desc_t isocase_chain_job(int c, int build_rows, int probe_rows, int spread,
+                                              int match_pct);
+    /* verilator no_inline_task */
+    plan_t    plan;
+    tuple_t   build     [$];
+    tuple_t   probe     [$];
+    bit       used      [key_t];
+    int       group_log2;
+    chain_map map;
+    longint   walk_reads = 0;
+    plan = join_plan(JT_INNER, CT_UNSIGNED, 8, 1'b0);
+    group_log2 = bank_group_log2(u64_t'(build_rows), BANKS);
+    while (build.size() < build_rows) begin
+      tuple_t tuple;
+      key_t   key;
+      chain_random_tuple(plan, tuple);
+      key = chain_key(plan, tuple);
+      if (bucket_of(key, group_log2) % spread == 0 && !used.exists(key)) begin
+        used[key] = 1'b1;
+        build.push_back(tuple);
+      end
+    end
+    map = chain_map_of(plan, build);
+    for (int r = 0; r < probe_rows; r++) begin
+      tuple_t tuple;
+      if (roll(match_pct)) tuple = build[$urandom_range(build.size() - 1)];
+      else do chain_random_tuple(plan, tuple); while (used.exists(chain_key(plan, tuple)));
+      walk_reads += longint'(map.walk_reads(chain_key(plan, tuple)));
+      probe.push_back(tuple);
+    end
+    $display("%s: ctx %0d chained build of %0d rows in %0d banks: %0d nodes, %0d node reads for %0d probes",
+             test_name, c, build_rows, 1 << group_log2, map.total_nodes, walk_reads, probe_rows);
+    return chain_lay(c, plan, build, probe, 1'b0);
+  endfunction
+
+  // Context 1's jobs build no chain, so every scratch access belongs to
+  // context 0 and is watched as its stream.
+  function automatic void isocase_make_kind_jobs();
+    /* verilator no_inline_task */
+    case (isocase_kind)
+      ISOCASE_PART:
+      isocase_stream_job = iso_part_job(
+          ISOCASE_STREAM_CTX, ISOCASE_KIND_PART_BUILD, ISOCASE_KIND_PART_PROBE, ISOCASE_KIND_FANOUT
+      );
+      ISOCASE_SORT: isocase_stream_job = iso_sort_job(ISOCASE_STREAM_CTX, ISOCASE_KIND_SORT_ROWS);
+      default:
+      isocase_stream_job = isocase_chain_job(ISOCASE_STREAM_CTX, ISOCASE_KIND_CHAIN_BUILD,
+                                             ISOCASE_KIND_CHAIN_PROBE, ISOCASE_KIND_CHAIN_SPREAD,
+                                             ISOCASE_KIND_CHAIN_MATCH);
+    endcase
+    isocase_running = flat_join_job(ISOCASE_EVENT_CTX, ISOCASE_RUNNING_BUILD,
+                                    ISOCASE_RUNNING_PROBE, JT_RIGHT);
+    isocase_empty_sort = iso_sort_job(ISOCASE_EVENT_CTX, 0);
+    isocase_full = flat_join_job(ISOCASE_EVENT_CTX, 10, 20, JT_FULL);
+  endfunction
+
+  function automatic int isocase_stream_kind();
+    return isocase_kind == ISOCASE_SORT ? KIND_SORT : KIND_JOIN;
   endfunction
 
   // Key columns and output of one job of context 0
@@ -1093,6 +1195,10 @@
 
   task automatic isocase_ring_stream();
     /* verilator no_inline_task */
+    if (isocase_kind != ISOCASE_MIXED) begin
+      mix_submit(ISOCASE_STREAM_CTX, isocase_stream_kind(), isocase_stream_job);
+      return;
+    end
     submit(ISOCASE_STREAM_CTX, isocase_join);
     submit(ISOCASE_STREAM_CTX, isocase_part);
   endtask
@@ -1147,14 +1253,22 @@
     isodiff_poison(isocase_running);
     isodiff_poison(isocase_empty_sort);
     isodiff_poison(isocase_full);
+    if (isocase_kind != ISOCASE_MIXED) isodiff_poison(isocase_stream_job);
     iso_scratch();
-    ctx_open(ISOCASE_STREAM_CTX);
+    if (isocase_kind == ISOCASE_MIXED) ctx_open(ISOCASE_STREAM_CTX);
+    else mix_open(ISOCASE_STREAM_CTX);
     mix_open(ISOCASE_EVENT_CTX);
 
     // context 0's streams and context 1's jobs, in the order of their cycles
     isodiff_until(isocase_open, "first doorbell", go);
-    isocase_watch("join", isocase_join);
-    isocase_watch("partitioned join", isocase_part);
+    if (isocase_kind == ISOCASE_MIXED) begin
+      isocase_watch("join", isocase_join);
+      isocase_watch("partitioned join", isocase_part);
+    end else begin
+      isodiff_watch(ISOCASE_STREAM_CTX, isocase_stream_job, isocase_kind == ISOCASE_SORT);
+      isodiff_stream(ISOCASE_STREAM_CTX, "scratch reads", iso_scratch_lo, iso_scratch_hi, 1'b0);
+      isodiff_stream(ISOCASE_STREAM_CTX, "scratch writes", iso_scratch_lo, iso_scratch_hi, 1'b1);
+    end
     if (isocase_lead < 0) begin
       isocase_ring_stream();
       while (isodiff_now() < isocase_open - isocase_lead) @(posedge clk);
@@ -1191,13 +1305,15 @@
 
   // Run A first, then the run without the queued jobs to the end of their
   // window. A key set other than the default is picked by +key_seed=N.
-  task automatic test_iso_queued(bit with_full);
+  task automatic test_iso_queued(bit with_full, int kind);
     /* verilator no_inline_task */
     int                  key_seed = 0;
     isodiff_charge_t     charge;
     isodiff_req_charge_t requests;
     longint              stall;
     string               failures[$];
+    isocase_kind = kind;
+    isocase_lead = ISOCASE_KIND_LEAD[kind];
     void'($value$plusargs("key_seed=%d", key_seed));
     void'($value$plusargs("isocase_lead=%d", isocase_lead));
     void'($value$plusargs("isocase_open=%d", isocase_open));
@@ -1211,6 +1327,10 @@
         "commit of a sort of zero records and a full outer join of 10 by 20 rows behind a right outer join" :
         "commit of a sort of zero records behind a right outer join";
     isocase_make_jobs();
+    $display("%s: queued on ctx %0d: descriptors at %h, plans at %h and %h, chunk tables at %h, %h and %h",
+             test_name, ISOCASE_EVENT_CTX, region_of(ISOCASE_EVENT_CTX) + u64_t'(DESC_BYTES),
+             isocase_empty_sort.plan_addr, isocase_full.plan_addr,
+             isocase_empty_sort.build_table, isocase_full.build_table, isocase_full.probe_table);
     isocase_run(ISODIFF_RUN_A, 1'b1, -1);
     if (isodiff_end(ISODIFF_RUN_A, 0) < 0)
       $fatal(1, "%s: the queued jobs wrote no completion", test_name);
@@ -1224,8 +1344,9 @@
     requests = isodiff_req_charge(ISODIFF_RUN_A, isodiff_without(0), 0, charge.window_end);
     isodiff_req_show(ISODIFF_RUN_A, 0, requests);
     stall = charge.charge > requests.charge ? charge.charge : requests.charge;
-    $display("isolation diff stall=%0d at %s, key set %0d, lead %0d, limit=%0d", stall,
-             isodiff_event_name(0), key_seed, isocase_lead, ISO_STALL_LIMIT);
+    $display("isolation diff stall=%0d at %s, key set %0d, lead %0d, stream %s, limit=%0d",
+             stall, isodiff_event_name(0), key_seed, isocase_lead, ISOCASE_KIND_NAME[kind],
+             ISO_STALL_LIMIT);
     if (charge.judged == 0 || requests.judged == 0)
       failures.push_back("the event met no beat of another context in its window");
     if (stall > ISO_STALL_LIMIT)
@@ -1244,6 +1365,19 @@
     wait (tests_go);
     if (test_name == "iso_diff_queued" || test_name == "iso_diff_queued_empty") begin
       tests_started++;
-      test_iso_queued(test_name == "iso_diff_queued");
+      test_iso_queued(test_name == "iso_diff_queued", ISOCASE_MIXED);
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    for (int kind = ISOCASE_PART; kind < ISOCASE_KINDS; kind++) begin
+      string name;
+      name = kind == ISOCASE_PART ? "iso_diff_queued_part" :
+          kind == ISOCASE_SORT ? "iso_diff_queued_sort" : "iso_diff_queued_chain";
+      if (test_name == name || test_name == {name, "_empty"}) begin
+        tests_started++;
+        test_iso_queued(test_name == name, kind);
+      end
     end
   end

@@ -136,6 +136,49 @@ following table.
        wait of context 1's own column read). The design bounds neither
        effect. The control pool of the interface specification, section
        14.2, is not built, and it removes the first cause only
+   * - Stall of at most 32 cycles for the shadow load and commit of a job
+       queued behind a running join, beside a merge pass or the chain walks
+       of another context, both builds
+     - ``top/iso_diff_queued_sort_empty``,
+       ``top/iso_diff_queued_chain_empty``,
+       ``top_small/iso_diff_queued_chain_empty`` and the ``regress``
+       lines of the first two
+     - 2,976 cycles (223 by beat order) beside a sort and 1,749 (54 by
+       beat order) beside a chained join on the large build, and 207 (21)
+       beside a chained join on the small build, on 674189f. The same
+       figures on d5242dd
+     - ``make test``, ``make regress``
+     - The queued sort's shadow load makes three reads of one beat, its
+       descriptor and then its plan and chunk table. In traces of run A
+       and the run without the queued jobs (``+isodiff_trace``) these
+       reads take their turns of the read address and data channels, and
+       context 0's next reads move by 1 to 2 cycles. No read of context 0
+       waits at the port for them, and the control pool changes no cycle
+       of these runs. The merge tree's fetch order and the chain engine's
+       walk order follow from those cycles, so the difference grows
+       through the merge pass or the probe phase, in both directions.
+       Beside the sort of ``+key_seed=1`` the output beats of context 0 are
+       up to 222 cycles late and 138 early, and one merge read is made
+       2,976 cycles later than without the event. Beside the chained join
+       the probe column beats are up to 360 cycles late (key set 2), and
+       single node reads up to 1,749. The design bounds no such growth, and the
+       differential measure cannot tell it from a stall. The hold checker
+       has not been run on these tests
+   * - Stall of at most 32 cycles for the commit of a full outer join
+       queued behind a running join, beside a partition read-back, small
+       build
+     - ``top_small/iso_diff_queued_part_l23000_s0``
+     - 106 cycles on a partition read of context 0 (52 by beat order), on
+       674189f and on d5242dd
+     - ``make regress``
+     - After its commit the full outer join of 10 by 20 rows reads its
+       build column, one reorder block of the stream pool, while the
+       partition reader of context 0 holds seven reads of 1 KiB, 56 of
+       the pool's 64 blocks. The reader's next read of eight blocks then
+       waits from cycle 28,779 to 28,891 for blocks to return, where the
+       run without the queued jobs takes the same read at cycle 28,793.
+       A committed job's own stream reads share the stream pool with the
+       other contexts' reads, and the control pool does not change that
    * - 400 MHz at the slow corner, large build
      - None
      - -729.3 ps worst setup slack and 13,524 failing endpoints on
@@ -219,6 +262,29 @@ tests passed.
    * - ``top/probe_rate_k8_s4``
      - Probe target missed with 8-byte keys on the key set of
        ``+key_seed=4`` (section 2). The cause has not been traced
+   * - ``top/iso_diff_queued_sort_empty`` and its lines
+       ``_l25000_s0``, ``_l25000_s2``, ``_l10000_s0``, ``_l19000_s0`` and
+       ``_l22000_s0``, ``top/iso_diff_queued_sort_l25000_s0`` and
+       ``top/iso_diff_queued_sort_l10000_s0``
+     - The differential measure charges the shadow load and commit of a
+       sort of zero records queued beside a merge pass of context 0 from
+       37 to 2,976 cycles on 674189f, through the growth of a shift of 1 to
+       2 cycles in the merge tree's fetch order (section 2)
+   * - ``top/iso_diff_queued_chain_empty`` and its lines ``_l20000_s0``,
+       ``_l20000_s1``, ``_l20000_s2``, ``_l8000_s0``, ``_l8000_s1``,
+       ``_l8000_s2``, ``_l14000_s0`` and ``_l26000_s0``,
+       ``top/iso_diff_queued_chain_l20000_s0``,
+       ``top/iso_diff_queued_chain_l8000_s0`` and
+       ``top_small/iso_diff_queued_chain_empty``
+     - The same for a sort of zero records queued beside the probe phase
+       of a chained join of context 0, from 129 to 1,749 cycles on the
+       large build and 207 on the small build on 674189f, through the
+       chain engine's walk order (section 2)
+   * - ``top_small/iso_diff_queued_part_l23000_s0``
+     - The commit of a full outer join queued beside a partition read-back
+       of context 0 is charged 106 cycles on 674189f. The join's first
+       column read takes a block of the stream pool that the partition
+       reader's next read of 1 KiB needs (section 2)
 
 4 Waived and incomplete checks
 ==============================

@@ -498,6 +498,17 @@ named in each unit's ``tests.txt``.
        alone. The event is their doorbell, and each request of context 0
        is also charged by its address (section 3.3). The largest charge
        must not exceed 32 cycles
+   * - ``iso_diff_queued_part``, ``iso_diff_queued_sort``,
+       ``iso_diff_queued_chain``, the ``_empty`` form of each, and further
+       leads and key sets (``regress``)
+     - The measure of ``iso_diff_queued`` with one job of another kind on
+       context 0: a partitioned inner join whose read-back fills the
+       partition reader's buffer with 1 KiB reads, a sort whose merge
+       passes hold most of the shared read IDs, and an inner on-chip join
+       whose chain walks and column reads hold most of them. The queued
+       jobs' shadow load is placed where context 0's reads are densest,
+       and context 0's scratch reads and writes are judged as two more
+       streams (section 3.3). The largest charge must not exceed 32 cycles
    * - ``iso_diff_abort_sweep`` (``regress`` on the large build)
      - The differential measure applied to aborts of context 1 swept over
        the aborted job's life, beside an on-chip join and a partitioned left
@@ -759,7 +770,8 @@ The measure has the following limits.
 * A stall whose gap reaches a stream only after the window is not charged.
 * Scratch traffic of the partitioned join and the sort is not a stream, so
   their spill, read-back and merge reads count only through the output
-  writes and column reads they delay.
+  writes and column reads they delay. The tests of context 0's other kinds
+  of stream below are the exception.
 
 Each abort falls where half of its job's key column has been read in the
 run without that abort. That run matches run A up to the abort, so the abort
@@ -817,6 +829,28 @@ listed below.
   request of context 0's watched ranges is matched by address, the n-th
   request of an address in one run with the n-th in the other, and
   charged its delay. The test judges the larger of the two charges.
+* ``iso_diff_queued_part``, ``iso_diff_queued_sort`` and
+  ``iso_diff_queued_chain``, each with an ``_empty`` form that queues the
+  sort of zero records alone: the runs of ``iso_diff_queued`` with one job
+  on context 0, a partitioned inner join, a sort of 8-byte keys or an
+  inner on-chip join whose build rows fall only into every sixth bucket of
+  its bank group, about 12 to a bucket. Context 0 rings its job at cycle
+  1,500 and context 1 rings its jobs ``-N`` cycles later for
+  ``+isocase_lead=N``, so that the shadow load falls in the partition
+  read-back, in a merge pass or in the probe phase. Context 1's running
+  right outer join and its full outer join of 10 by 20 rows put at most
+  four rows in a bucket and write no chain log, so every scratch access
+  is context 0's. Context 0's scratch reads and writes are then judged as
+  two more streams, and its requests to scratch are matched by address
+  with the others. An address that the run without the event requests more
+  than once is left out of the request charge, because its n-th request
+  need not be the same request in both runs. A chain node is read once for
+  every walk that reaches it, so its reads count only as beats of the
+  scratch read stream. The request charge with such addresses is printed
+  and not judged. The lead and key set of each kind's ``make test`` line are those of
+  the largest charge found on the RTL before the control pool. These lines
+  took 27 to 34 s of wall time each on the large build and 6 to 7 s on the
+  small build, without coverage.
 
 The sizes of these runs are listed in the following table. Rows are build
 and probe rows of one job.
@@ -847,6 +881,16 @@ and probe rows of one job.
    * - Running right outer join of context 1 (``iso_diff_queued``)
      - 900 and 1,200
      - 300 and 400
+   * - Partitioned inner join of context 0 (``iso_diff_queued_part``)
+     - 2,000 and 8,000, fan-out 8
+     - 1,000 and 4,000, fan-out 4
+   * - Sort of context 0 (``iso_diff_queued_sort``)
+     - 16,384 records
+     - 4,096 records
+   * - Chained inner join of context 0, 25% of probes matching
+       (``iso_diff_queued_chain``)
+     - 4,096 and 16,384
+     - 1,024 and 4,096
 
 The test ``iso_diff_abort_sweep`` judges aborts of context 1 at every point
 of the aborted job's life. Context 0 rings an inner on-chip join and then a

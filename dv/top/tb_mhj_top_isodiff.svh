@@ -771,16 +771,27 @@
     int     judged;
   } isodiff_req_charge_t;
 
+  // With once set, an address that the run without the event requests more
+  // than once is left out, such as a chain node read by every walk that
+  // reaches it, because its n-th request can belong to another walk in the
+  // other run.
   function automatic isodiff_req_charge_t isodiff_req_charge(int with_run, int without_run,
                                                              int event_index,
-                                                             longint window_end);
+                                                             longint window_end,
+                                                             bit once = 1'b0);
     /* verilator no_inline_task */
     isodiff_req_charge_t charge;
     longint              from;
     longint              with_at       [bit [80:0]];
     int                  with_count    [bit [64:0]];
     int                  without_count [bit [64:0]];
+    int                  total         [bit [64:0]];
     from = isodiff_event_at[with_run][event_index];
+    foreach (isodiff_reqs[without_run][i]) begin
+      bit [64:0] name;
+      name = {isodiff_reqs[without_run][i].is_write, isodiff_reqs[without_run][i].addr};
+      total[name] = total.exists(name) ? total[name] + 1 : 1;
+    end
     charge = '{charge: 0, is_write: 1'b0, addr: '0, with_at: -1, without_at: -1,
                at_least: 1'b0, judged: 0};
     foreach (isodiff_reqs[with_run][i]) begin
@@ -802,6 +813,7 @@
       without_count[name]++;
       without_at = isodiff_reqs[without_run][i].at;
       if (without_at < from || without_at > window_end) continue;
+      if (once && total[name] > 1) continue;
       at_least = !with_at.exists(key);
       at = at_least ? isodiff_stop_at[with_run] : with_at[key];
       charge.judged++;
@@ -1033,7 +1045,7 @@
   localparam int ISOCASE_KIND_SORT_ROWS = 4096;
   localparam int ISOCASE_KIND_CHAIN_BUILD = 1024;
   localparam int ISOCASE_KIND_CHAIN_PROBE = 4096;
-  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -8000, -8000, -4000};
+  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -27000, -19000, -8000};
 `else
   localparam int ISOCASE_KIND_PART_BUILD = 2000;
   localparam int ISOCASE_KIND_PART_PROBE = 8000;
@@ -1041,7 +1053,7 @@
   localparam int ISOCASE_KIND_SORT_ROWS = 16384;
   localparam int ISOCASE_KIND_CHAIN_BUILD = 4096;
   localparam int ISOCASE_KIND_CHAIN_PROBE = 16384;
-  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -8000, -8000, -4000};
+  localparam int ISOCASE_KIND_LEAD[ISOCASE_KINDS] = '{ISOCASE_LEAD, -23000, -25000, -4000};
 `endif
   localparam int ISOCASE_KIND_CHAIN_SPREAD = 6;
   localparam int ISOCASE_KIND_CHAIN_MATCH = 25;
@@ -1341,8 +1353,15 @@
     isodiff_check_prefix(ISODIFF_RUN_A, isodiff_without(0), 0);
     charge = isodiff_charge(ISODIFF_RUN_A, isodiff_without(0), 0);
     isodiff_show(ISODIFF_RUN_A, isodiff_without(0), 0, charge);
-    requests = isodiff_req_charge(ISODIFF_RUN_A, isodiff_without(0), 0, charge.window_end);
+    requests = isodiff_req_charge(ISODIFF_RUN_A, isodiff_without(0), 0, charge.window_end,
+                                  kind != ISOCASE_MIXED);
     isodiff_req_show(ISODIFF_RUN_A, 0, requests);
+    if (kind != ISOCASE_MIXED) begin
+      isodiff_req_charge_t repeated;
+      repeated = isodiff_req_charge(ISODIFF_RUN_A, isodiff_without(0), 0, charge.window_end);
+      $display("%s: with addresses requested more than once, request charge %0d (not judged)",
+               test_name, repeated.charge);
+    end
     stall = charge.charge > requests.charge ? charge.charge : requests.charge;
     $display("isolation diff stall=%0d at %s, key set %0d, lead %0d, stream %s, limit=%0d",
              stall, isodiff_event_name(0), key_seed, isocase_lead, ISOCASE_KIND_NAME[kind],

@@ -847,10 +847,10 @@ listed below.
   need not be the same request in both runs. A chain node is read once for
   every walk that reaches it, so its reads count only as beats of the
   scratch read stream. The request charge with such addresses is printed
-  and not judged. The lead and key set of each kind's ``make test`` line are those of
-  the largest charge found on the RTL before the control pool. These lines
-  took 27 to 34 s of wall time each on the large build and 6 to 7 s on the
-  small build, without coverage.
+  and not judged. The lead and key set of each kind's ``make test`` line
+  are those of the largest charge found on the RTL before the control
+  pool. These lines took 27 to 34 s of wall time each on the large build
+  and 6 to 7 s on the small build, without coverage.
 
 The sizes of these runs are listed in the following table. Rows are build
 and probe rows of one job.

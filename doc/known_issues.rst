@@ -148,8 +148,8 @@ following table.
        beside a chained join on the small build, on 674189f. The same
        figures on d5242dd
      - ``make test``, ``make regress``
-     - The queued sort's shadow load makes three reads of one beat, its
-       descriptor and then its plan and chunk table. In traces of run A
+     - The queued sort's shadow load reads its descriptor and then its
+       plan and chunk table, one beat each. In traces of run A
        and the run without the queued jobs (``+isodiff_trace``) these
        reads take their turns of the read address and data channels, and
        context 0's next reads move by 1 to 2 cycles. No read of context 0
@@ -157,8 +157,8 @@ following table.
        of these runs. The merge tree's fetch order and the chain engine's
        walk order follow from those cycles, so the difference grows
        through the merge pass or the probe phase, in both directions.
-       Beside the sort of ``+key_seed=1`` the output beats of context 0 are
-       up to 222 cycles late and 138 early, and one merge read is made
+       Beside the sort of ``+key_seed=1`` the beats of context 0 are up to
+       223 cycles late and 65 early, and one merge read is made
        2,976 cycles later than without the event. Beside the chained join
        the probe column beats are up to 360 cycles late (key set 2), and
        single node reads up to 1,749. The design bounds no such growth, and the

@@ -588,9 +588,8 @@ not advance SQ_HEAD (section 5.4).
 
 A context has at most one descriptor read outstanding. Reads of different
 contexts are outstanding together, one for each plan slot that loads a shadow
-job, up to the host client's cap (section 14.2). A context's read never waits
-for another context's read to return while fewer than two reads of the host
-client are in flight. Each read's SQ_HEAD advance and fault come with its own
+job, and the host client's cap covers one read a slot (section 14.2), so a
+context's read never waits for another context's read to return. Each read's SQ_HEAD advance and fault come with its own
 last beat, whatever the order of the reads of other contexts.
 
 5.2 Completion ring

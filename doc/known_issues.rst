@@ -111,44 +111,34 @@ following table.
        30 beats, one a row, are part of the charge, so it cannot fall to 32
        through the scan alone
    * - Stall of at most 32 cycles for the shadow load and commit of a job
-       queued behind a running join, large build
+       queued behind a running join, both builds
      - ``top/iso_diff_queued_empty_lead_m10_s4``,
        ``top/iso_diff_queued_empty_lead0_k16`` and the other lines of the
        queued commits with little or no lead (test plan, section 2)
-     - At most 14 cycles on this revision. The large build was run over
-       leads of -300, -100, -10, 0, 100, 300 and 700 cycles with key sets
-       0 to 3 (0 to 5 at -10) and with 8- and 16-byte keys at lead 0, and
-       the small build at lead 0 with key sets 0 to 3 and 4-, 8- and
-       16-byte keys and at -10 with key sets 2 and 4. On the RTL
-       of d5242dd the same tests charged 144 and 62 cycles with context 0
-       rung 10 cycles ahead (key sets 4 and 2) and at most 14 otherwise.
-       65 and 66 cycles for a sort of zero records on two data sets, and
-       133 for that sort with a full outer join of 10 by 20 rows queued
-       behind it, were found by hand on d5242dd with every doorbell at
-       cycle 0 and a fixed 200-cycle memory latency, and those runs have
-       not been made again
+     - At most 14 cycles on 69620a2 (met in these tests, not bounded by
+       the design). The large build was run over leads of -300, -100, -10,
+       0, 100, 300 and 700 cycles with key sets 0 to 3 (0 to 5 at -10) and
+       with 8- and 16-byte keys at lead 0, and the small build at lead 0
+       with key sets 0 to 3 and 4-, 8- and 16-byte keys and at -10 with
+       key sets 2 and 4. On d5242dd, before the control pool, the same
+       tests charged 144 and 62 cycles with context 0 rung 10 cycles ahead
+       (key sets 4 and 2). Charges of 65, 66 and 133 cycles with every
+       doorbell at cycle 0 were found on d5242dd outside the project's
+       tests and have not been run again
      - ``make test``, ``make regress``
      - Context 0 runs an on-chip inner join and then a partitioned left
        outer join, and context 1 a right outer join with the queued jobs
-       behind it. The descriptor, plan and chunk table reads take their
-       reorder blocks from the pool of the column reader's and partition
-       reader's reads, and no block is reserved for either side. The
-       column reader may hold 48 reads of up to 512 bytes, so the column
-       reads of two running joins hold nearly all 128 blocks. A shadow
-       load's reads then take blocks that another context's next column
-       read needs, and that read waits for the first reads to return, up
-       to a memory round trip (65 cycles, where the sort's descriptor read
-       took the 125th block and a 512-byte column read of context 0 found
-       three free). The wait also moves the event context's own stream,
-       which changes the turn order at the stages that both contexts share
-       and moves later beats of the other context by more than the wait
-       itself (133 cycles on context 0's output bursts after a 65-cycle
-       wait of context 1's own column read). The control pool of the
-       interface specification, section 14.2, removes the first cause, and
-       the design does not bound the second. In the tests' 144 cycles on
-       d5242dd, context 0's first read after the queued job's descriptor
-       read moved by one cycle while column reads held at most 58 of the
-       128 stream blocks. That charge has not been traced
+       behind it. With 16-byte keys the column reads of the two joins hold
+       up to 126 of the 128 stream blocks at the shadow load
+       (``+isocase_fill``). The descriptor, plan and chunk table reads take
+       their blocks from the control pool (interface specification,
+       section 14.2), so they no longer take a block that another
+       context's next column read needs. They still take turns of the read
+       address channel, the shared part of the read IDs and the reorder
+       buffer's delivery, and a shift of one or two cycles in another
+       context's reads can grow through the turn orders of the stages the
+       two contexts share (next row). The design bounds neither the turns
+       nor that growth
    * - Stall of at most 32 cycles for the shadow load and commit of a job
        queued behind a running join, beside a merge pass or the chain walks
        of another context, both builds
@@ -514,15 +504,22 @@ The weaknesses of isolation and progress are listed in the following table.
 
    * - Weakness
      - Effect and state
-   * - Descriptor reads beyond the host client's cap, large build
-     - The descriptor fetch keeps a read outstanding for each plan slot,
-       but the host read client's cap is 2 (interface specification,
-       section 14.2). When three or four slots of the large build load
-       shadow jobs at once, the third and fourth descriptor reads wait at
-       the memory port for one of the first two to return, so a context's
-       first job can start up to one memory latency late behind another
-       context's load. No test makes three loads meet, and the wait has
-       not been measured. The small build's two slots are within the cap
+   * - Control reads beside other contexts' streams
+     - Descriptor, plan and chunk table reads take their reorder blocks
+       from the control pool, and the host read client's cap is one read a
+       slot, so no descriptor read waits for another context's. The reads
+       still share the rest of the read path with other contexts' reads.
+       The scheduler's floor is 1, so a join's two chunk table reads go
+       into the shared part of the read IDs, and where a merge pass or a
+       probe stream has just filled that part they can take its last IDs
+       and delay another context's next read until the first return. Each
+       control read also takes one turn of the read arbiter, of the R
+       channel and of the reorder buffer's one-beat-a-cycle delivery, so
+       the reads and block returns of other contexts can move by a cycle
+       and a race for stream blocks can go the other way. No test fills
+       the shared read IDs at a shadow load, no test makes three shadow
+       loads meet, and no test drives a plan or chunk table address whose
+       bits 5:0 are not 0
    * - Kill hold at the column reader's issue stage
      - A group of a slot that is no longer live now leaves the issue stage
        without reading a bank or waiting for a forced write, and the column
@@ -597,8 +594,8 @@ The weaknesses of isolation and progress are listed in the following table.
    * - Reorder room and the read ID floors
      - Reorder blocks are reserved at the read arbiter, so a read short of
        blocks no longer holds other clients at the issue stage. The free
-       list keeps at most eight blocks ready and refills them at one a
-       cycle, so a 1 KiB read needs the whole ready set and, beside a
+       list of each pool keeps at most eight blocks ready and refills them
+       at one a cycle, so a 1 KiB read needs the whole ready set and, beside a
        stream of column reads, waits for the block turn while the buffer
        has room. Such a wait lies outside the floor bound of the interface
        specification, section 14.2, and ``id_floors`` prints it apart. On

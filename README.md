@@ -132,7 +132,7 @@ and its RTL differs from the present RTL in the memory port's arbiter
 | The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) | 6c639b4 |
 | Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 5 large and 1 small in `iso_commit`, 1 and 4 in `abort_reclaim`, 4 and 1 in run A of `iso_diff`; `make regress`: 2 and 3 in `iso_abort`, 2 and 4 in `iso_part`, 2 and 2 in `abort_spill`, 3 and 1 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) | 6c639b4 |
 | Largest delay of another context's beat charged to one commit against a run without that commit alone, both builds | at most 32 cycles | 33 large and 40 small for the commit of a full outer join behind a running join (missed on both builds), 23 large and 2 small over the commits of `iso_diff` | `make test` (top and top_small `iso_diff_commit`, `iso_diff`) | 6c639b4 |
-| The same for jobs queued behind a running join, with every doorbell at cycle 0 and a fixed 200-cycle latency, large build | at most 32 cycles | 65 and 66 for a sort of zero records on two data sets, and 133 for that sort with a full outer join of 10 by 20 rows, the largest charge found (missed) | none, runs made by hand | d5242dd |
+| The same for jobs queued behind a running join, both builds | at most 32 cycles | at most 14 large and 4 small over leads, key sets and key widths with the control pool of reorder blocks (144 on d5242dd before it); not bounded by the design | `make test` (top and top_small `iso_diff_queued_empty_lead_m10_s4`, `iso_diff_queued_empty_lead0_k16`), `make regress` (their other lines) | 69620a2 |
 | The same for a job queued behind a running join beside a merge pass or the chain walks of another context, both builds | at most 32 cycles | 2,976 large beside a sort, 1,749 large and 207 small beside a chained join (missed on both builds, the same without the control pool); beside a partition read-back at most 29 large and 6 small (met), except 106 small for a queued full outer join at one lead (missed) | `make test` (top `iso_diff_queued_sort_empty`, top and top_small `iso_diff_queued_chain_empty`, `iso_diff_queued_part_empty`, top_small `iso_diff_queued_part`), `make regress` (their `_l` lines) | 674189f |
 | The same for an abort, both builds | at most 32 cycles | 0, the largest charge at any abort of `iso_diff_abort` and of `iso_diff_abort_sweep`, which aborts a sort and a join every 50 cycles of their lives | `make test` (top and top_small `iso_diff_abort`, top_small `iso_diff_abort_sweep`), `make regress` (top `iso_diff_abort_sweep`) | 6c639b4 |
 | Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 116 large and 96 small in `abort_reclaim`; `make regress`: 28 and 184 in `iso_abort`, 47 and 122 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) | 6c639b4 |

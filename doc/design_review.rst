@@ -623,3 +623,97 @@ listed below.
        build the close applies only while the slot holds three or more
        chained entries, where a second beat could pass the bound
      - Hash table unit ``chain_bound`` (both builds)
+
+6 Review of the reorder block pools
+===================================
+
+A differential isolation test showed a shadow load's reads taking the
+reorder blocks of another context's column read. The control pool that
+mends it was reviewed against the requirements and the isolation rules of
+the interface specification, section 19.1, by working cases through the
+plan. The fault and the findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 33 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - On the large build the column reads of two running joins hold 124
+       of the 128 reorder blocks. Context 1's queued sort of zero records
+       loads its shadow, and its descriptor read takes one block. Context
+       0's next 512-byte column read finds three blocks free and waits for
+       the first column reads to return, 65 cycles, inside the event's
+       window
+     - High
+     - The descriptor, plan and chunk table reads take their blocks from a
+       control pool of one block for every read the host interface and
+       scheduler caps allow (16 on the large build, 8 on the small build),
+       placed above the stream blocks in the same banks. The block turn
+       and its count of passing reservations belong to the stream pool
+       alone (interface, section 14.2, and architecture, section 7)
+     - Memory port ``ctrl_pool`` and ``floor_blocks`` (both builds), top
+       ``iso_diff_queued_empty_lead0_k16`` with ``+isocase_fill``,
+       ``iso_diff_queued_empty_lead_m10_s4`` (both builds) and
+       ``iso_diff_queued_part_empty`` (large build)
+   * - R6-2
+     - On the large build a merge pass of context 1 has just taken 50 of
+       the 53 shared read IDs and context 0's column reader holds one
+       more. Context 2's shadow load sends its plan read into the
+       scheduler's floor and its two chunk table reads into the last two
+       shared IDs, and context 0's next column reads wait about 100 cycles
+       for the first shared return
+     - High
+     - None. Read IDs of its own for each slot's load would take 2 shared
+       IDs from the probe and sort budgets, which need nearly all 64.
+       Listed in the known issues
+     - None
+   * - R6-3
+     - On the large build three slots load shadow jobs in consecutive
+       cycles. The host read cap of 2 holds the third descriptor read until
+       another context's read returns, about 215 cycles, and that
+       context's queued job starts as late
+     - Medium
+     - The host read cap is one read a slot (4 on the large build, 2 on
+       the small build), and the control pool follows the cap
+     - None that makes three loads meet. Listed in the known issues
+   * - R6-4
+     - Each control read still takes a cycle of the read arbiter, of the R
+       channel and of the reorder buffer's delivery. A stream beat ready
+       in that cycle leaves a cycle later, its block returns a cycle
+       later, and a column read that needed it can lose a race for blocks
+       to another context's partition read and wait up to a round trip
+     - Medium
+     - None. The cycle is shared by every read on the one AXI port.
+       Listed in the known issues, with the growth of such shifts beside
+       a merge pass or a chained join
+     - Top ``iso_diff_queued_sort_empty`` and
+       ``iso_diff_queued_chain_empty`` (listed failures)
+   * - R6-5
+     - Beside a probe stream at the target, a committed join of another
+       context shares the column reader and the shared read IDs for its
+       whole run, and the port measure charges the other context's delay
+       up to 500 cycles after the committed job's completion write
+     - Medium
+     - None in the plan. The charges stay in the known issues
+     - Top ``iso_diff_commit`` and ``iso_diff_queued_part_l23000_s0``
+       (listed failures)
+   * - R6-6
+     - A column read holds the block turn and a scheduler read is accepted
+       into the control pool in the same cycle. The interface said that
+       no other read reserves blocks during a turn
+     - Low
+     - The turn, its passing reservations and its round robin are stated
+       for the stream pool alone (interface, section 14.2)
+     - Memory port ``floor_blocks`` (both builds)
+   * - R6-7
+     - A descriptor names a plan at an address ending in 0xFE0. No outcome
+       was given, and a read of 64 bytes there would cross 4 KiB
+     - Low
+     - Bits 5:0 of the plan and chunk table addresses are ignored
+       (interface, section 6.1), as the scheduler's loader already did
+     - None. Listed in the known issues

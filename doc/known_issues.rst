@@ -387,8 +387,9 @@ following table.
      - The write shares a slot of the result writer, the chain log and the
        match bytes, the walk places, the advance of SQ_HEAD, the output room
        and the window's chained entries were reviewed from the documents
-       (design review, section 5). Its open findings are listed in section
-       6.2. The outer scan's bucket marks (architecture, section 8.4), the
+       (design review, section 5), and so were the reorder block pools
+       (design review, section 6). Their open findings are listed in
+       section 6.2. The outer scan's bucket marks (architecture, section 8.4), the
        sharing by rows at the
        result multiplexer and the hash table's output, the registered
        boundaries of the result multiplexer, run writer, run generator and

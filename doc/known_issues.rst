@@ -349,26 +349,24 @@ following table.
        nodes, sized by the chain engine entries its slot may take, have had
        no design review beyond R5-4
    * - Layout (``make pnr``)
-     - Not complete (*Sign-off*, section 7). Of the 47 rows of the run table,
-       nine have a finished and passing run whose RTL and parameters are
-       those of this revision: six from revision f7f4b5d with the earlier
-       10 ps hold margin, and the result multiplexer and the scheduler's
-       partition and sequencer stages from revision 675c1f5 with the 25 ps
-       margin. Four more rows of 675c1f5 passed on the RTL before the
-       request's ``above_floor`` bit. The scheduler's loader failed global
-       routing with congestion at 25% utilization. The other rows have no
-       finished run on this revision. Six modules are past 40,000 cells at
-       the small build's sizes and need an RTL split before they can be laid
-       out: the run generator (131,967 cells), the partitioner's buffer
-       (about 51,600), the column reader's buffer (44,499), the merge tree's
-       fetch (43,650), the hash table's chain engine (about 40,000) and the
-       memory port's reorder buffer (about 35,000 of its own, past 40,000
-       with its block list). ``make pnr`` fails while they remain. The own
-       logic of the units laid out by their submodules (scheduler, memory
-       port, column reader, hash table, partitioner, merge tree and merge
-       network) is not laid out. The cell counts are from
-       ``syn/run_synth.sh`` with the small build's parameters on an earlier
-       revision
+     - Not complete (*Sign-off*, section 7). Of the 48 rows of the run table,
+       17 have a finished and passing run with the 25 ps hold margin whose
+       RTL and parameters are those of the present RTL. Each names the
+       revision it was taken on (cebe23f, 675c1f5, and 434ebd8 for the
+       memory port's arbiters with the control pool of reorder blocks). The
+       scheduler's loader failed global routing with congestion at 25%
+       utilization. The other rows have no finished run on the present RTL.
+       Six modules are past 40,000 cells at the small build's sizes and need
+       an RTL split before they can be laid out: the run generator (131,967
+       cells), the partitioner's buffer (about 51,600), the column reader's
+       buffer (44,499), the merge tree's fetch (43,650), the hash table's
+       chain engine (about 40,000) and the memory port's reorder buffer
+       (about 35,000 of its own, past 40,000 with its block lists). ``make
+       pnr`` fails while they remain. The own logic of the units laid out by
+       their submodules (scheduler, memory port, column reader, hash table,
+       partitioner, merge tree and merge network) is not laid out. The cell
+       counts are from ``syn/run_synth.sh`` with the small build's
+       parameters on an earlier revision
    * - Whole-design synthesis (``make synth``)
      - Not run since 35b989d (section 2)
    * - Unit timing with black boxes

@@ -686,22 +686,26 @@ sizes. They are also listed in the document *Known issues*.
    * - ``mhj_mem_port_rob``
      - ``u_mem_port.u_rob``
      - about 35,000 of its own
-     - Past 40,000 with its block list, which is laid out alone
+     - Past 40,000 with its block lists, which are laid out alone
 
-The finished runs are given in the following table. Cells exclude fill and
-tap cells, and run time is the sum of the flow's stage times. Every run
-listed passed ``pnr/check_pnr.sh`` with the present constraints. The runs
-of revision f7f4b5d were made with the earlier 10 ps hold margin, and six of
-them take the same RTL and parameters on this revision. The memory port's
-write arbiter (``mhj_mem_port_arb_wr``) has changed since, so its row is not
-of this revision. The runs of revision 675c1f5 were made with the 25 ps
-margin. Of those, the scheduler's issue stage and the memory port's
-firewalls take a request one bit wider on this revision (the
-``above_floor`` bit), so their rows are of the RTL before it. The
+The finished runs are given in the following table, each with the revision
+it was taken on. Cells exclude fill and tap cells, and run time is the sum
+of the flow's stage times. Every run listed passed ``pnr/check_pnr.sh`` with
+the present constraints and the 25 ps hold margin. For every row, the module
+as elaborated with the parameters that ``pnr/instance_params.py`` gives it
+is the same on the row's revision as in the present RTL, so every row is of
+the present RTL. Two packages that these runs read have changed in parts
+that the runs do not use. ``mhj_pkg.sv`` has gained the request's
+``above_floor`` bit since 675c1f5, which no module of the 675c1f5 rows
+uses. ``mhj_mem_port_pkg.sv`` has changed since cebe23f in the read caps and
+the size of the control pool, which the firewalls do not use. The rows of the
+memory port's arbiters (``mhj_mem_port_arb_rd`` and
+``mhj_mem_port_arb_wr``) were taken on revision 434ebd8 and are of the
+memory port arbiter with the control pool of reorder blocks. The
 scheduler's loader (``mhj_sched_loader``) failed global routing with
 congestion (GRT-0116) at its lowered utilization of 25%, and the page
 allocator's run was stopped unfinished. A row of the run table that is not
-listed here has no finished run on this revision.
+listed here has no finished run on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -718,85 +722,35 @@ listed here has no finished run on this revision.
      - Run time
      - Revision
    * - ``mhj_sched_sort``
-     - 1,243
-     - 129.7
-     - +1,107.4
-     - +18.9
-     - +1,296.8
-     - +7.2
-     - 0
-     - 3 min
-     - f7f4b5d
-   * - ``mhj_sched_part_lock``
-     - 1,379
-     - 141.7
-     - +1,101.5
-     - +21.2
-     - +1,293.6
-     - +6.8
+     - 1,365
+     - 138.6
+     - +1,081.9
+     - +65.0
+     - +1,285.4
+     - +19.0
      - 0
      - 4 min
-     - f7f4b5d
-   * - ``mhj_rac``
-     - 3,055
-     - 367.0
-     - +1,242.1
-     - +22.3
-     - +1,355.0
-     - +5.9
-     - 0
-     - 7 min
-     - f7f4b5d
-   * - ``mhj_ht_beat_arb``
-     - 2,737
-     - 292.3
-     - +996.3
-     - +18.7
-     - +1,224.8
-     - +7.3
-     - 0
-     - 6 min
-     - f7f4b5d
-   * - ``mhj_sched_grant``
-     - 2,258
-     - 224.0
-     - +726.2
-     - +12.7
-     - +1,130.6
-     - +7.3
+     - cebe23f
+   * - ``mhj_sched_part_lock``
+     - 1,521
+     - 152.0
+     - +1,071.9
+     - +62.8
+     - +1,280.8
+     - +23.4
      - 0
      - 3 min
-     - f7f4b5d
-   * - ``mhj_sched_part_1``
-     - 6,149
-     - 807.0
-     - +1,185.0
-     - +24.6
-     - +1,357.0
-     - +6.8
+     - cebe23f
+   * - ``mhj_rac``
+     - 3,554
+     - 403.4
+     - +1,243.4
+     - +49.4
+     - +1,355.2
+     - +19.7
      - 0
-     - 10 min
-     - f7f4b5d
-   * - ``mhj_mem_port_arb_rd``
-     - 3,573
-     - 372.2
-     - +436.3
-     - +16.2
-     - +988.3
-     - +6.8
-     - 0
-     - 5 min
-     - f7f4b5d
-   * - ``mhj_mem_port_arb_wr``
-     - 3,252
-     - 334.5
-     - +736.8
-     - +41.2
-     - +1,130.6
-     - +6.0
-     - 0
-     - 6 min
-     - f7f4b5d
+     - 7 min
+     - cebe23f
    * - ``mhj_result_mux``
      - 7,704
      - 894.0
@@ -807,16 +761,36 @@ listed here has no finished run on this revision.
      - 0
      - 21 min
      - 675c1f5
-   * - ``mhj_sched_issue``
-     - 9,684
-     - 998.2
-     - +768.5
-     - +45.2
-     - +1,257.8
-     - +23.5
+   * - ``mhj_ht_beat_arb``
+     - 2,959
+     - 308.5
+     - +1,008.3
+     - +53.0
+     - +1,240.4
+     - +23.4
      - 0
-     - 48 min
-     - 675c1f5
+     - 6 min
+     - cebe23f
+   * - ``mhj_sched_issue``
+     - 9,478
+     - 983.0
+     - +976.5
+     - +46.1
+     - +1,291.5
+     - +18.6
+     - 0
+     - 38 min
+     - cebe23f
+   * - ``mhj_sched_grant``
+     - 2,401
+     - 234.4
+     - +680.3
+     - +44.7
+     - +1,100.8
+     - +23.1
+     - 0
+     - 5 min
+     - cebe23f
    * - ``mhj_sched_part_0``
      - 7,074
      - 874.7
@@ -827,6 +801,16 @@ listed here has no finished run on this revision.
      - 0
      - 19 min
      - 675c1f5
+   * - ``mhj_sched_part_1``
+     - 7,101
+     - 876.4
+     - +1,154.6
+     - +51.7
+     - +1,333.0
+     - +19.0
+     - 0
+     - 14 min
+     - cebe23f
    * - ``mhj_sched_seq_0``
      - 19,013
      - 1,984.7
@@ -847,6 +831,26 @@ listed here has no finished run on this revision.
      - 0
      - 40 min
      - 675c1f5
+   * - ``mhj_mem_port_arb_rd``
+     - 3,928
+     - 418.6
+     - +533.7
+     - +46.2
+     - +1,017.3
+     - +20.8
+     - 0
+     - 8 min
+     - 434ebd8
+   * - ``mhj_mem_port_arb_wr``
+     - 3,936
+     - 406.7
+     - +737.7
+     - +52.4
+     - +1,112.9
+     - +20.9
+     - 0
+     - 7 min
+     - 434ebd8
    * - ``mhj_mem_port_issue_rd``
      - 1,918
      - 214.0
@@ -868,32 +872,28 @@ listed here has no finished run on this revision.
      - 4 min
      - 675c1f5
    * - ``mhj_mem_port_fw_rd``
-     - 8,880
-     - 1,033.4
-     - +805.3
-     - +59.2
-     - +1,445.8
-     - +21.9
+     - 9,090
+     - 1,064.0
+     - +934.1
+     - +55.7
+     - +1,474.7
+     - +20.8
      - 0
-     - 14 min
-     - 675c1f5
+     - 21 min
+     - cebe23f
    * - ``mhj_mem_port_fw_wr``
-     - 9,830
-     - 1,105.1
-     - +890.1
-     - +49.2
-     - +1,497.0
-     - +22.1
+     - 9,772
+     - 1,109.7
+     - +874.4
+     - +52.4
+     - +1,503.5
+     - +16.3
      - 0
-     - 16 min
-     - 675c1f5
+     - 20 min
+     - cebe23f
 
-The runs of revision 675c1f5 were made by ``make pnr`` with ``UNIT=`` naming
-them, ``PNR_WORK`` set and ``NUM_CORES=2``, one after another beside other
-builds. An earlier run of the result multiplexer on revision 671d6f7 with
-the 10 ps margin failed ``pnr/check_pnr.sh`` at the fast corner with -2.6 ps
-of hold at ``o_res_lane[31]``. With the 25 ps margin it meets hold at both
-corners (+47.3 ps at WC and +18.7 ps at BC).
+The runs were made by ``make pnr`` with ``UNIT=`` naming them, ``PNR_WORK``
+set and ``NUM_CORES=2``, one after another beside other builds.
 
 8 Gate-level runs
 =================

@@ -175,9 +175,12 @@ run_one() {
     rm -f "$dir/$name.dat"
     cover=(+verilator+coverage+file+"$dir/$name.dat")
   fi
+  # lines that share a +test= name run side by side, so each gets its own
+  # folder for the sort script's files
+  mkdir -p "$dir/$name.sort"
   local start=$SECONDS TIMEFORMAT='%U %S'
   # shellcheck disable=SC2086
-  { time timeout "$limit" "$dir/obj/sim" $args +test="$name" \
+  { time timeout "$limit" "$dir/obj/sim" $args +test="$name" +sort_dir="$dir/$name.sort" \
     +verilator+rand+reset+2 "${cover[@]}" >"$log" 2>&1; } 2>"$dir/$name.cpu"
   local rc=$? took=$((SECONDS - start))
   echo "$took" >"$dir/$name.seconds"

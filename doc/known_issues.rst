@@ -17,10 +17,9 @@ the reason, separated by bars (test plan, section 4). A listed test is run
 and reported. Its failure does not fail ``make test`` when the failing line
 matches the expected message, and any other failure of it does.
 
-Every figure below names the revision it was measured on. Revision 6c639b4
-is the last with a run of ``.ci/run`` and ``make regress``, and its RTL
-differs from the present RTL in the memory port's arbiter
-(``mhj_mem_port_arb``).
+Every figure below names the revision it was measured on. The runs of
+``make regress`` on revision 69620a2 and of ``.ci/run`` on revision de894ed
+were made on the present RTL.
 
 2 Missed targets
 ================
@@ -40,7 +39,7 @@ following table.
      - Reason
    * - 3.0 probes a cycle with 8-byte keys on every key set, large build
      - ``top/probe_rate_k8_s4``
-     - 2.989 on 6c639b4
+     - 2.989 on 69620a2
      - ``make regress``
      - Missed by 0.011 on the key set of ``+key_seed=4``. The same run
        gives 3.212 on the default key set and 3.073 to 3.220 on the three
@@ -49,7 +48,7 @@ following table.
        traced
    * - 3.0 probes a cycle with 12-byte keys, large build
      - ``top/probe_rate_k12``
-     - 2.746 on 6c639b4
+     - 2.746 on 69620a2
      - ``make regress``
      - Chain node reads held their read ID 220 to 230 cycles and column
        reads 225 to 315 on e8ae25c. The two clients can hold 60 of the 64
@@ -58,7 +57,7 @@ following table.
        column reader waits for destination credit
    * - 3.0 probes a cycle with 16-byte keys, large build
      - ``top/probe_rate_k16``
-     - 2.411 on 6c639b4
+     - 2.411 on 69620a2
      - ``make regress``
      - The read channel carried 0.87 beats a cycle on 626cb02. Sixteen
        bytes of key and about 8.3 bytes of node reads a probe allow about
@@ -67,7 +66,7 @@ following table.
      - ``top/probe_rate_full``, ``top/probe_rate_full_s1`` to
        ``top/probe_rate_full_s4``
      - 2.582 on the default key set and 2.428 to 2.584 on the four other
-       key sets, on 6c639b4
+       key sets, on 69620a2
      - ``make regress``
      - The log scan reads the chain log in 1 KiB bursts but is bound by the
        40 chain engine entries it may hold, one a node for about 230
@@ -82,7 +81,7 @@ following table.
      - 0.993 with 8-byte keys, 0.990 with 12 and 16, and 0.946 as a full
        outer join (0.945 to 0.949 on the key sets of
        ``probe_rate_full_floor`` and ``probe_rate_full_floor_s1`` to
-       ``_s5``), on 6c639b4
+       ``_s5``), on 69620a2
      - ``make test`` (``probe_rate_k8``), ``make regress``
      - Latency at the start and drain at the end cost about 0.35% of the
        run. The rest is lost inside the probe stream and was not found. As
@@ -99,7 +98,7 @@ following table.
      - 33 cycles on the large build, on beat 2,208 of context 0's probe
        column, and 40 on the small build, on beat 1,284 of the join output,
        each for the commit of a full outer join of 10 by 20 rows behind a
-       running join, on 6c639b4
+       running join, on 69620a2
      - ``make test``
      - Each event is charged against a run without it alone (test plan,
        section 3.3). The charge is the committed join's own share of the
@@ -148,7 +147,7 @@ following table.
        lines of the first two
      - 2,976 cycles (223 by beat order) beside a sort and 1,749 (54 by
        beat order) beside a chained join on the large build, and 207 (21)
-       beside a chained join on the small build, on 674189f. The same
+       beside a chained join on the small build, on 69620a2. The same
        figures on d5242dd
      - ``make test``, ``make regress``
      - The queued sort's shadow load reads its descriptor and then its
@@ -172,7 +171,7 @@ following table.
        build
      - ``top_small/iso_diff_queued_part_l23000_s0``
      - 106 cycles on a partition read of context 0 (52 by beat order), on
-       674189f and on d5242dd
+       69620a2 and on d5242dd
      - ``make regress``
      - After its commit the full outer join of 10 by 20 rows reads its
        build column, one reorder block of the stream pool, while the
@@ -271,7 +270,7 @@ tests passed.
        ``top/iso_diff_queued_sort_l10000_s0``
      - The differential measure charges the shadow load and commit of a
        sort of zero records queued beside a merge pass of context 0 from
-       37 to 2,976 cycles on 674189f, through the growth of a shift of 1 to
+       37 to 2,976 cycles on 69620a2, through the growth of a shift of 1 to
        2 cycles in the merge tree's fetch order (section 2)
    * - ``top/iso_diff_queued_chain_empty`` and its lines ``_l20000_s0``,
        ``_l20000_s1``, ``_l20000_s2``, ``_l8000_s0``, ``_l8000_s1``,
@@ -281,11 +280,11 @@ tests passed.
        ``top_small/iso_diff_queued_chain_empty``
      - The same for a sort of zero records queued beside the probe phase
        of a chained join of context 0, from 129 to 1,749 cycles on the
-       large build and 207 on the small build on 674189f, through the
+       large build and 207 on the small build on 69620a2, through the
        chain engine's walk order (section 2)
    * - ``top_small/iso_diff_queued_part_l23000_s0``
      - The commit of a full outer join queued beside a partition read-back
-       of context 0 is charged 106 cycles on 674189f. The join's first
+       of context 0 is charged 106 cycles on 69620a2. The join's first
        column read takes a block of the stream pool that the partition
        reader's next read of 1 KiB needs (section 2)
 
@@ -532,7 +531,7 @@ The weaknesses of isolation and progress are listed in the following table.
        13.5). Destination credits and the reservations and cap of the
        column block pools are built for it. ``credit_part_hold``,
        ``credit_sort_hold``, ``credit_kill``, ``hold_spill`` and
-       ``hold_sort`` pass on both builds on 6c639b4. On the small build the
+       ``hold_sort`` pass on both builds on 69620a2. On the small build the
        join's step from build to probe reads took 538 cycles beside the
        held writes and 538 alone on e2744d7
    * - Outer log scan beside long walks
@@ -542,7 +541,7 @@ The weaknesses of isolation and progress are listed in the following table.
        test ``scan_floor`` such a scan read 64 nodes in 5,707 cycles on the
        large build and 2,770 on the small build on b959814. The top-level
        test ``scan_beside_walk`` covers the case and passes on both builds
-       on 6c639b4
+       on 69620a2
    * - Outer scan and lookups
      - A right or full outer join's scan takes every other cycle of the
        window's write port while beats wait, which halves the other slots'
@@ -578,7 +577,7 @@ The weaknesses of isolation and progress are listed in the following table.
        rewrite of a ring whose fetch or write is in flight is covered by
        the unit tests alone. ``ring_fault``, ``ring_fault_cq``, ``cq_full``,
        ``cq_pending``, ``cpl_pending``, ``reset_mid`` and ``ring_rewrite``
-       pass on both builds on 6c639b4, and ``ring_fault`` and
+       pass on both builds on 69620a2, and ``ring_fault`` and
        ``ring_rewrite`` also on six further seeds
    * - Walk isolation on the large build
      - Beside a walk of 64 probes down 2,000 equal keys, the longest gaps
@@ -657,11 +656,11 @@ The weaknesses of isolation and progress are listed in the following table.
        write sent with ``above_floor`` at 0. It derives each client's shared
        count from its held requests, not from the count the port keeps
        with each ID. It passes on both builds with the present table on
-       6c639b4 (``make test``, top_small ``id_floors``, and ``make
+       69620a2 (``make regress``, top_small ``id_floors``, and ``make
        regress``, top ``id_floors``)
    * - Abort charges between the sweep's points
      - The largest charge found at an abort is 0 cycles on both builds on
-       6c639b4, over the six aborts of ``iso_diff_abort`` and the aborts of
+       69620a2, over the six aborts of ``iso_diff_abort`` and the aborts of
        ``iso_diff_abort_sweep``, which aborts a sort of 500 records and an
        on-chip join of context 1 every 50 cycles of their lives, by the
        stream measure and by context 0's requests matched by address. The
@@ -672,9 +671,9 @@ The weaknesses of isolation and progress are listed in the following table.
        plusargs of the test (test plan, section 3.3) run further points by
        hand
    * - Differential measure on other seeds
-     - ``iso_diff`` charges 23 cycles on the large build and 2 on the small
-       build on 6c639b4, the large build's at commit 3. Run by hand on
-       4f5e47e, whose RTL is that of 6c639b4, with
+     - ``iso_diff`` charges 20 cycles on the large build and 2 on the small
+       build on 69620a2, the large build's at commit 3. Run by hand on
+       4f5e47e, before the control pool of reorder blocks, with
        ``+verilator+seed+11``, ``12`` and ``13`` it charged 20, 27 and 16
        cycles on the large build. The margin to the bound on these seeds is
        5 to 16 cycles, and no other seed was run. An event moves the phase
@@ -735,7 +734,7 @@ The weaknesses of rate and size are listed in the following table.
      - The partitioner's cap fell from 26 to 18 writes with the write
        floors of one a slot, and the result writer's reserve of the write
        shared part leaves it 16 while the writer holds no request above its
-       floors. ``part_rate`` gives 0.55 spilled records a cycle on 6c639b4
+       floors. ``part_rate`` gives 0.55 spilled records a cycle on 69620a2
        with write responses 200 cycles after the last W beat, and gave 0.23
        on the small build on 46e1461
    * - Run writer requests

@@ -119,24 +119,23 @@ print are given in the following table, each with the make target and test
 that measure it and the revision it was measured on. The memory model counts
 a write response from the write's last W beat (interface specification,
 section 19). The large build is meant unless the figure says otherwise.
-Revision 6c639b4 is the last with a run of `.ci/run` and `make regress`,
-and its RTL differs from the present RTL in the memory port's arbiter
-(`mhj_mem_port_arb`).
+The runs of `make regress` on revision 69620a2 and of `.ci/run` on
+revision de894ed were made on the present RTL.
 
 | Figure | Requirement | Measured | Make target | Revision |
 |---|---|---|---|---|
-| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.989 to 3.220, 3.212 on the default key set (missed by 0.011 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) | 6c639b4 |
-| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.746, 2.411 and 2.428 to 2.584 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) | 6c639b4 |
-| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.993, 0.990, 0.990 and 0.946 (missed), and 0.945 to 0.949 as a full outer join over six key sets | `make test` (top_small `probe_rate_k8`, `probe_rate_full_floor`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_floor_s1` to `_s5`) | 6c639b4 |
-| Records a cycle at the merge root, 64 runs of 1,024, 12-byte keys, 200-cycle latency, random keys | at least 3.5 | 3.667 (met), with 0.900 read and 0.917 write beats a cycle and 12.4 output writes outstanding over the final pass | `make test` (top `sort_rate_random`) | 6c639b4 |
-| The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) | 6c639b4 |
-| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 5 large and 1 small in `iso_commit`, 1 and 4 in `abort_reclaim`, 4 and 1 in run A of `iso_diff`; `make regress`: 2 and 3 in `iso_abort`, 2 and 4 in `iso_part`, 2 and 2 in `abort_spill`, 3 and 1 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) | 6c639b4 |
-| Largest delay of another context's beat charged to one commit against a run without that commit alone, both builds | at most 32 cycles | 33 large and 40 small for the commit of a full outer join behind a running join (missed on both builds), 23 large and 2 small over the commits of `iso_diff` | `make test` (top and top_small `iso_diff_commit`, `iso_diff`) | 6c639b4 |
+| Probes a cycle, 64K probes against 12,288 uniform rows, 25% matches, 200-cycle latency, 8-byte keys, over five key sets | at least 3.0 | 2.989 to 3.220, 3.212 on the default key set (missed by 0.011 on one key set) | `make test` (top `probe_rate_k8`), `make regress` (top `probe_rate_k8_s1` to `probe_rate_k8_s4`) | 69620a2 |
+| The same with 12-byte keys, 16-byte keys, and as a full outer join with its outer scan over five key sets | at least 3.0 | 2.746, 2.411 and 2.428 to 2.584 (missed) | `make regress` (top `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_s1` to `probe_rate_full_s4`) | 69620a2 |
+| Probes a cycle, small build, 8-, 12- and 16-byte keys and full outer join | one a cycle (test plan, section 2) | 0.993, 0.990, 0.990 and 0.946 (missed), and 0.945 to 0.949 as a full outer join over six key sets | `make test` (top_small `probe_rate_k8`, `probe_rate_full_floor`), `make regress` (top_small `probe_rate_k12`, `probe_rate_k16`, `probe_rate_full`, `probe_rate_full_floor_s1` to `_s5`) | 69620a2 |
+| Records a cycle at the merge root, 64 runs of 1,024, 12-byte keys, 200-cycle latency, random keys | at least 3.5 | 3.667 (met), with 0.900 read and 0.917 write beats a cycle and 12.4 output writes outstanding over the final pass | `make test` (top `sort_rate_random`) | 69620a2 |
+| The same with all keys equal and with presorted keys | at least 3.5 | 3.656 and 3.656 (met) | `make regress` (top `sort_rate_equal`, `sort_rate_presorted`) | 69620a2 |
+| Largest count of the hold checker for one event on another context (architecture, section 13.6), both builds | at most 32 cycles | 5 large and 1 small in `iso_commit`, 1 and 4 in `abort_reclaim`, 2 and 1 in run A of `iso_diff`; `make regress`: 2 and 3 in `iso_abort`, 4 and 4 in `iso_part`, 2 and 2 in `abort_spill`, 3 and 2 in `iso_sweep` (met) | `make test` (top `iso_commit`, `abort_reclaim`, `iso_diff`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`, `iso_sweep`) | 69620a2 |
+| Largest delay of another context's beat charged to one commit against a run without that commit alone, both builds | at most 32 cycles | 33 large and 40 small for the commit of a full outer join behind a running join (missed on both builds), 20 large and 2 small over the commits of `iso_diff` | `make test` (top and top_small `iso_diff_commit`, `iso_diff`) | 69620a2 |
 | The same for jobs queued behind a running join, both builds | at most 32 cycles | at most 14 large and 4 small over leads, key sets and key widths with the control pool of reorder blocks (144 on d5242dd before it); not bounded by the design | `make test` (top and top_small `iso_diff_queued_empty_lead_m10_s4`, `iso_diff_queued_empty_lead0_k16`), `make regress` (their other lines) | 69620a2 |
-| The same for a job queued behind a running join beside a merge pass or the chain walks of another context, both builds | at most 32 cycles | 2,976 large beside a sort, 1,749 large and 207 small beside a chained join (missed on both builds, the same without the control pool); beside a partition read-back at most 29 large and 6 small (met), except 106 small for a queued full outer join at one lead (missed) | `make test` (top `iso_diff_queued_sort_empty`, top and top_small `iso_diff_queued_chain_empty`, `iso_diff_queued_part_empty`, top_small `iso_diff_queued_part`), `make regress` (their `_l` lines) | 674189f |
-| The same for an abort, both builds | at most 32 cycles | 0, the largest charge at any abort of `iso_diff_abort` and of `iso_diff_abort_sweep`, which aborts a sort and a join every 50 cycles of their lives | `make test` (top and top_small `iso_diff_abort`, top_small `iso_diff_abort_sweep`), `make regress` (top `iso_diff_abort_sweep`) | 6c639b4 |
-| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 116 large and 96 small in `abort_reclaim`; `make regress`: 28 and 184 in `iso_abort`, 47 and 122 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) | 6c639b4 |
-| Partition spill records a cycle | none | 0.55, where the result writer's reserve of 2 shared write IDs leaves the partitioner 16 of its cap of 18 writes | `make regress` (top `part_rate`) | 6c639b4 |
+| The same for a job queued behind a running join beside a merge pass or the chain walks of another context, both builds | at most 32 cycles | 2,976 large beside a sort, 1,749 large and 207 small beside a chained join (missed on both builds, the same without the control pool); beside a partition read-back at most 29 large and 6 small (met), except 106 small for a queued full outer join at one lead (missed) | `make test` (top `iso_diff_queued_sort_empty`, top and top_small `iso_diff_queued_chain_empty`, `iso_diff_queued_part_empty`, top_small `iso_diff_queued_part`), `make regress` (their `_l` lines) | 69620a2 |
+| The same for an abort, both builds | at most 32 cycles | 0, the largest charge at any abort of `iso_diff_abort` and of `iso_diff_abort_sweep`, which aborts a sort and a join every 50 cycles of their lives | `make test` (top and top_small `iso_diff_abort`, top_small `iso_diff_abort_sweep`), `make regress` (top `iso_diff_abort_sweep`) | 69620a2 |
+| Cycles from an aborted job's last response to PAGES reading 0 and its completion write, both builds | at most 512 | 116 large and 96 small in `abort_reclaim`; `make regress`: 31 and 184 in `iso_abort`, 69 and 122 in `iso_part`, 24 and 24 in `abort_spill` (met) | `make test` (top `abort_reclaim`), `make regress` (top `iso_abort`, `iso_part`, `abort_spill`) | 69620a2 |
+| Partition spill records a cycle | none | 0.55, where the result writer's reserve of 2 shared write IDs leaves the partitioner 16 of its cap of 18 writes | `make regress` (top `part_rate`) | 69620a2 |
 | Records a cycle at the merge tree's output alone, and under the memory port's merge read cap | none | 3.73, and 3.55 with reads held 235 cycles and 54 read credits (small build 0.99 alone) | `make test` (merge tree `rate_random`, `rate_port_random`) | c13d75c |
 | Lookups a cycle in the hash table alone | none | 3.62 (small build 1.00) | `make test` (hash table `throughput`) | c13d75c |
 | Column reader rows a cycle, one to four key columns, and beside a slot whose destination gives no credit | 3.0 large, 0.95 small beside a held slot (test plan, section 6) | 4.00 aligned and 3.89 to 4.00 unaligned (small build 1.00), 3.42 large and 1.00 small beside a held slot (met) | `make test` (column reader `rate`, `rate_mix`, `rate_held`) | c13d75c |

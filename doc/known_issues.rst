@@ -211,13 +211,13 @@ following table.
    * - Continuous integration in the design review's 20 minutes with 8
        jobs and 90 minutes with 2 (R4-5)
      - None
-     - 26 min 18 s with 8 jobs, test phase 20 min 7 s, on 6c639b4. Not
+     - 28 min 8 s with 8 jobs, test phase 21 min 55 s, on de894ed. Not
        timed with 2 jobs
      - ``.ci/run``
      - The half hour of the requirements is kept with 8 jobs and the 20
-       minutes is not. The test phase used 9,541 CPU s for 563 tests,
-       about 20 minutes of 8 cores, so it is bound by the tests' own CPU
-       time, and the mutants took 4 min 6 s. The run with 2 jobs has not
+       minutes is not. The test phase used 10,407 CPU s for 575 tests,
+       about 22 minutes of 8 cores, so it is bound by the tests' own CPU
+       time, and the mutants took 4 min 10 s. The run with 2 jobs has not
        been timed
 
 3 Failing tests
@@ -226,9 +226,9 @@ following table.
 Every entry of ``dv/known_failures.txt`` is listed in the following table,
 a row an entry or a group of entries with one reason. Unless a row names
 another revision, its tests failed with their expected messages after
-passing their end-of-test checks in ``.ci/run`` on 6c639b4 (the CI list) and
-in ``make regress`` on 6c639b4 (the lines marked ``regress``), where 711
-tests passed.
+passing their end-of-test checks in ``.ci/run`` on de894ed (the CI list) and
+in ``make regress`` on 69620a2 (the lines marked ``regress``), where 764
+tests passed (*Sign-off*, section 1).
 
 .. list-table::
    :header-rows: 1

@@ -12,14 +12,18 @@ in the README, and the issues that remain, with the last figures of missed
 targets, in the document *Known issues*.
 
 The figures of sections 2 and 3 come from one run of ``.ci/run`` on
-revision 6c639b4, made from a clean clone with an empty home folder and
+revision de894ed, made from a clean clone with an empty home folder and
 ``JOBS=8`` on an 8-core machine with no other work on it. In its test phase
-559 tests passed and none failed, besides the four listed failures. In the
-same run every formal task passed and 32 mutants were killed, with the
-waivers M39 and M46. ``make regress`` was run with ``JOBS=8`` on 6c639b4,
-where 711 tests passed and every listed failure failed with its expected
-message. The RTL of 6c639b4 differs from the present RTL in the memory
-port's arbiter (``mhj_mem_port_arb``). The figures of sections 4 and 5 were
+568 tests passed and none failed, besides the seven listed failures, which
+failed with their expected messages. In the same run every formal task
+passed and 32 mutants were killed, with the waivers M39 and M46. ``make
+regress`` was run with ``JOBS=8`` on revision 69620a2, whose RTL is that of
+de894ed. There 764 tests passed and every listed failure failed with its
+expected message, and one line failed otherwise:
+``iso_diff_queued_sort_empty_l19000_s0`` stopped on the sort script's
+files, which the lines sharing its test name wrote side by side. De894ed
+gives each line a folder of its own, and the line run alone on 69620a2
+failed with its expected message. The figures of sections 4 and 5 were
 measured on revision c13d75c.
 
 2 Continuous integration
@@ -82,9 +86,9 @@ the coverage set-up (33,498 lines) and a block of the engine's clocked
 logic (26,028 lines), which the testbench does not change.
 
 A run aims at 20 minutes with 8 jobs and under 90 minutes with 2 jobs
-(design review, R4-5). The run on revision 6c639b4 took 26 min 18 s with 8
+(design review, R4-5). The run on revision de894ed took 28 min 8 s with 8
 jobs, over that aim and within the half hour of the requirements, and its
-test phase ran 563 tests. The run with 2 jobs has not been timed. The phase
+test phase ran 575 tests. The run with 2 jobs has not been timed. The phase
 times are given in the following table.
 
 .. list-table::
@@ -96,32 +100,32 @@ times are given in the following table.
      - CPU seconds, 8 jobs
      - Wall time, 2 jobs
    * - lint
-     - 0 min 29 s
-     - 43
+     - 0 min 24 s
+     - 37
      - not measured
    * - test
-     - 20 min 7 s
-     - 9,541
+     - 21 min 55 s
+     - 10,407
      - not measured
    * - coverage
-     - 0 min 14 s
-     - 14
+     - 0 min 16 s
+     - 17
      - not measured
    * - elab
-     - 1 min 8 s
-     - 104
+     - 1 min 11 s
+     - 113
      - not measured
    * - formal
-     - 0 min 14 s
-     - 45
+     - 0 min 12 s
+     - 36
      - not measured
    * - mutants
-     - 4 min 6 s
-     - 1,107
+     - 4 min 10 s
+     - 1,121
      - not measured
    * - Whole run
-     - 26 min 18 s
-     - 10,858
+     - 28 min 8 s
+     - 11,734
      - not measured
 
 3 Coverage
@@ -130,11 +134,12 @@ times are given in the following table.
 ``make coverage`` merges the data of a ``COVERAGE=1`` run of the CI list and
 judges it as the test plan, section 5, describes. The target is 90% of the
 line points and 90% of the branch points of ``rtl/``, with every cover point
-of the test plan hit. The run on 6c639b4 took the data of 559 tests.
-The four listed failures stop before they write their data and are left
-out, so the large build's ``iso_diff_commit``, the small build's
-``iso_diff_commit`` and ``probe_rate_k8`` and the hash table's unit test
-``iso_sweep`` add no points. The
+of the test plan hit. The run on de894ed took the data of 568 tests.
+The seven listed failures stop before they write their data and are left
+out, so ``iso_diff_commit`` and ``iso_diff_queued_chain_empty`` of both
+builds, the large build's ``iso_diff_queued_sort_empty``, the small
+build's ``probe_rate_k8`` and the hash table's unit test ``iso_sweep`` add
+no points. The
 figures are given in the following table.
 
 .. list-table::
@@ -166,8 +171,8 @@ figures are given in the following table.
      - 120 of 120 (100%)
      - 8
    * - mem_port
-     - 134 of 141 (95.0%)
-     - 203 of 204 (99.5%)
+     - 137 of 144 (95.1%)
+     - 207 of 210 (98.6%)
      - 0
    * - partition
      - 179 of 183 (97.8%)
@@ -198,8 +203,8 @@ figures are given in the following table.
      - 73 of 74 (98.6%)
      - 0
    * - All of ``rtl/``
-     - 2,061 of 2,098 (98.2%)
-     - 2,729 of 2,750 (99.2%)
+     - 2,064 of 2,101 (98.2%)
+     - 2,733 of 2,756 (99.2%)
      - 8
    * - Cover points of the test plan hit
      - 53 of 53

@@ -60,7 +60,7 @@ Features that are not built are listed in the document *Known issues*.
 |---|---|
 | AXI4-Lite register file, rings, doorbells, staged windows, interrupts | Built |
 | Weighted round robin into plan slots, shadow loading, epochs, commit checks | Built |
-| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks reserved at the read arbiter with a block turn for a read short of blocks, arrival-order clients, per-job write tracking, discard | Built |
+| Memory port: 64 read and 32 write IDs, per-client ID floors and caps, two-stage firewall with scratch page owners, reads up to 1 KiB in 128-byte reorder blocks reserved at the read arbiter from a stream pool, with a block turn for a read short of blocks, and from a control pool for descriptor, plan and chunk table reads, arrival-order clients, per-job write tracking, discard | Built |
 | Scratch page allocator: reservations at commit served oldest first, three page lists a job, splice at job end, pool registers | Built |
 | Column reader: unaligned chunks, 1/2/4/8-byte columns, validity bitmaps, banked column block pools read as even/odd beat pairs, with two blocks a column reserved for every slot and at most half a pool a slot, four rows a cycle with one to four key columns | Built |
 | Key normalizer: order-preserving transforms, join and sort keys, never-match, four-stage hash, an input queue a destination with credits counted at the column reader's pick | Built |

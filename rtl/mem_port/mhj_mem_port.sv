@@ -230,7 +230,7 @@ module mhj_mem_port #(
   localparam int MAX_TAKE = mhj_mem_port_pkg::RD_MAX_BLOCKS;
   localparam int TAKE_W = $clog2(MAX_TAKE + 1);
   localparam int BUDGET_W = mhj_mem_port_pkg::BUDGET_W;
-  localparam bit [NRD-1:0] RD_CONTROL = NRD'((1 << mhj_pkg::RD_HOST) | (1 << mhj_pkg::RD_SCHED));
+  localparam bit [NRD-1:0] RD_CONTROL = NRD'(mhj_mem_port_pkg::RD_CONTROL_CLIENTS);
 
   logic [  TAKE_W-1:0] rob_blocks_avail;
   logic                rob_blocks_refill;
@@ -238,14 +238,15 @@ module mhj_mem_port #(
   logic                rob_control_blocks_refill;
   logic                rd_refused_ordered;
   logic                rd_fw_control;
+  logic [BUDGET_W-1:0] rd_fw_need;
   logic [BUDGET_W-1:0] rd_refused_blocks;
   logic [BUDGET_W-1:0] rd_blocks_back;
   logic [BUDGET_W-1:0] rd_control_blocks_back;
 
   assign rd_refused_ordered = rd_alloc_valid && rd_alloc_refused && !RD_ARRIVAL[rd_fw_client];
   assign rd_fw_control = RD_CONTROL[rd_fw_client];
-  assign rd_refused_blocks = rd_refused_ordered ?
-      BUDGET_W'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : '0;
+  assign rd_fw_need = BUDGET_W'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2));
+  assign rd_refused_blocks = rd_refused_ordered ? rd_fw_need : '0;
   assign rd_blocks_back = (rd_fw_control ? '0 : rd_refused_blocks)
                         + BUDGET_W'(rob_blocks_refill);
   assign rd_control_blocks_back = (rd_fw_control ? rd_refused_blocks : '0)
@@ -773,8 +774,7 @@ module mhj_mem_port #(
   int rd_control_reserved_r;
   int rd_fw_blocks;
 
-  assign rd_fw_blocks = (rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ?
-      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) : 0;
+  assign rd_fw_blocks = (rd_alloc_valid && !RD_ARRIVAL[rd_fw_client]) ? int'(rd_fw_need) : 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -782,9 +782,9 @@ module mhj_mem_port #(
       rd_control_reserved_r <= 0;
     end else begin
       rd_reserved_r <= rd_reserved_r + int'(u_rd_arb.take_blocks)
-          - (RD_CONTROL[rd_fw_client] ? 0 : rd_fw_blocks);
+          - (rd_fw_control ? 0 : rd_fw_blocks);
       rd_control_reserved_r <= rd_control_reserved_r + int'(u_rd_arb.control_take_blocks)
-          - (RD_CONTROL[rd_fw_client] ? rd_fw_blocks : 0);
+          - (rd_fw_control ? rd_fw_blocks : 0);
     end
   end
 
@@ -800,8 +800,8 @@ module mhj_mem_port #(
   a_issue_blocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_fw_valid && rd_fw_pass && !RD_ARRIVAL[rd_fw_client] |->
-      int'(mhj_mem_port_pkg::read_blocks(rd_fw_req.len, BLOCK_LOG2)) <=
-      (RD_CONTROL[rd_fw_client] ? int'(rob_control_blocks_avail) : int'(rob_blocks_avail)));
+      int'(rd_fw_need) <=
+      (rd_fw_control ? int'(rob_control_blocks_avail) : int'(rob_blocks_avail)));
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -160,10 +160,18 @@ package mhj_mem_port_pkg;
     return (build == mhj_pkg::BUILD_SMALL) ? 8192 : 16384;
   endfunction
 
+  // Read clients of the control pool
+  localparam int RD_CONTROL_CLIENTS = (1 << mhj_pkg::RD_HOST) | (1 << mhj_pkg::RD_SCHED);
+
   // Descriptor, plan and chunk table reads are 64 bytes, so the control pool
-  // holds one block for every read the two caps allow.
+  // holds one block for every read the caps of its clients allow.
   function automatic int rd_control_blocks(mhj_pkg::build_e build);
-    return rd_credit(build, mhj_pkg::RD_HOST) + rd_credit(build, mhj_pkg::RD_SCHED);
+    int blocks;
+    blocks = 0;
+    for (int client = 0; client < mhj_pkg::NUM_RD_CLIENTS; client++) begin
+      if (RD_CONTROL_CLIENTS[client]) blocks += rd_credit(build, client);
+    end
+    return blocks;
   endfunction
 
   localparam int RD_MAX_BLOCKS = RD_MAX_BYTES / BLOCK_BYTES;

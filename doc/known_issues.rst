@@ -19,7 +19,9 @@ matches the expected message, and any other failure of it does.
 
 Every figure below names the revision it was measured on. The runs of
 ``make regress`` on revision 69620a2 and of ``.ci/run`` on revision de894ed
-were made on the present RTL.
+differ from the present RTL only in how the memory port names its control
+clients and counts a read's blocks (bfde679, no change of behaviour), on
+which ``.ci/run`` passed in 25 min 32 s.
 
 2 Missed targets
 ================

@@ -18,7 +18,10 @@ revision de894ed, made from a clean clone with an empty home folder and
 failed with their expected messages. In the same run every formal task
 passed and 32 mutants were killed, with the waivers M39 and M46. ``make
 regress`` was run with ``JOBS=8`` on revision 69620a2, whose RTL is that of
-de894ed. There 764 tests passed and every listed failure failed with its
+de894ed. The present RTL differs from it only in how the memory port names
+its control clients and counts a read's blocks (bfde679, no change of
+behaviour), and ``.ci/run`` passed on bfde679 in 25 min 32 s with 568 tests
+passed and the seven listed failures. There 764 tests passed and every listed failure failed with its
 expected message, and one line failed otherwise:
 ``iso_diff_queued_sort_empty_l19000_s0`` stopped on the sort script's
 files, which the lines sharing its test name wrote side by side. De894ed

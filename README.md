@@ -120,7 +120,9 @@ that measure it and the revision it was measured on. The memory model counts
 a write response from the write's last W beat (interface specification,
 section 19). The large build is meant unless the figure says otherwise.
 The runs of `make regress` on revision 69620a2 and of `.ci/run` on
-revision de894ed were made on the present RTL.
+revision de894ed differ from the present RTL only in how the memory port
+names its control clients and counts a read's blocks (bfde679, no change
+of behaviour), on which `.ci/run` passed in 25 min 32 s.
 
 | Figure | Requirement | Measured | Make target | Revision |
 |---|---|---|---|---|
